@@ -1,0 +1,21 @@
+Saraburi-TDMR
+=============
+
+.. toctree::
+   :maxdepth: 1
+
+   design
+   interface
+   sample_path
+   frontend
+   timing
+   sync
+   equalizer
+   defect
+   sample_buffer
+   scheduler
+   bmu
+   sova
+   llr
+   verification
+   design_review

@@ -1,0 +1,95 @@
+"""Shared pytest fixtures: Verilator builds cached per session, simulation runs."""
+
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build"
+JOBS = str(min(8, os.cpu_count() or 2))
+
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+_built = {}
+
+
+def _expand_filelist(path):
+    files = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            files += _expand_filelist(ROOT / line[3:].strip())
+        elif line.startswith("+") or line.startswith("-"):
+            files.append(line)
+        else:
+            files.append(str(ROOT / line))
+    return files
+
+
+def verilator_build(name, sources, top, defines=(), flags=()):
+    """Build a Verilator binary into build/<name>/ once per session.
+
+    sources may hold .sv files (relative to the repository) and .f file lists.
+    Returns the path of the binary.
+    """
+    if name in _built:
+        return _built[name]
+    out = BUILD / name
+    if out.exists():
+        shutil.rmtree(out)
+    out.mkdir(parents=True)
+    args = []
+    for src in sources:
+        if str(src).endswith(".f"):
+            args += _expand_filelist(ROOT / src)
+        else:
+            args.append(str(ROOT / src))
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-j", JOBS,
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-O2", "--top-module", top, "--Mdir", str(out / "obj"),
+        "-o", str(out / top),
+        "-CFLAGS", "-O1",
+    ]
+    cmd += [f"+define+{d}" for d in defines]
+    cmd += list(flags) + args
+    log = out / "build.log"
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+    if result.returncode != 0:
+        tail = log.read_text()[-4000:]
+        raise RuntimeError(f"Verilator build of {name} failed:\n{tail}")
+    _built[name] = out / top
+    return _built[name]
+
+
+def run_sim(binary, plusargs=(), timeout=300, cwd=None):
+    """Run a simulation binary; returns CompletedProcess, raising on a non-zero exit."""
+    cmd = [str(binary)] + [f"+{p}" if not str(p).startswith("+") else str(p) for p in plusargs]
+    result = subprocess.run(
+        cmd, capture_output=True, text=True, timeout=timeout, cwd=cwd or ROOT
+    )
+    if result.returncode != 0:
+        raise RuntimeError(
+            f"simulation {binary.name} exited {result.returncode}\n"
+            f"{result.stdout[-3000:]}\n{result.stderr[-3000:]}"
+        )
+    return result
+
+
+@pytest.fixture(scope="session")
+def root():
+    return ROOT
+
+
+@pytest.fixture(scope="session")
+def build_dir():
+    BUILD.mkdir(exist_ok=True)
+    return BUILD

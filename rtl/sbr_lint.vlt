@@ -1,0 +1,2 @@
+`verilator_config
+// Waivers for the whole design, each with its reason
