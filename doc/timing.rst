@@ -1,0 +1,210 @@
+Timing recovery
+===============
+
+The timing loop is a decision-directed second-order loop. A Mueller-Muller phase
+detector works on T0's equalized samples and decisions, a proportional path
+moves the sampling phase and an integral path sets the sampling frequency. Both
+go to the AFE as codes. At the start of each sector the loop measures the phase
+of the 2T preamble on the front-end samples and jumps straight to it (zero-phase
+start) before it begins to track.
+
+Ports
+-----
+
+=====================  ===  ==========================================================
+Port                   Dir  Meaning
+=====================  ===  ==========================================================
+``i_clear``            in   Datapath clear, same effect as reset
+``i_zone``             in   Loop gains and loss-of-lock settings of the sector
+``i_seq``              in   Sequencer state, aligned with ``i_fe_sample``
+``i_hold``             in   Loop hold, aligned with ``i_fe_sample``
+``i_servo_gate``       in   Servo gate of the block port, aligned with ``i_adc_sample``
+``i_fe_sample``        in   Front-end samples, used only by the zero-phase start
+``i_fe_valid``         in   The front-end word exists
+``i_eq_sample``        in   Equalized samples, only T0 is used
+``i_eq_decision``      in   Tentative decisions, only T0 is used
+``i_eq_valid``         in   The equalized word exists
+``o_afe_phase``        out  Phase code, PHASE_W bits, 1/64 bit, modulo 64
+``o_afe_freq``         out  Frequency code, FREQ_W bits, two's complement
+``o_lock_lost``        out  Loss of lock, high from the trip while the loop tracks
+=====================  ===  ==========================================================
+
+AFE contract
+------------
+
+The AFE keeps a sampling position P in bits on the media, growing with time, so
+that a larger position means a later sample. It applies the codes that were on
+``o_afe_phase`` and ``o_afe_freq`` in cycle c to the ADC word it presents on
+``i_adc_sample`` in cycle c + 2. For the word of cycle k, with phase code
+phi_k and frequency code f_k taken this way, the four samples lie at
+
+  P_k + i (1 + f_k 2^-18),  i = 0 to 3 (lane i)
+
+  P_k+1 = P_k + 4 (1 + f_k 2^-18) + w(phi_k+1 - phi_k) / 64
+
+where w() maps a code difference modulo 64 into -32 to 31. A phase code that
+wraps from 63 to 0 is therefore a step of +1/64 bit, not a jump back. One LSB of
+the frequency code is 2^-18 bit a sample (about 3.8 ppm), so the code covers
+about +-1,950 ppm.
+
+Phase detector
+--------------
+
+The detector is Mueller-Muller on ideal target values rather than on bit
+levels. With bit levels, a target whose first own tap is not zero gives the
+detector a bias at the right phase, which the LMS then fights. So we rebuild
+T0's ideal value from its decisions and own taps (g_1..g_4 =
+``i_zone.target_own[0][0..3]``, 1/64 units, main tap 1):
+
+  u_k = 64 (2 a_k - 1) + sum over i = 1..4 of g_i (2 a_(k-i) - 1)
+
+The ITI of the track below is left out, since those bits are independent of
+T0's and add no bias. For T0's equalized samples z_l and decisions a_l of lanes
+l = 0 to 3, with lane -1 meaning lane 3 of the previous valid word,
+
+  pe = ( sum over l = 0..3 of ( z_l u_(l-1) - z_(l-1) u_l ) + 32 ) >> 6
+
+The products and their sum are exact (the sum fits 22 bits), and pe is 16 bits
+in units of 2^-5 of a squared level (a level of 1.0 is 32 LSBs of z). The decision history is zero after reset
+or clear and moves only on valid words. A positive pe means the sampling is
+early. The decisions are the slicer's own (``o_eq_decision``), also during the
+preamble. The ideal-value table is rebuilt from ``i_zone`` every cycle and used
+one cycle later, and ``i_zone`` is stable over a sector.
+
+Loop filter
+-----------
+
+The phase accumulator PA has 12 bits, six of them below the phase code, and
+wraps modulo 2^12. The frequency accumulator FA has 18 bits with eight fraction
+bits below the frequency code and clamps to -2^17 to 2^17 - 1. With
+kp = ``timing_kp_shift``, ki = ``timing_ki_shift``, and round(v, s) =
+(v + 2^(s-1)) >> s for s > 0 and v for s = 0 (arithmetic shift):
+
+  P = clamp( round(pe, kp), -1023, 1023 )
+
+  I = round(pe << 4, ki)
+
+  PA = PA + P (modulo 2^12)
+
+  FA = clamp( FA + I, -131072, 131071 )
+
+  ``o_afe_phase`` = PA >> 6,  ``o_afe_freq`` = FA >> 8
+
+The clamp on P keeps a single step below 16 phase codes, so the AFE never
+mistakes a step for a wrap. The four extra bits of I keep the integral path from
+stalling on small phase errors, since round(pe, ki) alone would drop every pe
+smaller in magnitude than 2^(ki-1). The integral path reaches the sampling phase only
+through the AFE's own integration of the frequency code.
+
+A loop update is made for an equalized word in cycle e when the word is valid,
+the loop is tracking in cycle e and still tracking in cycle e + 5, and these
+delayed inputs show no hold, no servo gate and an active sector: ``i_hold`` and
+``i_seq.active`` of cycle e - 14, ``i_servo_gate`` of cycle e - 21. The delays
+are the equalizer latency and the front end plus equalizer latency, so the
+flags belong to the same samples.
+
+Pipeline and latency
+--------------------
+
+For the equalized word on ``i_eq_sample`` in cycle e, the ideal values are
+registered in cycle e + 1, the eight products in e + 2, the four lane terms in
+e + 3, pe in e + 4, P and I in e + 5, and the accumulators take the update at the
+end of e + 5, so the new codes are on the ports in cycle e + 6. With the AFE's
+two cycles, the front end's seven (from ``i_adc_sample`` to ``i_fe_sample``) and
+the equalizer's 14, a code first on the ports in cycle c reaches
+``i_eq_sample`` in cycle c + 23, and the loop acts on it in the codes of cycle
+c + 29. We call D_LOOP = 23 the loop latency.
+
+Zero-phase start
+----------------
+
+The start is triggered in a cycle where ``i_seq.preamble`` is high with
+``i_seq.active``, and ``preamble`` was low in the previous cycle. Any trigger,
+also one during tracking, restarts the sequence below.
+
+Measure. The loop holds while the valid front-end words presented in the
+trigger cycle and after it are taken, until eight have been. The preamble must
+last at least that long after the trigger. For each, the readers are
+summed per lane, y_l = x_0,l + x_1,l + x_2,l, and
+
+  S = sum of (y_0 - y_2),  C = sum of (y_1 - y_3)
+
+over the eight words (16-bit signed sums). A 2T pattern read back is close to a
+sinusoid of period four bits, so y_l = A sin(pi l / 2 + theta) and (C, S)
+points at theta.
+
+Fold. A multiple of 90 degrees is removed to bring (C, S) into the first
+quadrant, which does not change theta modulo 90 degrees:
+
+=========================  ==========
+Case                       (x, y)
+=========================  ==========
+C > 0 and S >= 0           (C, S)
+C <= 0 and S > 0           (S, -C)
+C < 0 and S <= 0           (-C, -S)
+C >= 0 and S < 0           (-S, C)
+C = 0 and S = 0            (0, 0)
+=========================  ==========
+
+Angle. Eight CORDIC vectoring steps, k = 0 to 7, one a cycle, on 18-bit x and y
+with the angle Z (starting at 0) in units of 1/4096 turn:
+
+  if y >= 0:  x, y, Z = x + (y >> k), y - (x >> k), Z + T_k
+
+  else:       x, y, Z = x - (y >> k), y + (x >> k), Z - T_k
+
+with T = 512, 302, 160, 81, 41, 20, 10, 5 and both new values computed from the
+old ones. Then theta = (Z + 8) >> 4 in units of 1/256 turn, where 64 units are
+90 degrees and also one bit of sampling position.
+
+Jump. We aim at the sampling phase of the 2T pattern in which the four samples
+are (+v, +v, -v, -v) in some rotation, which is theta = 32 modulo 64. The jump
+D is 32 - theta taken modulo 64 into -32 to 31, and the phase accumulator takes
+PA + (D << 6) modulo 2^12. For example, theta = 20 (28 degrees) gives D = 12, so
+the sampling moves 12/64 bit later. If the eighth word is taken in cycle m, the
+new phase code is on ``o_afe_phase`` in cycle m + 12.
+
+Settle. Tracking starts in cycle m + 12 + D_LOOP, so the first equalized word
+that updates the loop was sampled with the new code. The frequency accumulator
+is never changed by the start.
+
+Hold and idle
+-------------
+
+Outside tracking, and on words that fail the update rule above, PA and FA keep
+their values. The loop is idle from reset or clear until the first trigger, and
+returns to idle when ``i_seq.active`` falls. It keeps PA and FA across sectors,
+because the spindle speed does not change between them.
+
+Loss of lock
+------------
+
+Every update also filters pe into a 16-bit average
+
+  F_pe = F_pe + ((pe - F_pe) >> 4)
+
+which never leaves the range of pe. F_pe takes the update at the end of cycle
+e + 4 for the word of cycle e, provided the loop is still tracking then. In the
+cycle after each F_pe update, an 8-bit saturating counter counts up when
+the magnitude of F_pe is greater than ``lol_threshold`` and is cleared otherwise. When
+``lol_count`` is not zero, a flag is set at the end of any cycle in which the
+counter holds at least ``lol_count``, and ``o_lock_lost`` is that flag while the
+loop tracks. F_pe, the counter and the flag are cleared at the end of every
+cycle in which the loop is not tracking, so ``o_lock_lost`` falls when
+``i_seq.active`` falls or a new zero-phase start begins. A ``lol_count`` of zero
+disables the check.
+
+Reset and clear
+---------------
+
+Reset and ``i_clear`` zero PA, FA, F_pe, the counter and the detector history,
+so both codes are zero and the loop is idle.
+
+Assertions
+----------
+
+The loop checks that a single proportional step stays inside plus or minus 1023,
+that the phase code moves outside tracking only by the zero-phase jump, that the
+frequency code moves only while tracking, that the fold lands in the first
+quadrant, that the settle counter stays in range, and that ``o_lock_lost`` is
+only high while tracking.

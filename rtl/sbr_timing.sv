@@ -1,0 +1,361 @@
+// Timing recovery loop.
+// A Mueller-Muller detector on T0's equalized samples and the ideal values
+// rebuilt from its decisions drives a proportional phase path and an integral
+// frequency path, both sent to the AFE as codes. Each sector starts with a
+// zero-phase start on the preamble and a settle period before tracking, and a
+// filtered phase error that stays too large raises loss of lock.
+module sbr_timing
+  import sbr_pkg::*;
+  import sbr_equalizer_pkg::*;
+(
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_clear,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The zone and the sequencer state carry fields for every sample-path unit,
+    // and only T0 of the equalizer outputs drives the loop.
+    input  zone_cfg_t                                        i_zone,
+    input  seq_t                                             i_seq,
+    input  logic                                             i_hold,
+    input  logic                                             i_servo_gate,
+    input  logic      [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] i_fe_sample,
+    input  logic                                             i_fe_valid,
+    input  logic      [ NUM_TRACKS-1:0][LANES-1:0][EQ_W-1:0] i_eq_sample,
+    input  logic      [ NUM_TRACKS-1:0][LANES-1:0]           i_eq_decision,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                             i_eq_valid,
+    output logic      [    PHASE_W-1:0]                      o_afe_phase,
+    output logic      [     FREQ_W-1:0]                      o_afe_freq,
+    output logic                                             o_lock_lost
+);
+
+  localparam int AFE_LATENCY = 2;
+  localparam int LOOP_LATENCY = AFE_LATENCY + FE_LATENCY + EQ_LATENCY;
+  localparam int SERVO_DELAY = FE_LATENCY + EQ_LATENCY;
+  localparam int IDEAL_W = 12;
+  localparam int MM_PRODUCT_W = EQ_W + IDEAL_W;
+  localparam int MM_SUM_W = 22;
+  localparam int PE_W = 16;
+  localparam int PE_SHIFT = 6;
+  localparam int PHASE_FRAC = 6;
+  localparam int PA_W = PHASE_W + PHASE_FRAC;
+  localparam int FREQ_FRAC = 8;
+  localparam int INTEGRAL_SHIFT = 4;
+  localparam int INTEGRAL_W = PE_W + INTEGRAL_SHIFT + 1;
+  localparam int FA_W = FREQ_W + FREQ_FRAC;
+  localparam int STEP_LIMIT = 1023;
+  localparam int SETTLE_W = 6;
+  localparam int PATTERNS = 32;
+  localparam logic [SETTLE_W-1:0] SETTLE_START = SETTLE_W'(LOOP_LATENCY - 1);
+  localparam logic signed [IDEAL_W-1:0] ONE_LEVEL = IDEAL_W'(1 << TAP_FRAC);
+  localparam logic signed [FA_W-1:0] FA_MAX = $signed({1'b0, {(FA_W - 1) {1'b1}}});
+  localparam logic signed [FA_W-1:0] FA_MIN = $signed({1'b1, {(FA_W - 1) {1'b0}}});
+
+  typedef enum logic [1:0] {
+    LOOP_IDLE,
+    LOOP_START,
+    LOOP_SETTLE,
+    LOOP_TRACK
+  } loop_state_e;
+
+  // Flags lined up with the equalized word
+  logic [ EQ_LATENCY-1:0] hold_delay_r;
+  logic [ EQ_LATENCY-1:0] active_delay_r;
+  logic [SERVO_DELAY-1:0] servo_delay_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      hold_delay_r   <= '0;
+      active_delay_r <= '0;
+      servo_delay_r  <= '0;
+    end else begin
+      hold_delay_r   <= {hold_delay_r[EQ_LATENCY-2:0], i_hold};
+      active_delay_r <= {active_delay_r[EQ_LATENCY-2:0], i_seq.active};
+      servo_delay_r  <= {servo_delay_r[SERVO_DELAY-2:0], i_servo_gate};
+    end
+  end
+
+  // Zero-phase start and loop state
+  loop_state_e                state_r;
+  logic                       preamble_prev_r;
+  logic                       trigger;
+  logic                       zps_busy;
+  logic                       jump_valid;
+  logic        [ PHASE_W-1:0] jump;
+  logic        [SETTLE_W-1:0] settle_r;
+  logic                       tracking;
+
+  assign trigger  = i_seq.active && i_seq.preamble && !preamble_prev_r;
+  assign tracking = state_r == LOOP_TRACK;
+
+  sbr_timing_zps u_zps (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_trigger   (trigger),
+      .i_abort     (!i_seq.active),
+      .i_fe_sample (i_fe_sample),
+      .i_fe_valid  (i_fe_valid),
+      .o_busy      (zps_busy),
+      .o_jump_valid(jump_valid),
+      .o_jump      (jump)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      state_r         <= LOOP_IDLE;
+      preamble_prev_r <= 1'b0;
+      settle_r        <= '0;
+    end else begin
+      preamble_prev_r <= i_seq.preamble;
+      if (!i_seq.active) begin
+        state_r <= LOOP_IDLE;
+      end else if (trigger) begin
+        state_r <= LOOP_START;
+      end else begin
+        case (state_r)
+          LOOP_START: begin
+            if (jump_valid) begin
+              state_r  <= LOOP_SETTLE;
+              settle_r <= SETTLE_START;
+            end
+          end
+          LOOP_SETTLE: begin
+            if (settle_r == '0) begin
+              state_r <= LOOP_TRACK;
+            end else begin
+              settle_r <= settle_r - 1'b1;
+            end
+          end
+          LOOP_IDLE, LOOP_TRACK: ;
+          default:               ;
+        endcase
+      end
+    end
+  end
+
+  // Ideal values of T0 from its decisions and own taps
+  logic signed [IDEAL_W-1:0] ideal_table_r[PATTERNS];
+
+  always_ff @(posedge i_clk) begin
+    logic signed [IDEAL_W-1:0] value;
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      if (!i_rst_n || i_clear) begin
+        ideal_table_r[pattern] <= '0;
+      end else begin
+        value = pattern[OWN_TAPS] ? ONE_LEVEL : -ONE_LEVEL;
+        for (int tap = 0; tap < OWN_TAPS; tap++) begin
+          if (pattern[OWN_TAPS-1-tap]) begin
+            value += IDEAL_W'($signed(i_zone.target_own[0][tap]));
+          end else begin
+            value -= IDEAL_W'($signed(i_zone.target_own[0][tap]));
+          end
+        end
+        ideal_table_r[pattern] <= value;
+      end
+    end
+  end
+
+  // Detector pipeline
+  logic        [LANES+OWN_TAPS:0] bits;
+  logic        [      OWN_TAPS:0] history_r;
+  logic signed [        EQ_W-1:0] sample_prev_r;
+  logic signed [        EQ_W-1:0] sample_r      [LANES+1];
+  logic signed [     IDEAL_W-1:0] ideal_r       [LANES+1];
+  logic signed [MM_PRODUCT_W-1:0] late_r        [  LANES];
+  logic signed [MM_PRODUCT_W-1:0] early_r       [  LANES];
+  logic signed [    MM_SUM_W-1:0] pair_r        [  LANES];
+  logic signed [        PE_W-1:0] pe_r;
+  logic signed [        PA_W-1:0] step_r;
+  logic signed [  INTEGRAL_W-1:0] integral_r;
+  logic        [             5:1] update_r;
+  logic signed [        PA_W-1:0] step_nxt;
+  logic signed [  INTEGRAL_W-1:0] integral_nxt;
+  logic                           update;
+
+  assign update = i_eq_valid && tracking && !hold_delay_r[EQ_LATENCY-1] &&
+      !servo_delay_r[SERVO_DELAY-1] && active_delay_r[EQ_LATENCY-1];
+  assign bits = {i_eq_decision[0], history_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      history_r     <= '0;
+      sample_prev_r <= '0;
+      for (int lane = 0; lane <= LANES; lane++) begin
+        sample_r[lane] <= '0;
+        ideal_r[lane]  <= '0;
+      end
+    end else begin
+      if (i_eq_valid) begin
+        history_r     <= {i_eq_decision[0], history_r[OWN_TAPS]};
+        sample_prev_r <= $signed(i_eq_sample[0][LANES-1]);
+      end
+      sample_r[0] <= sample_prev_r;
+      ideal_r[0]  <= ideal_table_r[bits[OWN_TAPS:0]];
+      for (int lane = 0; lane < LANES; lane++) begin
+        sample_r[lane+1] <= $signed(i_eq_sample[0][lane]);
+        ideal_r[lane+1]  <= ideal_table_r[bits[lane+1+:OWN_TAPS+1]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        late_r[lane]  <= '0;
+        early_r[lane] <= '0;
+        pair_r[lane]  <= '0;
+      end
+      pe_r       <= '0;
+      step_r     <= '0;
+      integral_r <= '0;
+      update_r   <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        late_r[lane]  <= MM_PRODUCT_W'(sample_r[lane+1]) * MM_PRODUCT_W'(ideal_r[lane]);
+        early_r[lane] <= MM_PRODUCT_W'(sample_r[lane]) * MM_PRODUCT_W'(ideal_r[lane+1]);
+        pair_r[lane]  <= MM_SUM_W'(late_r[lane]) - MM_SUM_W'(early_r[lane]);
+      end
+      pe_r       <= PE_W'((pair_r[0] + pair_r[1] + pair_r[2] + pair_r[3] +
+                           MM_SUM_W'(1 << (PE_SHIFT - 1))) >>> PE_SHIFT);
+      step_r <= step_nxt;
+      integral_r <= integral_nxt;
+      update_r <= {update_r[4:1], update};
+    end
+  end
+
+  // Gains
+
+  always_comb begin
+    logic signed [PE_W:0] pe_wide;
+    logic signed [PE_W:0] scaled;
+    logic signed [INTEGRAL_W-1:0] pe_fine;
+    pe_wide = (PE_W + 1)'(pe_r);
+    if (i_zone.timing_kp_shift == 4'd0) begin
+      scaled = pe_wide;
+    end else begin
+      scaled = (pe_wide + ((PE_W + 1)'(1) <<< (i_zone.timing_kp_shift - 4'd1))) >>>
+          i_zone.timing_kp_shift;
+    end
+    if (scaled > (PE_W + 1)'(STEP_LIMIT)) begin
+      step_nxt = PA_W'(STEP_LIMIT);
+    end else if (scaled < -(PE_W + 1)'(STEP_LIMIT)) begin
+      step_nxt = -PA_W'(STEP_LIMIT);
+    end else begin
+      step_nxt = PA_W'(scaled);
+    end
+    pe_fine = INTEGRAL_W'(pe_r) <<< INTEGRAL_SHIFT;
+    if (i_zone.timing_ki_shift == 4'd0) begin
+      integral_nxt = pe_fine;
+    end else begin
+      integral_nxt = (pe_fine + (INTEGRAL_W'(1) <<< (i_zone.timing_ki_shift - 4'd1))) >>>
+          i_zone.timing_ki_shift;
+    end
+  end
+
+  // Accumulators
+  logic        [    PA_W-1:0] phase_acc_r;
+  logic signed [    FA_W-1:0] freq_acc_r;
+  logic signed [INTEGRAL_W:0] freq_sum;
+
+  assign freq_sum = (INTEGRAL_W + 1)'(freq_acc_r) + (INTEGRAL_W + 1)'(integral_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      phase_acc_r <= '0;
+      freq_acc_r  <= '0;
+    end else if (jump_valid && state_r == LOOP_START && i_seq.active && !trigger) begin
+      phase_acc_r <= phase_acc_r + {jump, {PHASE_FRAC{1'b0}}};
+    end else if (update_r[5] && tracking) begin
+      phase_acc_r <= phase_acc_r + $unsigned(step_r);
+      if (freq_sum > (INTEGRAL_W + 1)'(FA_MAX)) begin
+        freq_acc_r <= FA_MAX;
+      end else if (freq_sum < (INTEGRAL_W + 1)'(FA_MIN)) begin
+        freq_acc_r <= FA_MIN;
+      end else begin
+        freq_acc_r <= FA_W'(freq_sum);
+      end
+    end
+  end
+
+  assign o_afe_phase = phase_acc_r[PA_W-1-:PHASE_W];
+  assign o_afe_freq  = $unsigned(freq_acc_r[FA_W-1-:FREQ_W]);
+
+  // Loss of lock
+  logic signed [PE_W-1:0] filtered_r;
+  logic        [     7:0] count_r;
+  logic                   counted_r;
+  logic                   lost_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // After the shift by four the top bit only repeats the sign.
+  logic signed [  PE_W:0] filter_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [PE_W-1:0] filter_next;
+  logic        [PE_W-1:0] magnitude;
+
+  assign filter_step = ((PE_W + 1)'(pe_r) - (PE_W + 1)'(filtered_r)) >>> 4;
+  assign filter_next = filtered_r + $signed(filter_step[PE_W-1:0]);
+  assign magnitude   = filtered_r < 0 ? $unsigned(-filtered_r) : $unsigned(filtered_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      filtered_r <= '0;
+      count_r    <= '0;
+      counted_r  <= 1'b0;
+      lost_r     <= 1'b0;
+    end else if (!tracking) begin
+      filtered_r <= '0;
+      count_r    <= '0;
+      counted_r  <= 1'b0;
+      lost_r     <= 1'b0;
+    end else begin
+      counted_r <= 1'b0;
+      if (update_r[4]) begin
+        filtered_r <= filter_next;
+        counted_r  <= 1'b1;
+      end
+      if (counted_r) begin
+        if (magnitude > PE_W'(i_zone.lol_threshold)) begin
+          count_r <= (count_r == 8'hff) ? count_r : count_r + 8'd1;
+        end else begin
+          count_r <= '0;
+        end
+      end
+      if (i_zone.lol_count != '0 && count_r >= i_zone.lol_count) begin
+        lost_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_lock_lost = lost_r && tracking;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_step_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (step_r <= PA_W'(STEP_LIMIT)) && (step_r >= -PA_W'(STEP_LIMIT)));
+
+  a_no_update_unless_tracking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (state_r != LOOP_TRACK && !jump_valid) |=> $stable(
+      phase_acc_r
+  ));
+
+  a_freq_only_tracking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !tracking |=> $stable(
+      freq_acc_r
+  ));
+
+  a_lost_in_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_lock_lost |-> tracking);
+
+  a_settle_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) settle_r <= SETTLE_START);
+
+  a_busy_when_starting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (state_r == LOOP_START && !jump_valid) |-> zps_busy);
+`endif
+
+
+endmodule
