@@ -1,0 +1,208 @@
+Reader front end
+================
+
+``sbr_frontend`` has one lane per reader. A lane removes the DC offset and
+baseline wander of its ADC samples, scales them with a digital AGC, and delays
+them by the zone's integer and fractional delay so that the three readers line
+up down-track. Both loops are blind, working on the reader's own samples. They
+do not close through the equalizer, whose LMS already follows small gain
+errors, so the equalizer ports ``i_eq_decision``, ``i_eq_error`` and
+``i_eq_valid`` are not used. The lane runs four samples a cycle and its latency
+is 7 cycles.
+
+Lane pipeline
+-------------
+
+ADC word a of reader r holds samples x[4a + i] for lanes i = 0 to 3, 7-bit two's
+complement. All arithmetic below is exact integer arithmetic, ``>>>`` is an
+arithmetic shift right (floor division by a power of two), and sat(v, n)
+clamps v to the range of an n-bit signed number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Cycle
+     - Register
+     - Value for word a
+   * - a + 1
+     - X, clip, servo
+     - The ADC word, its clip flags and ``i_servo_gate`` of cycle a.
+   * - a + 2
+     - U (14 bits, 5 fraction bits)
+     - u = 32 x − (dc_acc >>> 8), with dc_acc as it stands in cycle a + 1.
+   * - a + 3
+     - product
+     - u × g, with g = gain_acc >>> 10 as it stands in cycle a + 2.
+   * - a + 4
+     - V (12 bits, 5 fraction bits), taps
+     - v = sat((u × g + 2048) >>> 12, 12), and for every lane the four
+       samples v[n − D − j], j = 0 to 3.
+   * - a + 5
+     - tap products
+     - c[f][j] × v[n − D − j].
+   * - a + 6
+     - pair sums
+     - Taps 0 + 1 and 2 + 3.
+   * - a + 7
+     - ``o_sample`` (10 bits, 5 fraction bits)
+     - y[n] = sat((sum + 128) >>> 8, 10).
+
+``o_clip`` in cycle a + 7 is high for the lanes of ADC word a that sit at
+either rail (−64 or +63). It is not moved by the interpolator delay.
+``o_valid`` in cycle a + 7 is ``i_servo_gate`` of cycle a inverted, and low
+while the pipeline fills after reset or a clear. Samples are computed and
+passed on during servo gate as well.
+
+DC and baseline-wander loop
+---------------------------
+
+Each reader keeps dc_acc, a 21-bit signed accumulator with 13 fraction bits of
+an ADC LSB, reset to 0. The sum of the four corrected samples of word a is
+registered in cycle a + 3 and, when the update is enabled in that cycle,
+added in:
+
+    dc_acc ← sat(dc_acc + ((S × 256) >>> dc_shift), 21)
+
+where S = u0 + u1 + u2 + u3 is the sum of the word's corrected samples.
+The new value is first used by word a + 3, so the loop delay is three words.
+A larger ``dc_shift`` gives a slower loop with a time constant of about
+2^``dc_shift`` samples.
+
+AGC
+---
+
+gain_acc is a 24-bit unsigned accumulator, and the gain g = gain_acc >>> 10 is
+14 bits with 12 fraction bits (0 to 3.9998). It resets to 2^20, which is a gain
+of 0.25. For word a the unit registers A = |v0| + |v1| + |v2| + |v3| in cycle
+a + 5 and E = 4 × ``agc_target`` − A in cycle a + 6 (``agc_target`` unsigned,
+in front-end LSBs). When the update is enabled in cycle a + 6:
+
+    gain_acc ← clamp(gain_acc + ((E × 1024) >>> s), 0, 2^24 − 1)
+
+where s is ``agc_shift`` while ``seq.data`` is high (tracking) and
+max(``agc_shift`` − 2, 0) otherwise (acquisition on the preamble). The new gain
+is first used by word a + 5, so the loop delay is five words. The loop drives
+the mean of |v| towards ``agc_target``. For example, with ``agc_target`` 256
+(8.0) a preamble whose samples average 16 ADC LSBs in magnitude settles at a
+gain of 0.5.
+
+Loop hold
+---------
+
+A loop of reader r updates in a cycle only when all of these hold in that
+cycle: ``seq.active`` is high, ``i_hold`` is low, ``i_reader_failed[r]`` is
+low, and the servo gate carried with the word being added in is low. Otherwise
+the accumulator keeps its value. A word presented in or before the cycle of the
+last reset or clear does not exist for the loops, so the first update after a
+clear is made by the first word presented after it. Both loops keep their state
+from one sector to the next and are reset only by ``i_rst_n`` and ``i_clear``.
+The zone fields are read in the cycle in which they are used, and both delays
+of word a in cycle a + 3.
+
+Interpolator
+------------
+
+The interpolator delays reader r by D + 1 + f/16 bits, where D = ``delay_int[r]``
+(0 to 15) and f = ``delay_frac[r]`` (0 to 15). The constant 1 is common to the
+readers. Output lane i of the word from ADC word a is sample n = 4a + i:
+
+    y[n] = sat((c[f][0] v[n − D] + c[f][1] v[n − D − 1] + c[f][2] v[n − D − 2] + c[f][3] v[n − D − 3] + 128) >>> 8, 10)
+
+The coefficients are third-order Lagrange interpolation at a delay of 1 + f/16
+taps, rounded to 8 fraction bits, with the largest rounding error adjusted so
+that every row sums to 256. Samples v of words presented in or before the cycle
+of the last reset or clear are 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - f
+     - c[f][0]
+     - c[f][1]
+     - c[f][2]
+     - c[f][3]
+   * - 0
+     - 0
+     - 256
+     - 0
+     - 0
+   * - 1
+     - −5
+     - 247
+     - 17
+     - −3
+   * - 2
+     - −9
+     - 236
+     - 34
+     - −5
+   * - 3
+     - −12
+     - 224
+     - 52
+     - −8
+   * - 4
+     - −14
+     - 210
+     - 70
+     - −10
+   * - 5
+     - −16
+     - 195
+     - 89
+     - −12
+   * - 6
+     - −16
+     - 179
+     - 107
+     - −14
+   * - 7
+     - −17
+     - 162
+     - 126
+     - −15
+   * - 8
+     - −16
+     - 144
+     - 144
+     - −16
+   * - 9
+     - −15
+     - 126
+     - 162
+     - −17
+   * - 10
+     - −14
+     - 107
+     - 179
+     - −16
+   * - 11
+     - −12
+     - 89
+     - 195
+     - −16
+   * - 12
+     - −10
+     - 70
+     - 210
+     - −14
+   * - 13
+     - −8
+     - 52
+     - 224
+     - −12
+   * - 14
+     - −5
+     - 34
+     - 236
+     - −9
+   * - 15
+     - −3
+     - 17
+     - 247
+     - −5
+
+A failed reader keeps its loops on hold but its samples still pass through the
+lane, because the equalizer's two-reader seeds give it zero weight.

@@ -1,0 +1,256 @@
+Sync and sector sequencer
+=========================
+
+``sbr_sync`` turns the read gate and the equalizer outputs into sectors. It pops
+the prepared command when read gate rises, looks for the 2T preamble and then
+for the sync mark on the tentative decisions of every detected track, and once
+the mark is found writes the sector's equalized samples into the sample buffer,
+from 32 steps before the data to 32 steps after it. It also produces the
+``seq_t`` state that the other sample-path units follow, the sector start and
+end records, and the error events.
+
+Everything here works on eq words (see :doc:`sample_path`). The unit evaluates
+eq word c in cycle c + 3, the *sequencer stage*, and a word's effect on
+``o_seq`` and ``o_zone`` is visible in cycle c + 4. The gate values paired with
+eq word c are ``i_read_gate`` and ``i_servo_gate`` delayed by 21 cycles, and
+``i_lock_lost`` is taken from cycle c. ``i_eq_valid`` is not used, because a
+word can only be dropped under servo gate, which the delayed servo gate already
+covers. The write stage handles eq word c in
+cycle c + 15 and its outputs appear in cycle c + 16.
+
+Sector flow
+-----------
+
+A sector goes through these phases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Phase
+     - What happens
+   * - Idle
+     - Waiting for a read-gate rise, an eq word x whose delayed read gate is
+       high after a word whose delayed read gate was low. The delay line is
+       reset to low, so a gate that is already high after reset counts as a
+       rise once it has passed the delay.
+   * - Pop
+     - In cycle x + 3, if ``i_ctrl.enable`` is high and ``i_drain`` is low,
+       the rise pops the command. With ``i_cmd_valid`` high, ``o_cmd_pop`` is
+       high in that cycle and the command, its zone, its slot and
+       ``i_ctrl.epoch`` are captured. With ``i_cmd_valid`` low, the sector is
+       ignored, ``o_ev_cmd_empty`` is high in cycle x + 4 and the unit stays
+       idle. With ``enable`` low or during a drain the rise is ignored.
+   * - Preamble search
+     - From eq word x + 2 on, each detected track runs its preamble detector.
+   * - Mark search
+     - From the word after the first detection, each track whose own
+       preamble has been detected looks for the mark, inside the window.
+   * - Data
+     - Once the mark is found, steps are counted and the writer stores
+       steps 32 to ``STEP_BIAS`` + L + 31.
+   * - End
+     - One end token per popped sector. The writer turns it into the end
+       record.
+
+The number of detected tracks is 1, 2 or 3 for ``MODE_ONE``, ``MODE_TWO`` and
+``MODE_THREE`` (the unused code 3 counts as three). Only detected tracks take
+part in detection, and the bits of the other tracks in ``sync_miss`` are 0.
+
+Preamble detection
+------------------
+
+The preamble is the 2T pattern 1100 repeated, so every bit differs from the bit
+two steps earlier. For each track t we count the run of such bits on its
+decisions d[k] (``i_eq_decision``, a step k being 4c + i for lane i of eq word
+c):
+
+* run[k] = run[k − 1] + 1, saturating at 63, if d[k] differs from d[k − 2],
+  and 0 otherwise.
+* run is 0 before lane 0 of eq word x + 2. Decisions of earlier words still
+  serve as d[k − 1] and d[k − 2].
+
+Track t is detected in the first word that has a lane with run ≥ 32. The
+first word in which any detected track is detected is word d. ``seq.preamble``
+rises in cycle d + 4.
+
+Mark search
+-----------
+
+The mark has ``sync_len`` bits (1 to 32). Its first bit on the medium is
+``sync_pattern[sync_len − 1]`` and its last bit ``sync_pattern[0]``. Track t
+*matches* at step k when
+
+    sum over j = 0 .. sync_len − 1 of (d[k − j] XOR sync_pattern[j]) ≤ sync_tolerance
+
+where j stops at 31. A ``sync_len`` above 32 acts as 32 here and in the known
+bits below, and a ``sync_len`` of 0 matches everywhere. Track t is searched in
+eq word c when t was detected in a word before c and d < c ≤ d + N, with
+N = (``preamble_len`` + ``sync_window``) >> 2.
+
+The mark is found in the first searched word s that has a match. The position
+comes from the lowest track with a match in word s, at its lowest matching lane
+l. A detected track is flagged in ``sync_miss`` unless it matches at lane l of
+word s. Matches after word s are ignored. The mark's last bit is step 63
+(``STEP_BIAS`` − 1), so lane i of eq word c carries step
+63 − l + 4 (c − s) + i. ``sync_offset`` is 4 (s − d) + l, saturating at 4095.
+
+For example, with ``sync_len`` 16 and tolerance 2 in two-track mode, if T1
+matches at lane 1 and T0 at lane 3 of the same word, then T0 sets the position
+at lane 3, and T1 is flagged as a miss because it does not match at lane 3.
+
+Start record
+------------
+
+The start record is sent in cycle s + 8, the cycle before the first write.
+Every end record follows the start record of its sector, so a sector that
+never found its mark still gets one, in cycle z + 15 (z is its end word, see
+below), with ``var_sync``, ``nbr_in_time`` and ``edge_bits`` zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``slot``, ``cmd``, ``epoch``
+     - As captured at the pop.
+   * - ``target_own``, ``target_iti``
+     - From the captured zone.
+   * - ``var_sync``
+     - ``i_eq_var`` in cycle s.
+   * - ``nbr_in_time``
+     - ``cmd.nbr_enable`` AND ``i_nbr_complete[slot]``, sampled in cycle
+       s + 3.
+   * - ``edge_bits.pre[i]``
+     - The known bit at step 30 + i, i = 0 to 33.
+   * - ``edge_bits.post[i]``
+     - The known bit at step ``STEP_BIAS`` + L + i, i = 0 to 31.
+
+The known bits come from the sector format. Step 63 − j holds
+``sync_pattern[j]`` for j < ``sync_len``. Every other step outside the data
+holds the 2T pattern continued from the first preamble bit through the mark and
+the data: with p = (step + ``sync_len`` + ``preamble_len``) mod 4, the bit is 1
+for p = 0 or 1 and 0 for p = 2 or 3. For example, with ``preamble_len`` 160
+and ``sync_len`` 16, step 47 (the bit just before the mark) has p = 3 and is 0,
+and the first postamble bit has p = 0 and is 1.
+
+Buffer writes
+-------------
+
+The writer stores four steps a cycle, step numbers 32 + 4m for
+m = 0 to (L + 64)/4 − 1, with no gap. Write m is sent in cycle s + 9 + m and
+takes its samples from eq words s − 8 + m and s − 7 + m. Lane j of the write is
+step 32 + 4m + j, which is lane (j + 1 + l) mod 4 of eq word
+s − 8 + m + ((j + 1 + l) div 4). ``erase`` bits are rotated the same way from
+``i_erase``, whose lane i in cycle y belongs to eq word y − 15. Samples of all
+three tracks are written in every mode.
+
+Sector end
+----------
+
+Every popped sector ends with exactly one end token at an eq word z, and the end
+record is sent in cycle z + 16. The end word is the first of these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Condition in eq word c (from word x + 1 on)
+     - End word
+     - Status
+   * - Mark found and c is the word after the one holding step
+       ``STEP_BIAS`` + L + 31
+     - c
+     - Normal end
+   * - Delayed servo gate high
+     - c
+     - ``abort_servo``
+   * - ``i_lock_lost`` high
+     - c
+     - ``abort_lock``
+   * - Delayed read gate low, mark found
+     - c
+     - ``abort_read_gate``
+   * - Delayed read gate low, mark not found
+     - c
+     - ``sync_fail``
+   * - Mark not found in words up to d + N
+     - d + N + 1
+     - ``sync_fail``
+
+A normal sector's conditions are checked through the word holding its last
+postamble step, so read gate must stay high through the ADC word that carries
+that step. When several conditions hold in one word, all their status bits are
+set. A mark found in the same word as an abort condition is not taken.
+
+No write is made in or after cycle z + 16, so an abort keeps every write sent
+before it, and a write is never split. A sector that never found its mark
+makes no write.
+
+A buffer overflow ends a sector that found its mark from the writer. If
+``i_buf_overflow`` is high in a cycle y from the start record's cycle up to the
+cycle before the end record, no write is sent after cycle y, the end record is sent in cycle y + 1
+with ``abort_overflow``, and the sector's later end token is dropped. The
+sequencer has not finished the sector at that point, so such a record carries
+only ``abort_overflow`` of the status bits, and ``var_end`` and ``mse`` are
+zero. If the overflow falls in the cycle before the end token's own record, the
+record is the token's with ``abort_overflow`` added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - End field
+     - Value
+   * - ``slot``
+     - The captured slot.
+   * - ``end_step``
+     - 32 + 4 × (number of writes), one past the last step written. A normal
+       sector ends at ``STEP_BIAS`` + L + 32, a sector without writes at 32.
+   * - ``sync_fail``, ``abort_*``
+     - As above.
+   * - ``var_end``, ``mse``
+     - ``i_eq_var`` and ``i_eq_mse`` in the cycle of the eq word holding step
+       ``STEP_BIAS`` + L − 1, or in the cycle of the end word if the sector
+       ends before it.
+   * - ``sync_miss``, ``sync_offset``
+     - As found, 0 if the mark was not found.
+   * - ``reader_failed``
+     - ``i_reader_failed`` in the cycle before the end record.
+   * - ``erased_steps``
+     - The number of written steps with their erase bit set, saturating at
+       65535.
+   * - ``defect_events``
+     - The number of cycles from the start record's cycle up to the cycle
+       before the end record with ``i_defect_event`` high, saturating at 255.
+       It is 0 for a sector that never found its mark, and
+       ``i_buf_overflow`` is ignored for such a sector.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - Pulse
+   * - ``o_ev_cmd_empty``
+     - Cycle x + 4 of a rise that found no command.
+   * - ``o_ev_sync_fail``
+     - With an end record that has ``sync_fail``.
+   * - ``o_ev_abort``
+     - With an end record that has any ``abort_*`` bit (overflow included).
+   * - ``o_ev_overflow``
+     - With an end record that has ``abort_overflow``.
+
+Drain and clear
+---------------
+
+From the cycle after ``i_drain`` is first seen high, the unit sends no pop,
+write, record or event, drops the sector in progress without an end record and
+holds ``o_drained`` high. Every consumer of the records is cleared by the
+``i_clear`` that follows, so nothing waits for the dropped record. ``i_clear``
+returns the unit to its reset state. Reset values are zero throughout, including
+``o_zone``.

@@ -1,0 +1,162 @@
+"""Front-end unit testbench: sbr_frontend against a cycle model written from doc/frontend.rst."""
+
+import numpy as np
+import pytest
+
+from conftest import run_sim, verilator_build
+
+SOURCES = ["rtl/sbr_frontend.f", "dv/units/frontend/sbr_frontend_tb.sv"]
+READERS = 3
+LANES = 4
+LATENCY = 7
+RESET_CYCLES = 4
+
+COEF = [
+    [0, 256, 0, 0], [-5, 247, 17, -3], [-9, 236, 34, -5], [-12, 224, 52, -8],
+    [-14, 210, 70, -10], [-16, 195, 89, -12], [-16, 179, 107, -14], [-17, 162, 126, -15],
+    [-16, 144, 144, -16], [-15, 126, 162, -17], [-14, 107, 179, -16], [-12, 89, 195, -16],
+    [-10, 70, 210, -14], [-8, 52, 224, -12], [-5, 34, 236, -9], [-3, 17, 247, -5],
+]
+
+
+@pytest.fixture(scope="module")
+def frontend():
+    return verilator_build("front/frontend", SOURCES, "sbr_frontend_tb")
+
+
+def sat(value, bits):
+    low, high = -(1 << (bits - 1)), (1 << (bits - 1)) - 1
+    return min(max(value, low), high)
+
+
+def make_stimulus(rng, cycles, zone):
+    """Per-cycle inputs: a 2T-like signal with offset, noise, rails and gaps."""
+    rst = np.ones(cycles, dtype=int)
+    rst[:RESET_CYCLES] = 0
+    servo = np.zeros(cycles, dtype=int)
+    for start in rng.integers(200, cycles - 50, size=3):
+        servo[start:start + rng.integers(3, 20)] = 1
+    active = np.zeros(cycles, dtype=int)
+    active[20:] = 1
+    for start in rng.integers(100, cycles - 100, size=4):
+        active[start:start + rng.integers(5, 40)] = 0
+    data = np.zeros(cycles, dtype=int)
+    data[cycles // 3:] = 1
+    hold = (rng.random(cycles) < 0.03).astype(int)
+    failed = np.zeros(cycles, dtype=int)
+    failed[cycles // 2:cycles // 2 + 300] = 1 << int(rng.integers(0, READERS))
+    steps = np.arange(cycles * LANES)
+    adc = np.zeros((cycles, READERS, LANES), dtype=int)
+    for reader in range(READERS):
+        wave = rng.uniform(15, 45) * np.sin(np.pi / 2 * steps + rng.uniform(0, 2 * np.pi))
+        wave += rng.uniform(-12, 12) + rng.normal(0, 3, size=steps.size)
+        for start in rng.integers(0, steps.size - 40, size=5):
+            wave[start:start + 30] += 60
+        adc[:, reader, :] = np.clip(np.round(wave), -64, 63).astype(int).reshape(cycles, LANES)
+    return dict(rst=rst, servo=servo, active=active, data=data, hold=hold,
+                failed=failed, adc=adc, zone=zone)
+
+
+def write_stimulus(path, stim):
+    zone = stim["zone"]
+    values = [zone["dc_shift"], zone["agc_shift"], zone["agc_target"]]
+    values += zone["delay_int"] + zone["delay_frac"]
+    lines = ["zone " + " ".join(str(v) for v in values)]
+    for cycle in range(len(stim["rst"])):
+        fields = [stim["rst"][cycle], 0, stim["servo"][cycle], stim["active"][cycle],
+                  stim["data"][cycle], stim["hold"][cycle], stim["failed"][cycle]]
+        fields += list(stim["adc"][cycle].reshape(-1))
+        lines.append("cycle " + " ".join(str(int(v)) for v in fields))
+    path.write_text("\n".join(lines) + "\n")
+
+
+def model(stim):
+    """Samples, clip flags and valid per cycle. Words before reset ends are zero."""
+    zone = stim["zone"]
+    cycles = len(stim["rst"])
+    first = RESET_CYCLES
+    samples = np.zeros((cycles, READERS, LANES), dtype=int)
+    clips = np.zeros((cycles, READERS, LANES), dtype=int)
+    valid = np.zeros(cycles, dtype=int)
+    for cycle in range(first + LATENCY, cycles):
+        valid[cycle] = 1 - stim["servo"][cycle - LATENCY]
+    for reader in range(READERS):
+        # dc_acc[t] and gain_acc[t] are the values standing in cycle t
+        dc_acc = np.zeros(cycles + 8, dtype=np.int64)
+        gain_acc = np.full(cycles + 8, 1 << 20, dtype=np.int64)
+        scaled = np.zeros((cycles, LANES), dtype=np.int64)
+        corrected = {}
+
+        def enabled(cycle):
+            return (stim["active"][cycle] and not stim["hold"][cycle]
+                    and not (stim["failed"][cycle] >> reader) & 1)
+
+        for cycle in range(cycles):
+            dc_acc[cycle + 1] = dc_acc[cycle]
+            gain_acc[cycle + 1] = gain_acc[cycle]
+            word = cycle - 3
+            if word >= first and enabled(cycle) and not stim["servo"][word]:
+                step = (sum(corrected[word]) * 256) >> zone["dc_shift"]
+                dc_acc[cycle + 1] = sat(int(dc_acc[cycle]) + step, 21)
+            word = cycle - 6
+            if word >= first and enabled(cycle) and not stim["servo"][word]:
+                error = 4 * zone["agc_target"] - sum(abs(int(v)) for v in scaled[word])
+                shift = zone["agc_shift"] if stim["data"][cycle] else max(zone["agc_shift"] - 2, 0)
+                gain_acc[cycle + 1] = min(max(int(gain_acc[cycle]) + ((error * 1024) >> shift), 0),
+                                          (1 << 24) - 1)
+            word = cycle - 1
+            if word >= first:
+                offset = int(dc_acc[word + 1]) >> 8
+                corrected[word] = [32 * int(x) - offset for x in stim["adc"][word, reader]]
+                gain = int(gain_acc[word + 2]) >> 10
+                scaled[word] = [sat((u * gain + 2048) >> 12, 12) for u in corrected[word]]
+        flat = scaled.reshape(-1)
+        coef = COEF[zone["delay_frac"][reader]]
+        delay = zone["delay_int"][reader]
+        for word in range(first, cycles - LATENCY):
+            for lane in range(LANES):
+                n = LANES * word + lane
+                acc = sum(coef[tap] * (int(flat[n - delay - tap]) if n - delay - tap >= 0 else 0)
+                          for tap in range(4))
+                samples[word + LATENCY, reader, lane] = sat((acc + 128) >> 8, 10)
+                clips[word + LATENCY, reader, lane] = int(stim["adc"][word, reader, lane]
+                                                          in (-64, 63))
+    return samples, clips, valid
+
+
+def parse(path):
+    rows = [list(map(int, line.split())) for line in path.read_text().splitlines()]
+    valid = np.array([row[1] for row in rows])
+    clips = np.array([[[(row[2] >> (4 * reader + lane)) & 1 for lane in range(LANES)]
+                       for reader in range(READERS)] for row in rows])
+    samples = np.array([row[3:] for row in rows]).reshape(len(rows), READERS, LANES)
+    return samples, clips, valid
+
+
+ZONES = {
+    "aligned": dict(dc_shift=8, agc_shift=6, agc_target=256, delay_int=[0, 0, 0],
+                    delay_frac=[0, 0, 0]),
+    "delays": dict(dc_shift=10, agc_shift=7, agc_target=300, delay_int=[15, 3, 7],
+                   delay_frac=[5, 8, 15]),
+    "fast": dict(dc_shift=2, agc_shift=0, agc_target=480, delay_int=[1, 9, 0],
+                 delay_frac=[1, 12, 3]),
+}
+
+
+@pytest.mark.parametrize("name", sorted(ZONES))
+def test_frontend_unit(frontend, tmp_path, name):
+    rng = np.random.default_rng(sorted(ZONES).index(name) + 11)
+    stim = make_stimulus(rng, 3000, ZONES[name])
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    write_stimulus(stim_path, stim)
+    run_sim(frontend, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    got_samples, got_clips, got_valid = parse(out_path)
+    want_samples, want_clips, want_valid = model(stim)
+    start = RESET_CYCLES + LATENCY
+    assert np.array_equal(got_valid[start:], want_valid[start:])
+    assert np.array_equal(got_clips[start:], want_clips[start:])
+    mismatch = np.argwhere(got_samples[start:] != want_samples[start:])
+    assert mismatch.size == 0, f"first sample mismatch at cycle {mismatch[0][0] + start}"
+    # The AGC must have acted: the output is neither flat nor at the rails
+    assert 50 < np.mean(np.abs(got_samples[-500:])) < 500

@@ -1,0 +1,471 @@
+"""Sync unit testbench: sbr_sync against a word model written from doc/sync.rst."""
+
+import numpy as np
+import pytest
+
+from conftest import run_sim, verilator_build
+
+SOURCES = ["rtl/sbr_sync.f", "dv/units/sync/sbr_sync_tb.sv"]
+TRACKS = 3
+LANES = 4
+GATE_DELAY = 21
+RESET_CYCLES = 4
+STEP_BIAS = 64
+
+
+@pytest.fixture(scope="module")
+def sync():
+    return verilator_build("front/sync", SOURCES, "sbr_sync_tb")
+
+
+class Scenario:
+    """Per-cycle port values of a run, built sector by sector in eq words."""
+
+    def __init__(self, rng, cycles):
+        self.rng = rng
+        self.cycles = cycles
+        self.bits = rng.integers(0, 2, size=(TRACKS, cycles * LANES))
+        self.word_gate = np.zeros(cycles + GATE_DELAY, dtype=int)
+        self.word_servo = np.zeros(cycles + GATE_DELAY, dtype=int)
+        self.lock = np.zeros(cycles, dtype=int)
+        self.nbr = rng.integers(0, 16, size=cycles)
+        self.overflow = np.zeros(cycles, dtype=int)
+        self.failed = np.zeros(cycles, dtype=int)
+        self.failed[cycles // 2:] = 2
+        self.defect = (rng.random(cycles) < 0.05).astype(int)
+        self.erase = rng.integers(0, 16, size=cycles) * (rng.random(cycles) < 0.2)
+        self.var = rng.integers(0, 1 << 16, size=(cycles, TRACKS))
+        self.mse = rng.integers(0, 1 << 16, size=(cycles, TRACKS))
+        self.samples = rng.integers(-256, 256, size=(cycles, TRACKS, LANES))
+        self.enable = np.ones(cycles, dtype=int)
+        self.clear = np.zeros(cycles, dtype=int)
+        self.drain = np.zeros(cycles, dtype=int)
+        self.epoch = np.full(cycles, 2, dtype=int)
+        self.commands = []
+        self.next_tag = 1
+
+    def sector(self, word, mode, length, preamble, pattern, sync_len, tolerance, window,
+               slot=0, nbr_enable=1, mark_errors=(0, 0, 0), mark_offset=(0, 0, 0),
+               gate_fall=None, command=True, post_extra=24, tag=None):
+        """Write one sector whose read gate rises at eq word `word`. Returns its end word."""
+        start = LANES * word + 40
+        mark_bits = [(pattern >> (sync_len - 1 - j)) & 1 for j in range(sync_len)]
+        for track in range(TRACKS):
+            first_mark = start + preamble + mark_offset[track]
+            for k in range(start, first_mark):
+                self.bits[track, k] = 1 if (k - start) % 4 < 2 else 0
+            mark = list(mark_bits)
+            for position in self.rng.choice(sync_len, size=mark_errors[track], replace=False):
+                mark[position] ^= 1
+            self.bits[track, first_mark:first_mark + sync_len] = mark
+            data_start = start + preamble + sync_len
+            tail = data_start + length
+            for k in range(tail, tail + 32 + post_extra):
+                self.bits[track, k] = 1 if (k - start) % 4 < 2 else 0
+        end_word = (start + preamble + sync_len + length + 32 + post_extra) // LANES + 1
+        fall = gate_fall if gate_fall is not None else end_word
+        self.word_gate[word:fall] = 1
+        if command:
+            self.commands.append((LANES * word // LANES - 30, dict(
+                slot=slot, tag=tag if tag is not None else self.next_tag, mode=mode, length=length, nbr_enable=nbr_enable,
+                preamble=preamble, sync_len=sync_len, pattern=pattern, tolerance=tolerance,
+                window=window)))
+            self.next_tag += 1
+        return fall
+
+    def port_gate(self, cycle):
+        return int(self.word_gate[cycle + GATE_DELAY])
+
+    def port_servo(self, cycle):
+        return int(self.word_servo[cycle + GATE_DELAY])
+
+    def decision_mask(self, cycle):
+        mask = 0
+        for track in range(TRACKS):
+            for lane in range(LANES):
+                mask |= int(self.bits[track, LANES * cycle + lane]) << (LANES * track + lane)
+        return mask
+
+    def write(self, path):
+        lines = []
+        pending = sorted(self.commands, key=lambda item: item[0])
+        for cycle in range(self.cycles):
+            while pending and pending[0][0] <= cycle:
+                _, cmd = pending.pop(0)
+                lines.append("command " + " ".join(str(cmd[key]) for key in (
+                    "slot", "tag", "mode", "length", "nbr_enable", "preamble", "sync_len",
+                    "pattern", "tolerance", "window")))
+            rst = int(cycle >= RESET_CYCLES)
+            fields = [rst, self.clear[cycle], self.drain[cycle], self.enable[cycle],
+                      self.epoch[cycle], self.port_gate(cycle),
+                      self.port_servo(cycle), self.lock[cycle], self.nbr[cycle],
+                      self.overflow[cycle], self.failed[cycle], self.defect[cycle],
+                      self.erase[cycle], self.decision_mask(cycle)]
+            fields += list(self.var[cycle]) + list(self.mse[cycle])
+            fields += list(self.samples[cycle].reshape(-1))
+            lines.append("cycle " + " ".join(str(int(v)) for v in fields))
+        path.write_text("\n".join(lines) + "\n")
+
+
+def known_bit(step, sync_len, preamble_len, pattern):
+    if STEP_BIAS - sync_len <= step < STEP_BIAS:
+        return (pattern >> (STEP_BIAS - 1 - step)) & 1
+    return 1 if (step + sync_len + preamble_len) % 4 < 2 else 0
+
+
+def model(scn):
+    """Expected outputs from the port values, following doc/sync.rst."""
+    cycles = scn.cycles
+    queue = sorted(scn.commands, key=lambda item: item[0])
+    gate = lambda c: scn.word_gate[c] if c >= 0 else 0
+    servo = lambda c: scn.word_servo[c] if c >= 0 else 0
+    bit = lambda track, k: int(scn.bits[track, k])
+    seq = {key: np.zeros(cycles + 40, dtype=int) for key in (
+        "pop", "active", "mode", "slot", "preamble", "data", "sync_pulse", "end_pulse",
+        "nbr_use", "step", "ev_cmd_empty", "ev_sync_fail", "ev_abort", "ev_overflow")}
+    starts, ends, writes = [], [], []
+    state = "idle"
+    sector = None
+    mode = slot = 0
+    for c in range(0, cycles - 3):
+        y = c + 3
+        if y < RESET_CYCLES + GATE_DELAY:
+            continue
+        if state == "idle":
+            if gate(c) and not gate(c - 1) and scn.enable[y]:
+                ready = [item for item in queue if item[0] <= y]
+                if ready:
+                    cmd = ready[0][1]
+                    queue.remove(ready[0])
+                    seq["pop"][y] = 1
+                    sector = dict(cmd=cmd, x=c, epoch=scn.epoch[y], runs=[0] * TRACKS,
+                                  detected=[0] * TRACKS, d=None, s=None, lane=None,
+                                  miss=[0] * TRACKS, captured=None)
+                    mode, slot = cmd["mode"], cmd["slot"]
+                    state = "pre"
+                else:
+                    seq["ev_cmd_empty"][y + 1] = 1
+            continue
+        cmd = sector["cmd"]
+        mask = [1, 1 if cmd["mode"] >= 1 else 0, 1 if cmd["mode"] >= 2 else 0]
+        length = cmd["length"]
+        q = min(cmd["sync_len"], 32)
+        # Preamble runs from word x + 2 on
+        detect = [0] * TRACKS
+        if c >= sector["x"] + 2:
+            for track in range(TRACKS):
+                for lane in range(LANES):
+                    k = LANES * c + lane
+                    if bit(track, k) != bit(track, k - 2):
+                        sector["runs"][track] = min(sector["runs"][track] + 1, 63)
+                    else:
+                        sector["runs"][track] = 0
+                    if sector["runs"][track] >= 32:
+                        detect[track] = 1
+        word_step = None
+        if state == "data":
+            word_step = STEP_BIAS - 1 - sector["lane"] + LANES * (c - sector["s"])
+        end = None
+        if state == "data" and word_step >= STEP_BIAS + length + 32:
+            end = dict()
+        elif not gate(c) or servo(c) or scn.lock[c]:
+            end = dict(abort_servo=servo(c), abort_lock=scn.lock[c])
+            if not gate(c):
+                end["abort_read_gate" if state == "data" else "sync_fail"] = 1
+        elif state == "search" and c - sector["d"] > (cmd["preamble"] + cmd["window"]) >> 2:
+            end = dict(sync_fail=1)
+        elif state == "search":
+            searched = [sector["detected"][t] and mask[t] for t in range(TRACKS)]
+            hits = []
+            for track in range(TRACKS):
+                row = []
+                for lane in range(LANES):
+                    k = LANES * c + lane
+                    wrong = sum(bit(track, k - j) ^ ((cmd["pattern"] >> j) & 1) for j in range(q))
+                    row.append(int(searched[track] and wrong <= cmd["tolerance"]))
+                hits.append(row)
+            owner = next((t for t in range(TRACKS) if any(hits[t])), None)
+            if owner is not None:
+                lane = hits[owner].index(1)
+                sector.update(s=c, lane=lane)
+                sector["miss"] = [int(mask[t] and not hits[t][lane]) for t in range(TRACKS)]
+                sector["offset"] = min(LANES * (c - sector["d"]) + lane, 4095)
+                sector["nbr_in_time"] = int(cmd["nbr_enable"] and (scn.nbr[y] >> cmd["slot"]) & 1)
+                sector["var_sync"] = list(scn.var[c])
+                state = "data"
+            else:
+                sector["detected"] = [sector["detected"][t] or (detect[t] and mask[t])
+                                      for t in range(TRACKS)]
+        elif state == "pre":
+            if any(detect[t] and mask[t] for t in range(TRACKS)):
+                sector["d"] = c
+                sector["detected"] = [int(detect[t] and mask[t]) for t in range(TRACKS)]
+                state = "search"
+        if end is None and state == "data" and word_step is not None:
+            last = STEP_BIAS + length - 1
+            if word_step <= last < word_step + LANES:
+                sector["captured"] = (list(scn.var[c]), list(scn.mse[c]))
+        if end is None:
+            continue
+        # End word z = c
+        z = c
+        x = sector["x"]
+        synced = sector["s"] is not None
+        for cycle in range(x + 4, z + 4):
+            seq["active"][cycle] = 1
+        seq["end_pulse"][z + 4] = 1
+        for cycle in range(x + 4, cycles + 40):
+            seq["mode"][cycle], seq["slot"][cycle] = cmd["mode"], cmd["slot"]
+        if sector["d"] is not None:
+            stop = sector["s"] + 4 if synced else z + 4
+            seq["preamble"][sector["d"] + 4:stop] = 1
+        record = dict(slot=cmd["slot"], sync_fail=end.get("sync_fail", 0),
+                      abort_lock=end.get("abort_lock", 0), abort_servo=end.get("abort_servo", 0),
+                      abort_overflow=0, abort_read_gate=end.get("abort_read_gate", 0))
+        var_end, mse_end = sector["captured"] or (list(scn.var[z]), list(scn.mse[z]))
+        record.update(var=var_end, mse=mse_end, miss=0, offset=0)
+        end_cycle = z + 16
+        nwrites = 0
+        erased = 0
+        events = 0
+        if synced:
+            s, lane = sector["s"], sector["lane"]
+            seq["sync_pulse"][s + 4] = 1
+            for cycle in range(s + 4, z + 4):
+                seq["step"][cycle] = 135 - lane + LANES * (cycle - s - 4)
+                seq["data"][cycle] = int(seq["step"][cycle] <= STEP_BIAS + length - 1)
+                seq["nbr_use"][cycle] = sector["nbr_in_time"]
+            record.update(miss=sum(b << t for t, b in enumerate(sector["miss"])),
+                          offset=sector["offset"])
+            edge_pre = sum(known_bit(30 + i, q, cmd["preamble"], cmd["pattern"]) << i
+                           for i in range(34))
+            edge_post = sum(known_bit(STEP_BIAS + length + i, q, cmd["preamble"], cmd["pattern"])
+                            << i for i in range(32))
+            starts.append((s + 8, cmd["slot"], cmd["tag"], sector["epoch"],
+                           sector["nbr_in_time"], *sector["var_sync"], edge_pre, edge_post))
+            overflow_at = next((cycle for cycle in range(s + 8, end_cycle)
+                                if scn.overflow[cycle]), None)
+            if overflow_at is not None:
+                end_cycle = overflow_at + 1
+                if overflow_at < z + 15:
+                    record.update(sync_fail=0, abort_lock=0, abort_servo=0, abort_read_gate=0,
+                                  var=[0] * 3, mse=[0] * 3)
+                    sector["swallow"] = True
+                record["abort_overflow"] = 1
+            total = length // 4 + 16
+            for m in range(total):
+                cycle = s + 9 + m
+                if cycle >= end_cycle:
+                    break
+                values, flags = [], 0
+                for j in range(LANES):
+                    source = j + 1 + lane
+                    word = s - 8 + m + source // 4
+                    flags |= ((int(scn.erase[word + 15]) >> (source % 4)) & 1) << j
+                    values.append([int(scn.samples[word, t, source % 4]) for t in range(TRACKS)])
+                samples = [values[j][t] for t in range(TRACKS) for j in range(LANES)]
+                writes.append((cycle, cmd["slot"], 32 + 4 * m, flags, *samples))
+                erased += bin(flags).count("1")
+                nwrites += 1
+            events = min(sum(int(scn.defect[cycle]) for cycle in range(s + 8, end_cycle)), 255)
+        else:
+            starts.append((z + 15, cmd["slot"], cmd["tag"], sector["epoch"], 0, 0, 0, 0, 0, 0))
+        record.update(end_step=32 + 4 * nwrites, erased=erased, events=events,
+                      failed=int(scn.failed[end_cycle - 1]))
+        ends.append((end_cycle, record["slot"], record["end_step"], record["sync_fail"],
+                     record["abort_lock"], record["abort_servo"], record["abort_overflow"],
+                     record["abort_read_gate"], *record["var"], *record["mse"], record["miss"],
+                     record["failed"], record["offset"], record["erased"], record["events"]))
+        seq["ev_sync_fail"][end_cycle] = record["sync_fail"]
+        seq["ev_abort"][end_cycle] = int(any(record[key] for key in (
+            "abort_lock", "abort_servo", "abort_overflow", "abort_read_gate")))
+        seq["ev_overflow"][end_cycle] = record["abort_overflow"]
+        state = "idle"
+    return seq, starts, ends, writes
+
+
+def parse(path):
+    seq_rows, starts, ends, writes = [], [], [], []
+    for line in path.read_text().splitlines():
+        kind, *values = line.split()
+        values = list(map(int, values))
+        {"seq": seq_rows, "start": starts, "end": ends, "write": writes}[kind].append(tuple(values))
+    return seq_rows, starts, ends, writes
+
+
+SEQ_FIELDS = ["pop", "active", "mode", "slot", "preamble", "data", "sync_pulse", "end_pulse",
+              "nbr_use", "seed_set", "step", "ev_cmd_empty", "ev_sync_fail", "ev_abort",
+              "ev_overflow", "drained"]
+
+
+def check(scn, out_path, low=RESET_CYCLES + GATE_DELAY + 4, high=None):
+    """Compare every output of the cycles low to high - 1 with the model of scn."""
+    seq_rows, starts, ends, writes = parse(out_path)
+    want_seq, want_starts, want_ends, want_writes = model(scn)
+    high = high if high is not None else scn.cycles - 20
+    inside = lambda items: [item for item in items if low <= item[0] < high]
+    assert inside(starts) == inside(want_starts)
+    assert inside(ends) == inside(want_ends)
+    got_writes, exp_writes = inside(writes), inside(want_writes)
+    for got, exp in zip(got_writes, exp_writes):
+        assert got == exp, f"write differs: got {got[:4]}, expected {exp[:4]}"
+    assert len(got_writes) == len(exp_writes)
+    for row in seq_rows:
+        cycle = row[0]
+        if cycle < low or cycle >= high:
+            continue
+        for index, name in enumerate(SEQ_FIELDS):
+            if name == "seed_set":
+                failed = int(scn.failed[cycle - 1])
+                want = 0 if failed == 0 else (failed & -failed).bit_length()
+            elif name == "drained":
+                want = 0
+            else:
+                want = want_seq[name][cycle]
+            assert row[1 + index] == want, f"seq.{name} in cycle {cycle}: {row[1 + index]} != {want}"
+    return want_starts, want_ends, want_writes
+
+
+def test_sectors_normal_and_errors(sync, tmp_path):
+    rng = np.random.default_rng(7)
+    scn = Scenario(rng, 2600)
+    pattern16 = 0xB38F
+    pattern24 = 0x5A3C9D
+    word = 60
+    # Clean one-track sector
+    word = scn.sector(word, mode=0, length=96, preamble=120, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=64, slot=1) + 5
+    # Two tracks: T0 with two mark errors, T1 mark one bit early (flagged)
+    word = scn.sector(word, mode=1, length=64, preamble=130, pattern=pattern24, sync_len=24,
+                      tolerance=2, window=80, slot=2, mark_errors=(2, 0, 0),
+                      mark_offset=(0, -1, 0)) + 3
+    # Three tracks: T0 misses, T1 sets the position
+    word = scn.sector(word, mode=2, length=128, preamble=140, pattern=pattern16, sync_len=16,
+                      tolerance=0, window=64, slot=3, mark_errors=(4, 0, 1)) + 7
+    # Sync fail: the mark is too damaged on the only track
+    word = scn.sector(word, mode=0, length=64, preamble=120, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=64, slot=0, mark_errors=(5, 5, 5)) + 6
+    # Read gate with no command
+    word = scn.sector(word, mode=0, length=64, preamble=120, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=64, command=False) + 6
+    # Loss of lock in the data
+    fall = scn.sector(word, mode=1, length=256, preamble=120, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=64, slot=1)
+    scn.lock[word + 70] = 1
+    word = fall + 4
+    # Servo gate inside the preamble
+    fall = scn.sector(word, mode=0, length=64, preamble=160, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=64, slot=2)
+    scn.word_servo[word + 12:word + 16] = 1
+    word = fall + 4
+    # Read gate falling in the postamble
+    scn.sector(word, mode=0, length=64, preamble=120, pattern=pattern24, sync_len=24,
+               tolerance=1, window=64, slot=3, gate_fall=word + (40 + 120 + 24 + 64 + 20) // 4)
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    scn.write(stim_path)
+    run_sim(sync, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    starts, ends, writes = check(scn, out_path)
+    outcome = [(e[3], e[4], e[5], e[6], e[7]) for e in ends]
+    # Every planned case must have happened: 3 good, fail, lock, servo, read gate
+    assert outcome.count((0, 0, 0, 0, 0)) == 3
+    assert (1, 0, 0, 0, 0) in outcome
+    assert (0, 1, 0, 0, 0) in outcome
+    assert (0, 0, 1, 0, 0) in outcome
+    assert (0, 0, 0, 0, 1) in outcome
+    assert len(starts) == len(ends) == 7
+    misses = [e[14] for e in ends]
+    assert 0b010 in misses, "T1 disagreement not flagged"
+    assert 0b101 in misses, "T0 and T2 misses not flagged"
+
+
+def test_overflow_and_back_to_back(sync, tmp_path):
+    rng = np.random.default_rng(21)
+    scn = Scenario(rng, 2000)
+    word = 60
+    ends_at = []
+    for index in range(4):
+        fall = scn.sector(word, mode=index % 3, length=64 + 32 * index, preamble=100,
+                          pattern=0x9D2B7, sync_len=20, tolerance=2, window=40, slot=index,
+                          post_extra=0)
+        ends_at.append(fall)
+        word = fall + 2
+    scn.overflow[ends_at[1] + 60] = 1
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    scn.write(stim_path)
+    run_sim(sync, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    starts, ends, writes = check(scn, out_path)
+    assert len(ends) == 4
+    assert sum(e[6] for e in ends) == 1, "overflow abort expected once"
+
+
+def test_drain_and_clear_mid_sector(sync, tmp_path):
+    def build(with_first):
+        scn = Scenario(np.random.default_rng(33), 1400)
+        if with_first:
+            scn.sector(60, mode=1, length=512, preamble=120, pattern=0xB38F, sync_len=16,
+                       tolerance=1, window=64, slot=2)
+        scn.sector(600, mode=0, length=128, preamble=120, pattern=0xC5A1, sync_len=16,
+                   tolerance=1, window=64, slot=1, tag=9)
+        return scn
+
+    scn = build(True)
+    drain_start, drain_end, clear_cycle = 170, 180, 181
+    scn.drain[drain_start:drain_end] = 1
+    scn.clear[clear_cycle:clear_cycle + 2] = 1
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    scn.write(stim_path)
+    run_sim(sync, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    seq_rows, starts, ends, writes = parse(out_path)
+    # Before the drain the run follows the model, writes included
+    check(scn, out_path, high=drain_start + 1)
+    assert any(w[0] <= drain_start for w in writes), "the drained sector never wrote"
+    # Nothing leaves during the drain and the clear, and drained follows i_drain
+    quiet = range(drain_start + 1, clear_cycle + 3)
+    assert not [item for item in starts + ends + writes if item[0] in quiet]
+    drained = {row[0]: row[-1] for row in seq_rows}
+    assert all(drained[c] == 1 for c in range(drain_start + 1, drain_end + 1))
+    assert all(drained[c] == 0 for c in range(drain_end + 1, drain_end + 40))
+    # After the clear, the next sector is exactly what it would be on its own
+    check(build(False), out_path, low=clear_cycle + 2 + GATE_DELAY + 8)
+    assert len([e for e in ends if e[0] > clear_cycle]) == 1
+
+
+@pytest.mark.parametrize("seed", [3, 4, 5])
+def test_random_sectors(sync, tmp_path, seed):
+    rng = np.random.default_rng(seed)
+    scn = Scenario(rng, 3000)
+    word = 60
+    while word < 600:
+        sync_len = int(rng.integers(8, 33))
+        length = 16 * int(rng.integers(1, 17))
+        preamble = int(rng.integers(80, 200))
+        fall = scn.sector(
+            word, mode=int(rng.integers(0, 3)), length=length, preamble=preamble,
+            pattern=int(rng.integers(0, 1 << sync_len)), sync_len=sync_len,
+            tolerance=int(rng.integers(0, 4)), window=sync_len + int(rng.integers(0, 80)),
+            slot=int(rng.integers(0, 4)), nbr_enable=int(rng.integers(0, 2)),
+            mark_errors=tuple(int(v) for v in rng.integers(0, 4, size=3)),
+            mark_offset=tuple(int(v) for v in rng.choice([0, 0, 0, -1, 1], size=3)),
+            command=bool(rng.random() < 0.9), post_extra=int(rng.integers(0, 40)))
+        span = fall - word
+        event = rng.random()
+        if event < 0.1:
+            scn.lock[word + int(rng.integers(1, span))] = 1
+        elif event < 0.2:
+            scn.word_servo[word + int(rng.integers(1, span))] = 1
+        elif event < 0.3:
+            fall = word + int(rng.integers(2, span))
+            scn.word_gate[fall:word + span] = 0
+        word = fall + int(rng.integers(1, 12))
+    for cycle in rng.integers(300, 2800, size=2):
+        scn.overflow[cycle] = 1
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    scn.write(stim_path)
+    run_sim(sync, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    starts, ends, writes = check(scn, out_path)
+    assert len(ends) >= 4
+    assert len(writes) > 30

@@ -1,0 +1,5 @@
+rtl/sbr_pkg.sv
+rtl/sbr_fifo.sv
+rtl/sbr_sync_detect.sv
+rtl/sbr_sync_writer.sv
+rtl/sbr_sync.sv
