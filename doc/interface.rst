@@ -114,8 +114,10 @@ can't drop TVALID:
 
 #. No new AXI requests are issued. Outstanding read data is accepted and
    discarded. Write bursts in progress finish with WSTRB zero.
-#. A held LLR beat is sent. If its packet is not complete, the beat is sent
-   with TLAST and the abort flag set.
+#. A held LLR beat is sent unchanged, because AXI4-Stream does not allow a
+   beat under TVALID to change. If that beat did not end its packet, one more
+   beat follows with zero data, TLAST, the abort flag and the final-packet
+   flag set.
 #. A-priori beats are accepted and discarded up to the next TLAST.
 #. The datapath clears, the epoch increments and the done bit is set.
 

@@ -49,6 +49,10 @@ package sbr_pkg;
   localparam int FREQ_W = 10;
   localparam int NUM_SEED_SETS = NUM_READERS + 1;
 
+  // Sample-path pipeline latencies in cycles, front end and equalizer
+  localparam int FE_LATENCY = 7;
+  localparam int EQ_LATENCY = 14;
+
   // Sector format and step numbering
   // Internal step indices are biased so that data bit 0 is step STEP_BIAS.
   // The buffer holds EDGE_STEPS before and after the data, and the known
@@ -156,6 +160,7 @@ package sbr_pkg;
     logic [TAG_W-1:0] tag;
     mode_e mode;
     logic [3:0] llr_scale;
+    logic release_hold;
   } retry_t;
 
   // Zone table entry as loaded for one sector
@@ -367,6 +372,7 @@ package sbr_pkg;
     logic end_pulse;
     logic nbr_use;
     logic [1:0] seed_set;
+    logic [STEP_W-1:0] step;
   } seq_t;
 
   // Per-step sideband from a BMU lane to its LLR lane

@@ -9,12 +9,20 @@ from pathlib import Path
 import pytest
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = ROOT / "build"
+# A mutant run points RTL_ROOT at a mutated copy of the repository's rtl/ tree.
+RTL_ROOT = Path(os.environ.get("SBR_RTL_ROOT", ROOT))
+BUILD = ROOT / "build" / os.environ.get("SBR_BUILD_TAG", "")
 JOBS = str(min(8, os.cpu_count() or 2))
 
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 _built = {}
+
+
+def _source(path):
+    """Repository path of a source, with rtl/ taken from RTL_ROOT."""
+    path = str(path)
+    return str((RTL_ROOT if path.startswith("rtl/") else ROOT) / path)
 
 
 def _expand_filelist(path):
@@ -24,11 +32,11 @@ def _expand_filelist(path):
         if not line:
             continue
         if line.startswith("-f "):
-            files += _expand_filelist(ROOT / line[3:].strip())
+            files += _expand_filelist(_source(line[3:].strip()))
         elif line.startswith("+") or line.startswith("-"):
             files.append(line)
         else:
-            files.append(str(ROOT / line))
+            files.append(_source(line))
     return files
 
 
@@ -47,9 +55,9 @@ def verilator_build(name, sources, top, defines=(), flags=()):
     args = []
     for src in sources:
         if str(src).endswith(".f"):
-            args += _expand_filelist(ROOT / src)
+            args += _expand_filelist(_source(src))
         else:
-            args.append(str(ROOT / src))
+            args.append(_source(src))
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-j", JOBS,
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
