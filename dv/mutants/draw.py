@@ -14,6 +14,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
+NOTE = "# Deliberate test bugs, each applied only to a copy of rtl/ by run.py\n"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
 # Fixed operator list, tried in order
@@ -96,7 +97,8 @@ def main():
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    lines = TABLE.read_text().splitlines() if TABLE.exists() else []
+    existing = [line for line in lines if not line.startswith("#")][1:]
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
     files = [ROOT / name for name in args.files]
     control, data = candidates(files)
@@ -110,6 +112,7 @@ def main():
             taken.add(key)
             rows.append((unit_of(path), key[0], number, kind, old, new))
     with TABLE.open("w") as handle:
+        handle.write(NOTE)
         handle.write(HEADER)
         for row in existing:
             handle.write(row + "\n")

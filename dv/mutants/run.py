@@ -17,7 +17,7 @@ TABLE = Path(__file__).with_name("mutants.tsv")
 
 
 def rows(selected):
-    lines = TABLE.read_text().splitlines()
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     fields = lines[0].split("\t")
     for line in lines[1:]:
         row = dict(zip(fields, line.split("\t")))
