@@ -35,7 +35,7 @@ test:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	yosys -q -l $(BUILD)/elab/yosys_small.log -p "read_slang -DSBR_SMALL -f $(FILELIST) --top $(TOP); script syn/elab_checks.ys"
+	yosys -q -l $(BUILD)/elab/yosys_small.log -s syn/elab_small.ys
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,18 @@
+"""Register block unit: APB rules, queues, preparer, counters, interrupts and soft reset."""
+
+import pytest
+
+from conftest import run_sim, verilator_build
+
+SOURCES = ["rtl/sbr_regs.f", "dv/units/regs/sbr_regs_tb.sv"]
+
+
+@pytest.fixture(scope="module")
+def binary():
+    return verilator_build("regs/regs_unit", SOURCES, "sbr_regs_tb")
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_regs(binary, seed):
+    result = run_sim(binary, [f"seed={seed}"], timeout=120)
+    assert "TB PASS" in result.stdout, result.stdout[-3000:]

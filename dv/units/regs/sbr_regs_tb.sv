@@ -1,0 +1,653 @@
+// Unit testbench of sbr_regs: APB rules, queues, preparer, counters, interrupts and soft reset
+module sbr_regs_tb
+  import sbr_pkg::*;
+;
+
+  localparam int ZONE_USED = 160;
+
+  // Register map of the interface document
+  localparam logic [15:0] CTRL = 16'h0000;
+  localparam logic [15:0] AXI_CFG = 16'h0004;
+  localparam logic [15:0] CAPTURE_ADDR_LO = 16'h0008;
+  localparam logic [15:0] CAPTURE_ADDR_HI = 16'h000C;
+  localparam logic [15:0] CAPTURE_BEATS = 16'h0010;
+  localparam logic [15:0] READER_FAIL = 16'h0014;
+  localparam logic [15:0] BLOCK_STATUS = 16'h0018;
+  localparam logic [15:0] IRQ_STATUS = 16'h0020;
+  localparam logic [15:0] IRQ_ENABLE = 16'h0024;
+  localparam logic [15:0] IRQ_CLEAR = 16'h0028;
+  localparam logic [15:0] CMD_WORD0 = 16'h0040;
+  localparam logic [15:0] CMD_PUSH = 16'h0050;
+  localparam logic [15:0] CMD_DROPPED = 16'h0054;
+  localparam logic [15:0] RETRY = 16'h0060;
+  localparam logic [15:0] STATUS_WORD0 = 16'h0080;
+  localparam logic [15:0] STATUS_POP = 16'h0098;
+  localparam logic [15:0] ERR_COUNT0 = 16'h00C0;
+  localparam logic [15:0] ZONE = 16'h2000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  int errors = 0;
+  int unsigned seed = 1;
+
+  logic [APB_ADDR_W-1:0] paddr = '0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [APB_DATA_W-1:0] pwdata = '0;
+  logic [APB_DATA_W/8-1:0] pstrb = '0;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  ctrl_t ctrl;
+  logic drain;
+  logic [NUM_DRAIN-1:0] drained = '0;
+  logic clear;
+  logic slot_free_valid = 1'b0;
+  logic [SLOT_W-1:0] slot_free = '0;
+  logic slot_take;
+  logic cmd_valid;
+  cmd_t cmd;
+  zone_cfg_t cmd_zone;
+  logic [SLOT_W-1:0] cmd_slot;
+  logic cmd_pop = 1'b0;
+  logic fetch_valid;
+  logic [SLOT_W-1:0] fetch_slot;
+  logic [AXI_ADDR_W-1:0] fetch_addr;
+  logic [STEP_W-1:0] fetch_len;
+  logic fetch_ready = 1'b0;
+  logic retry_valid;
+  retry_t retry;
+  logic retry_ready = 1'b0;
+  logic status_valid = 1'b0;
+  status_t status = '0;
+  logic status_ready;
+  logic [NUM_EVENTS-1:0] events = '0;
+  logic [NUM_READERS-1:0] reader_failed = '0;
+  logic irq;
+
+  sbr_regs u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_paddr          (paddr),
+      .i_psel           (psel),
+      .i_penable        (penable),
+      .i_pwrite         (pwrite),
+      .i_pwdata         (pwdata),
+      .i_pstrb          (pstrb),
+      .i_pprot          (3'b000),
+      .o_prdata         (prdata),
+      .o_pready         (pready),
+      .o_pslverr        (pslverr),
+      .o_ctrl           (ctrl),
+      .o_drain          (drain),
+      .i_drained        (drained),
+      .o_clear          (clear),
+      .i_slot_free_valid(slot_free_valid),
+      .i_slot_free      (slot_free),
+      .o_slot_take      (slot_take),
+      .o_cmd_valid      (cmd_valid),
+      .o_cmd            (cmd),
+      .o_cmd_zone       (cmd_zone),
+      .o_cmd_slot       (cmd_slot),
+      .i_cmd_pop        (cmd_pop),
+      .o_fetch_valid    (fetch_valid),
+      .o_fetch_slot     (fetch_slot),
+      .o_fetch_addr     (fetch_addr),
+      .o_fetch_len      (fetch_len),
+      .i_fetch_ready    (fetch_ready),
+      .o_retry_valid    (retry_valid),
+      .o_retry          (retry),
+      .i_retry_ready    (retry_ready),
+      .i_status_valid   (status_valid),
+      .i_status         (status),
+      .o_status_ready   (status_ready),
+      .i_events         (events),
+      .i_reader_failed  (reader_failed),
+      .o_irq            (irq)
+  );
+
+  task automatic fail(input string text);
+    errors++;
+    $display("TB ERROR at %0t: %s", $time, text);
+    if (errors > 20) $fatal(1, "TB FAIL too many errors");
+  endtask
+
+  // Drive and sample one time unit after a rising edge
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // APB access; returns the wait states seen
+  int last_waits;
+
+  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] data,
+                         input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = write ? data : '0;
+    pstrb   = write ? strb : '0;
+    step();
+    penable    = 1'b1;
+    last_waits = 0;
+    while (!pready) begin
+      step();
+      last_waits++;
+      if (last_waits > 400) begin
+        fail($sformatf("no PREADY for %h", addr));
+        break;
+      end
+    end
+    rdata = prdata;
+    error = pslverr;
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pstrb   = '0;
+  endtask
+
+  task automatic write(input logic [15:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb = 4'hF, input bit expect_error = 1'b0);
+    logic [31:0] unused;
+    bit error;
+    access (1'b1, addr, data, strb, unused, error);
+    if (error != expect_error) fail($sformatf("write %h: PSLVERR %0d", addr, error));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] want,
+                             input logic [31:0] mask = '1, input bit expect_error = 1'b0);
+    logic [31:0] data;
+    bit error;
+    access (1'b0, addr, '0, '0, data, error);
+    if (error != expect_error) fail($sformatf("read %h: PSLVERR %0d", addr, error));
+    if ((data & mask) != (want & mask)) begin
+      fail($sformatf("read %h: %h, expected %h under %h", addr, data, want, mask));
+    end
+  endtask
+
+  task automatic read(input logic [15:0] addr, output logic [31:0] data);
+    bit error;
+    access (1'b0, addr, '0, '0, data, error);
+  endtask
+
+  // Reset values, read and write masks, strobes and errors
+  task automatic check_registers();
+    expect_read(CTRL, 0);
+    if (last_waits != 1) fail($sformatf("%0d wait states, expected 1", last_waits));
+    expect_read(AXI_CFG, 32'h403);
+    expect_read(CAPTURE_ADDR_LO, 0);
+    expect_read(BLOCK_STATUS, 0);
+    expect_read(IRQ_STATUS, 0);
+    for (int e = 0; e < NUM_EVENTS; e++) expect_read(ERR_COUNT0 + 16'(4 * e), 0);
+
+    write(AXI_CFG, 32'hFFFF_FFFF);
+    expect_read(AXI_CFG, 32'hF7F);
+    if (ctrl.axi_cache != 4'hF || ctrl.axi_prot != 3'h7 || ctrl.nbr_outstanding != 4'hF) begin
+      fail("AXI_CFG fields in ctrl_t");
+    end
+    write(AXI_CFG, 32'h0000_0912, 4'b0010);
+    expect_read(AXI_CFG, 32'h97F);
+    write(CAPTURE_ADDR_LO, 32'hA5A5_1234, 4'b0101);
+    expect_read(CAPTURE_ADDR_LO, 32'h00A5_0034);
+    write(CAPTURE_ADDR_HI, 32'hFFFF_FF7E);
+    expect_read(CAPTURE_ADDR_HI, 32'h7E);
+    write(CAPTURE_BEATS, 32'h1234_5678);
+    expect_read(CAPTURE_BEATS, 32'h5678);
+    if (ctrl.capture_addr != 40'h7E_00A5_0034 || ctrl.capture_beats != 16'h5678) begin
+      fail("capture fields in ctrl_t");
+    end
+    write(CMD_WORD0, 32'hFFFF_FFFF);
+    expect_read(CMD_WORD0, 32'h0F73_37FF);
+    write(CMD_WORD0 + 4, 32'hFFFF_FFFF);
+    expect_read(CMD_WORD0 + 4, 32'h0000_FFFF);
+    write(CMD_WORD0 + 12, 32'hFFFF_FFFF);
+    expect_read(CMD_WORD0 + 12, 32'h0000_00FF);
+
+    // Errors
+    write(BLOCK_STATUS, 1, 4'hF, 1'b1);
+    write(IRQ_STATUS, 1, 4'hF, 1'b1);
+    write(STATUS_WORD0 + 8, 1, 4'hF, 1'b1);
+    write(STATUS_POP, 1, 4'hF, 1'b1);
+    expect_read(16'h001C, 0, '1, 1'b1);
+    expect_read(16'h00E0, 0, '1, 1'b1);
+    expect_read(16'h1FFC, 0, '1, 1'b1);
+    expect_read(16'h4000, 0, '1, 1'b1);
+    write(16'h0100, 1, 4'hF, 1'b1);
+    expect_read(CMD_PUSH, 0);
+    expect_read(RETRY, 0);
+    expect_read(IRQ_CLEAR, 0);
+    expect_read(CTRL + 2, 0);
+  endtask
+
+  // Zone words and the snapshot the sequencer sees
+  logic [31:0] zone_words[NUM_ZONES][ZONE_USED];
+
+  function automatic zone_cfg_t expected_zone(input int zone);
+    zone_cfg_t value;
+    value                   = '0;
+    value.preamble_len      = zone_words[zone][0][11:0];
+    value.sync_pattern      = zone_words[zone][1];
+    value.sync_len          = zone_words[zone][2][5:0];
+    value.sync_tolerance    = zone_words[zone][2][11:8];
+    value.sync_window       = zone_words[zone][2][27:16];
+    value.postamble_len     = zone_words[zone][3][7:0];
+    value.dc_shift          = zone_words[zone][3][11:8];
+    value.agc_shift         = zone_words[zone][3][15:12];
+    value.agc_target        = zone_words[zone][3][25:16];
+    value.delay_int[0]      = zone_words[zone][4][3:0];
+    value.delay_int[1]      = zone_words[zone][4][7:4];
+    value.delay_int[2]      = zone_words[zone][4][11:8];
+    value.delay_frac[0]     = zone_words[zone][4][19:16];
+    value.delay_frac[1]     = zone_words[zone][4][23:20];
+    value.delay_frac[2]     = zone_words[zone][4][27:24];
+    value.timing_kp_shift   = zone_words[zone][5][3:0];
+    value.timing_ki_shift   = zone_words[zone][5][7:4];
+    value.lms_shift         = zone_words[zone][5][11:8];
+    value.var_shift         = zone_words[zone][5][15:12];
+    value.lol_threshold     = zone_words[zone][6][11:0];
+    value.lol_count         = zone_words[zone][6][23:16];
+    value.ta_threshold      = zone_words[zone][7][11:0];
+    value.dropout_threshold = zone_words[zone][7][25:16];
+    value.dropout_len       = zone_words[zone][8][7:0];
+    value.erase_pre         = zone_words[zone][8][15:8];
+    value.erase_post        = zone_words[zone][8][23:16];
+    value.fail_len          = zone_words[zone][9][15:0];
+    for (int t = 0; t < 3; t++) begin
+      value.target_own[t] = zone_words[zone][10+t];
+      value.target_iti[t] = zone_words[zone][13+t][23:0];
+    end
+    for (int s = 0; s < 4; s++) begin
+      for (int t = 0; t < 3; t++) begin
+        for (int r = 0; r < 3; r++) begin
+          for (int k = 0; k < 7; k++) begin
+            logic [31:0] word;
+            word                   = zone_words[zone][16+4*(9*s+3*t+r)+k/2];
+            value.seed[s][t][r][k] = (k % 2 == 0) ? word[11:0] : word[27:16];
+          end
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  task automatic fill_zone(input int zone);
+    for (int w = 0; w < ZONE_USED; w++) begin
+      zone_words[zone][w] = $urandom;
+      write(ZONE + 16'(1024 * zone + 4 * w), zone_words[zone][w]);
+    end
+  endtask
+
+  task automatic check_zone_strobes();
+    logic [31:0] old;
+    logic [31:0] value;
+    for (int trial = 0; trial < 20; trial++) begin
+      int zone;
+      int word;
+      logic [3:0] strb;
+      zone  = $urandom_range(NUM_ZONES - 1);
+      word  = $urandom_range(255);
+      strb  = 4'($urandom);
+      value = $urandom;
+      read(ZONE + 16'(1024 * zone + 4 * word), old);
+      write(ZONE + 16'(1024 * zone + 4 * word), value, strb);
+      for (int b = 0; b < 4; b++) if (strb[b]) old[8*b+:8] = value[8*b+:8];
+      expect_read(ZONE + 16'(1024 * zone + 4 * word), old);
+      if (word < ZONE_USED) zone_words[zone][word] = old;
+    end
+  endtask
+
+  // Commands through the preparer
+  typedef struct {
+    cmd_t cmd;
+    int   zone;
+  } pending_t;
+
+  pending_t pending[$];
+  int prepared = 0;
+  int fetches = 0;
+  logic [SLOT_W-1:0] offered_slot;
+  bit expect_fetch;
+  logic [SLOT_W-1:0] taken_slot;
+  bit slots_on = 1'b0;
+
+  // Scheduler, AXI and sequencer stand-ins
+  always @(posedge clk) begin
+    if (slot_free_valid && slot_take) begin
+      taken_slot <= slot_free;
+    end
+    slot_free_valid <= slots_on && ($urandom_range(3) == 0);
+    slot_free       <= SLOT_W'($urandom);
+    fetch_ready     <= $urandom_range(1);
+    if (fetch_valid && fetch_ready) begin
+      fetches++;
+      if (pending.size() == 0 || !pending[0].cmd.nbr_enable) fail("unexpected fetch");
+      else if (fetch_addr != pending[0].cmd.nbr_addr || fetch_len != pending[0].cmd.data_len
+               || fetch_slot != taken_slot) begin
+        fail("fetch fields");
+      end
+    end
+    cmd_pop <= 1'b0;
+    if (cmd_pop) begin
+      if (pending.size() == 0) begin
+        fail("command without a push");
+      end else begin
+        pending_t want;
+        want = pending.pop_front();
+        prepared++;
+        if (cmd != want.cmd) fail($sformatf("command %h, expected %h", cmd, want.cmd));
+        if (cmd_slot != taken_slot) fail("command slot");
+        if (cmd_zone != expected_zone(want.zone)) fail("zone snapshot");
+      end
+    end else if (cmd_valid && $urandom_range(7) == 0) begin
+      cmd_pop <= 1'b1;
+    end
+  end
+
+  function automatic cmd_t random_command(output logic [31:0] words[4]);
+    cmd_t value;
+    words[0]         = $urandom & 32'h0F73_37FF;
+    words[1]         = $urandom & 32'hFFFF;
+    words[2]         = $urandom & 32'hFFFF_FFF0;
+    words[3]         = $urandom & 32'hFF;
+    value            = '0;
+    value.tag        = words[0][7:0];
+    value.zone       = words[0][10:8];
+    value.mode       = mode_e'(words[0][13:12]);
+    value.iterations = words[0][17:16];
+    value.hold       = words[0][20];
+    value.nbr_enable = words[0][21];
+    value.capture    = words[0][22];
+    value.llr_scale  = words[0][27:24];
+    value.data_len   = words[1][15:0];
+    value.nbr_addr   = {words[3][7:0], words[2]};
+    return value;
+  endfunction
+
+  task automatic check_commands();
+    logic [31:0] words[4];
+    pending_t entry;
+    logic [31:0] level;
+
+    // Fill the queue while disabled, then one more push is refused
+    for (int n = 0; n < CMD_DEPTH; n++) begin
+      entry.cmd  = random_command(words);
+      entry.zone = int'(entry.cmd.zone);
+      for (int w = 0; w < 4; w++) write(CMD_WORD0 + 16'(4 * w), words[w]);
+      write(CMD_PUSH, 0);
+      pending.push_back(entry);
+    end
+    expect_read(BLOCK_STATUS, 32'(CMD_DEPTH) << 4, 32'hF0);
+    write(CMD_PUSH, 0, 4'hF, 1'b1);
+    expect_read(CMD_DROPPED, 1);
+    write(CMD_DROPPED, 0);
+    expect_read(CMD_DROPPED, 0);
+
+    // Enable and let the stand-ins drain the queue, with zone traffic meanwhile
+    slots_on = 1'b1;
+    write(CTRL, 1);
+    for (int n = 0; n < 3 * CMD_DEPTH; n++) begin
+      int zone;
+      int word;
+      logic [31:0] value;
+      zone  = $urandom_range(NUM_ZONES - 1);
+      word  = $urandom_range(ZONE_USED - 1);
+      value = $urandom;
+      if ($urandom_range(1)) begin
+        // A write to a zone that no queued command names
+        bit used;
+        used = 1'b0;
+        foreach (pending[p]) used |= pending[p].zone == zone;
+        if (!used) begin
+          write(ZONE + 16'(1024 * zone + 4 * word), value);
+          zone_words[zone][word] = value;
+        end
+      end else begin
+        expect_read(ZONE + 16'(1024 * zone + 4 * word), zone_words[zone][word]);
+        if (last_waits > 162) fail($sformatf("%0d wait states on a zone access", last_waits));
+      end
+    end
+    for (int guard = 0; guard < 20000 && pending.size() != 0; guard++) step();
+    if (pending.size() != 0) fail($sformatf("%0d commands never prepared", pending.size()));
+    expect_read(BLOCK_STATUS, 0, 32'h30F0);
+    write(CTRL, 0);
+    slots_on = 1'b0;
+  endtask
+
+  // Status records
+  task automatic push_status(input status_t record);
+    status       = record;
+    status_valid = 1'b1;
+    while (!status_ready) step();
+    step();
+    status_valid = 1'b0;
+  endtask
+
+  function automatic logic [31:0] status_word(input status_t record, input int index);
+    logic [31:0] word;
+    word = '0;
+    case (index)
+      0: begin
+        word[7:0] = record.tag;
+        word[9:8] = record.epoch;
+        word[11:10] = record.pass;
+        word[13:12] = record.iteration;
+        word[21:16] = {
+          record.nbr_in_time,
+          record.abort_read_gate,
+          record.abort_overflow,
+          record.abort_servo,
+          record.abort_lock,
+          record.sync_fail
+        };
+        word[26:24] = record.sync_miss;
+        word[30:28] = record.reader_failed;
+      end
+      1:       word = {4'b0, record.sync_offset, record.end_step};
+      2:       word = {8'b0, record.defect_events, record.erased_steps};
+      3:       word = {record.quality, record.nbr_error_bits};
+      4:       word = {record.mse[1], record.mse[0]};
+      default: word = {16'b0, record.mse[2]};
+    endcase
+    return word;
+  endfunction
+
+  task automatic check_status();
+    status_t records[$];
+    for (int n = 0; n < STATUS_DEPTH; n++) begin
+      status_t record;
+      record      = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      record.pass = pass_e'($urandom_range(2));
+      records.push_back(record);
+      push_status(record);
+    end
+    step();
+    if (status_ready) fail("status queue full but ready");
+    expect_read(BLOCK_STATUS, 32'(STATUS_DEPTH) << 8, 32'hF00);
+    expect_read(IRQ_STATUS, 1, 1);
+    foreach (records[n]) begin
+      for (int w = 0; w < 6; w++)
+      expect_read(STATUS_WORD0 + 16'(4 * w), status_word(records[n], w));
+      write(STATUS_POP, 0);
+    end
+    expect_read(STATUS_WORD0, 0);
+    expect_read(IRQ_STATUS, 0, 1);
+    write(STATUS_POP, 0, 4'hF, 1'b1);
+  endtask
+
+  // Counters and interrupts
+  task automatic check_events();
+    write(IRQ_ENABLE, 32'h3FF);
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      int pulses;
+      pulses = $urandom_range(1, 5);
+      repeat (pulses) begin
+        events[e] = 1'b1;
+        step();
+        events[e] = 1'b0;
+        step();
+      end
+      expect_read(ERR_COUNT0 + 16'(4 * e), pulses);
+      expect_read(IRQ_STATUS, 1 << (e + 1), 32'h3FF);
+      if (!irq) fail("no interrupt");
+      write(IRQ_CLEAR, 1 << (e + 1));
+      expect_read(IRQ_STATUS, 0, 32'h3FF);
+      if (irq) fail("interrupt after clear");
+      write(ERR_COUNT0 + 16'(4 * e), 0);
+      expect_read(ERR_COUNT0 + 16'(4 * e), 0);
+    end
+
+    // An event in the cycle of the clearing write wins
+    psel    = 1'b1;
+    paddr   = ERR_COUNT0;
+    pwrite  = 1'b1;
+    pwdata  = 0;
+    pstrb   = 4'hF;
+    penable = 1'b0;
+    step();
+    penable = 1'b1;
+    while (!pready) step();
+    events[0] = 1'b1;
+    step();
+    events[0] = 1'b0;
+    psel      = 1'b0;
+    penable   = 1'b0;
+    expect_read(ERR_COUNT0, 1);
+    write(IRQ_CLEAR, 32'h3FF);
+
+    // Enable masks the interrupt
+    write(IRQ_ENABLE, 32'h3FD);
+    events[0] = 1'b1;
+    step();
+    events[0] = 1'b0;
+    step();
+    if (irq) fail("masked interrupt");
+    write(IRQ_ENABLE, 32'h3FF);
+    if (!irq) fail("interrupt after enable");
+    write(IRQ_CLEAR, 32'h3FF);
+    write(ERR_COUNT0, 0);
+
+    // Reader failure readback and clear pulse
+    reader_failed = 3'b101;
+    expect_read(READER_FAIL, 5);
+    fork
+      write(READER_FAIL, 4);
+      begin
+        int seen;
+        seen = 0;
+        repeat (6) begin
+          step();
+          if (ctrl.reader_fail_clear == 3'b100) seen++;
+          else if (ctrl.reader_fail_clear != 0) fail("reader_fail_clear value");
+        end
+        if (seen != 1) fail($sformatf("reader_fail_clear high for %0d cycles", seen));
+      end
+    join
+    reader_failed = '0;
+  endtask
+
+  // Retry
+  task automatic check_retry();
+    write(RETRY, 32'h0001_A25C);
+    if (!retry_valid || retry.tag != 8'h5C || retry.mode != MODE_THREE || retry.llr_scale != 4'hA
+        || !retry.release_hold) begin
+      fail("retry fields");
+    end
+    expect_read(BLOCK_STATUS, 1 << 14, 1 << 14);
+    write(RETRY, 32'h0000_0001, 4'hF, 1'b1);
+    retry_ready = 1'b1;
+    step();
+    retry_ready = 1'b0;
+    if (retry_valid) fail("retry still pending");
+    if (retry.tag != 8'h5C) fail("retry replaced by a refused write");
+  endtask
+
+  // Soft reset
+  task automatic check_soft_reset();
+    int clear_cycles;
+    logic [31:0] value;
+    status_t record;
+    record = '0;
+    push_status(record);
+    write(CMD_WORD0, 32'h55);
+    write(CMD_PUSH, 0);
+    write(IRQ_ENABLE, 32'h200);
+
+    write(CTRL, 32'h2);
+    if (!drain) fail("no drain after the soft reset write");
+    expect_read(CTRL, 2, 2);
+    write(CMD_PUSH, 0, 4'hF, 1'b1);
+    expect_read(CMD_DROPPED, 1);
+    write(RETRY, 0, 4'hF, 1'b1);
+    repeat (20) begin
+      step();
+      if (clear) fail("clear before drained");
+    end
+    drained      = '1;
+    clear_cycles = 0;
+    repeat (5) begin
+      step();
+      if (clear) clear_cycles++;
+    end
+    drained = '0;
+    if (clear_cycles != 1) fail($sformatf("clear high for %0d cycles", clear_cycles));
+    if (drain) fail("drain after clear");
+    if (ctrl.epoch != 1) fail("epoch after soft reset");
+    expect_read(BLOCK_STATUS, 32'h4, 32'hFFD);
+    expect_read(IRQ_STATUS, 32'h200, 32'h3FF);
+    if (!irq) fail("no reset-done interrupt");
+    expect_read(CMD_WORD0, 32'h55);
+    read(ZONE + 4, value);
+    if (value != zone_words[0][1]) fail("zone table lost in soft reset");
+    write(IRQ_CLEAR, 32'h200);
+    write(CMD_DROPPED, 0);
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
+    repeat (3) begin
+      step();
+      if (pready || status_ready) fail("ready in reset");
+    end
+    rst_n = 1'b1;
+
+    check_registers();
+    for (int zone = 0; zone < NUM_ZONES; zone++) fill_zone(zone);
+    check_zone_strobes();
+    check_commands();
+    check_status();
+    check_events();
+    check_retry();
+    check_soft_reset();
+
+    // Reset in the middle of a transfer, then an access right after
+    psel    = 1'b1;
+    paddr   = CTRL;
+    pwrite  = 1'b0;
+    penable = 1'b0;
+    step();
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    step();
+    if (pready) fail("PREADY in reset");
+    psel    = 1'b0;
+    penable = 1'b0;
+    rst_n   = 1'b1;
+    expect_read(AXI_CFG, 32'h403);
+    expect_read(BLOCK_STATUS, 0);
+
+    $display("TB INFO: %0d commands prepared, %0d fetches", prepared, fetches);
+    if (prepared != CMD_DEPTH) fail("not every command was prepared");
+    if (errors == 0) $display("TB PASS");
+    else $display("TB FAIL %0d errors", errors);
+    $finish;
+  end
+
+endmodule
