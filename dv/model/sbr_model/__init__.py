@@ -1,0 +1,2 @@
+"""Saraburi-TDMR reference model: bit-exact units, sector composition and the
+floating-point detector."""

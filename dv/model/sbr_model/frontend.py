@@ -1,0 +1,116 @@
+"""Reader front end, bit for bit and cycle by cycle: DC loop, AGC and the
+Lagrange fractional-delay interpolator of the three reader lanes."""
+
+import numpy as np
+
+# Interpolator rows c[f][0..3], 8 fraction bits
+LAGRANGE = np.array([
+    [0, 256, 0, 0], [-5, 247, 17, -3], [-9, 236, 34, -5], [-12, 224, 52, -8],
+    [-14, 210, 70, -10], [-16, 195, 89, -12], [-16, 179, 107, -14], [-17, 162, 126, -15],
+    [-16, 144, 144, -16], [-15, 126, 162, -17], [-14, 107, 179, -16], [-12, 89, 195, -16],
+    [-10, 70, 210, -14], [-8, 52, 224, -12], [-5, 34, 236, -9], [-3, 17, 247, -5]])
+
+LATENCY = 7
+GAIN_RESET = 1 << 20
+HISTORY = 24
+
+
+def sat(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(min(value, top), -top - 1)
+
+
+class Frontend:
+    """step(cycle_inputs, zone) -> outputs present in that cycle.
+
+    Inputs: rst_n, clear, servo_gate, active, data, hold, failed (mask), adc
+    (3 x 4). Zone: dc_shift, agc_shift, agc_target, delay_int[3], delay_frac[3].
+    Outputs: valid, clip (mask, bit 4r + l), samples (3 x 4), and known (False
+    while the pipeline fills, when the sample and clip fields mean nothing).
+    """
+
+    def __init__(self):
+        self.cycle = -1
+        self.previous_target = 0
+        self.reset()
+
+    def reset(self):
+        self.dc = [0, 0, 0]
+        self.gain = [GAIN_RESET] * 3
+        self.words = {}
+        self.v_history = [[0] * HISTORY for _ in range(3)]
+
+    def step(self, inputs, zone):
+        self.cycle += 1
+        cycle = self.cycle
+        out = self._output(cycle - LATENCY)
+        if not inputs["rst_n"] or inputs["clear"]:
+            self.reset()
+            self.previous_target = zone["agc_target"]
+            return out
+
+        # Word of this cycle enters; registered stages run for older words
+        adc = [[int(value) for value in reader] for reader in inputs["adc"]]
+        self.words[cycle] = {"x": adc, "servo": int(inputs["servo_gate"])}
+
+        word = self.words.get(cycle - 1)
+        if word is not None:
+            word["u"] = [[32 * x - (self.dc[r] >> 8) for x in word["x"][r]] for r in range(3)]
+        word = self.words.get(cycle - 2)
+        if word is not None:
+            word["product"] = [[u * (self.gain[r] >> 10) for u in word["u"][r]] for r in range(3)]
+        word = self.words.get(cycle - 3)
+        if word is not None:
+            word["delay_int"] = list(zone["delay_int"])
+            word["delay_frac"] = list(zone["delay_frac"])
+        word = self.words.get(cycle - 4)
+        if word is not None:
+            word["v"] = [[sat((p + 2048) >> 12, 12) for p in word["product"][r]]
+                         for r in range(3)]
+            word["y"] = []
+            for r in range(3):
+                self.v_history[r] = (self.v_history[r] + word["v"][r])[-HISTORY:]
+                history = self.v_history[r]
+                delay = word["delay_int"][r]
+                row = LAGRANGE[word["delay_frac"][r]]
+                samples = []
+                for lane in range(4):
+                    newest = len(history) - 4 + lane
+                    total = sum(int(row[j]) * history[newest - delay - j] for j in range(4))
+                    samples.append(sat((total + 128) >> 8, 10))
+                word["y"].append(samples)
+
+        # Loop updates at the end of this cycle
+        enabled = inputs["active"] and not inputs["hold"]
+        word = self.words.get(cycle - 3)
+        if word is not None and enabled and not word["servo"]:
+            for r in range(3):
+                if (inputs["failed"] >> r) & 1:
+                    continue
+                total = sum(word["u"][r])
+                self.dc[r] = sat(self.dc[r] + ((total * 256) >> zone["dc_shift"]), 21)
+        word = self.words.get(cycle - 6)
+        if word is not None and enabled and not word["servo"]:
+            shift = zone["agc_shift"] if inputs["data"] else max(zone["agc_shift"] - 2, 0)
+            for r in range(3):
+                if (inputs["failed"] >> r) & 1:
+                    continue
+                # E is registered in cycle a + 6, so it saw the target of cycle a + 5
+                error = 4 * self.previous_target - sum(abs(v) for v in word["v"][r])
+                self.gain[r] = min(max(self.gain[r] + ((error * 1024) >> shift), 0),
+                                   (1 << 24) - 1)
+        self.words.pop(cycle - LATENCY, None)
+        self.previous_target = zone["agc_target"]
+        return out
+
+    def _output(self, origin):
+        word = self.words.get(origin)
+        if word is None:
+            return {"known": False, "valid": 0}
+        clip = 0
+        for r in range(3):
+            for lane in range(4):
+                if word["x"][r][lane] in (-64, 63):
+                    clip |= 1 << (4 * r + lane)
+        return {"known": True, "valid": int(not word["servo"]), "clip": clip,
+                "samples": word["y"]}

@@ -1,0 +1,309 @@
+"""Sync and sector sequencer, bit for bit: preamble and mark search on the
+tentative decisions, seq_t, start and end records and the buffer writes."""
+
+from dataclasses import dataclass, field
+
+from .params import FULL
+
+GATE_DELAY = 21
+RUN_LIMIT = 63
+RUN_DETECT = 32
+
+
+def known_bit(step, preamble_len, sync_len, pattern):
+    """Bit of the sector format at an internal step outside the data."""
+    length = min(sync_len, 32)
+    j = 63 - step
+    if 0 <= j < length:
+        return (pattern >> j) & 1
+    return 1 if (step + sync_len + preamble_len) % 4 in (0, 1) else 0
+
+
+@dataclass
+class Sector:
+    slot: int
+    tag: int
+    mode: int
+    data_len: int
+    nbr_enable: int
+    preamble_len: int
+    sync_len: int
+    sync_pattern: int
+    sync_tolerance: int
+    sync_window: int
+    epoch: int = 0
+    rise: int = None          # eq word x
+    detect: int = None        # eq word d
+    mark: int = None          # eq word s
+    lane: int = 0
+    end: int = None           # eq word z
+    status: dict = field(default_factory=dict)
+    sync_miss: int = 0
+
+
+def run_sync(cycles, commands, package=FULL):
+    """Expected harness lines for a run.
+
+    cycles: per cycle dict with rst_n, clear, drain, enable, epoch, read_gate,
+    servo_gate, lock_lost, nbr_complete, buf_overflow, reader_failed,
+    defect_event, erase, decisions (mask, bit 4t + l), var, mse, samples (3 x 4).
+    commands: Sector objects in queue order. Returns a dict of line lists:
+    seq (every cycle), start, end and write.
+    """
+    total = len(cycles)
+    queue = list(commands)
+    resets = [cycle for cycle, entry in enumerate(cycles) if not entry["rst_n"] or entry["clear"]]
+
+    def reset_release(word):
+        before = [cycle for cycle in resets if cycle < word]
+        return before[-1] + 1 if before else 0
+
+    def gate(name, word):
+        """Gate paired with eq word `word`; the delay line starts low after reset."""
+        source = word - GATE_DELAY
+        if source < 0 or source < reset_release(word):
+            return 0
+        return cycles[source][name]
+
+    def decision(track, step):
+        word, lane = divmod(step, 4)
+        if word < 0 or word >= total:
+            return 0
+        return (cycles[word]["decisions"] >> (4 * track + lane)) & 1
+
+    # Idle until a read-gate rise; a sector then runs to its end word
+    sectors = []
+    empty_events = []
+    word = 0
+    previous_gate = 0
+    while word < total:
+        if word in resets:
+            previous_gate = 0
+            word += 1
+            continue
+        read_gate = gate("read_gate", word)
+        if read_gate and not previous_gate and word + 3 < total:
+            control = cycles[word + 3]
+            if control["enable"] and not control["drain"]:
+                if queue:
+                    sector = queue.pop(0)
+                    sector.rise = word
+                    sector.epoch = control["epoch"]
+                    sectors.append(sector)
+                    _search(sector, word, cycles, gate, decision, total, package)
+                    if sector.end >= total:
+                        break
+                    previous_gate = gate("read_gate", sector.end)
+                    word = sector.end + 1
+                    continue
+                empty_events.append(word + 4)
+        previous_gate = read_gate
+        word += 1
+    return _lines(cycles, sectors, empty_events, package)
+
+
+def _search(sector, rise, cycles, gate, decision, total, package):
+    """Preamble detection, mark search and end word of one sector."""
+    tracks = {0: 1, 1: 2}.get(sector.mode, 3)
+    bias = package.STEP_BIAS
+    runs = [0] * tracks
+    detected_in = [None] * tracks
+    limit = None
+    length = min(sector.sync_len, 32)
+    word = rise + 1
+    while word < total:
+        # Preamble runs from lane 0 of word x + 2
+        if word >= rise + 2:
+            for track in range(tracks):
+                for lane in range(4):
+                    step = 4 * word + lane
+                    differs = decision(track, step) != decision(track, step - 2)
+                    runs[track] = min(runs[track] + 1, RUN_LIMIT) if differs else 0
+                    if runs[track] >= RUN_DETECT and detected_in[track] is None:
+                        detected_in[track] = word
+            if sector.detect is None and any(value is not None for value in detected_in):
+                sector.detect = word
+                limit = word + ((sector.preamble_len + sector.sync_window) >> 2)
+
+        # Mark search in the window after detection
+        found = None
+        if sector.mark is None and sector.detect is not None and sector.detect < word <= limit:
+            matches = {}
+            for track in range(tracks):
+                if detected_in[track] is None or detected_in[track] >= word:
+                    continue
+                lanes = []
+                for lane in range(4):
+                    step = 4 * word + lane
+                    errors = sum(decision(track, step - j) ^ ((sector.sync_pattern >> j) & 1)
+                                 for j in range(length))
+                    if errors <= sector.sync_tolerance:
+                        lanes.append(lane)
+                if lanes:
+                    matches[track] = lanes
+            if matches:
+                lowest = min(matches)
+                found = matches[lowest][0]
+                miss = 0
+                for track in range(tracks):
+                    if found not in matches.get(track, []):
+                        miss |= 1 << track
+                found = (found, miss)
+
+        # End conditions of this word
+        status = {}
+        if sector.mark is not None:
+            last_word = sector.mark + (bias + sector.data_len + 31 - (63 - sector.lane)) // 4
+            if word == last_word + 1:
+                status["normal"] = 1
+        if gate("servo_gate", word):
+            status["abort_servo"] = 1
+        if cycles[word]["lock_lost"]:
+            status["abort_lock"] = 1
+        if not gate("read_gate", word):
+            status["abort_read_gate" if sector.mark is not None else "sync_fail"] = 1
+        if sector.mark is None and limit is not None and word == limit + 1:
+            status["sync_fail"] = 1
+        aborting = any(key != "normal" for key in status)
+        if found is not None and not aborting:
+            sector.mark = word
+            sector.lane, sector.sync_miss = found
+        if status:
+            sector.end = word
+            sector.status = status
+            return
+        word += 1
+    sector.end = total + 100
+
+
+def _lines(cycles, sectors, empty_events, package):
+    total = len(cycles)
+    bias = package.STEP_BIAS
+    seq = [dict(pop=0, active=0, mode=0, slot=0, preamble=0, data=0, sync_pulse=0, end_pulse=0,
+                nbr_use=0, seed_set=0, step=0, ev_cmd_empty=0, ev_sync_fail=0, ev_abort=0,
+                ev_overflow=0, drained=0) for _ in range(total)]
+    starts, ends, writes = [], [], []
+
+    # seed_set follows reader_failed of the previous cycle
+    for cycle in range(1, total):
+        if not cycles[cycle - 1]["rst_n"] or cycles[cycle - 1]["clear"]:
+            continue
+        failed = cycles[cycle - 1]["reader_failed"]
+        seq[cycle]["seed_set"] = 0 if not failed else 1 + ((failed & -failed).bit_length() - 1)
+    for cycle in empty_events:
+        if cycle < total:
+            seq[cycle]["ev_cmd_empty"] = 1
+
+    mode, slot = 0, 0
+    for index, sector in enumerate(sectors):
+        x, z = sector.rise, sector.end
+        following = sectors[index + 1].rise + 4 if index + 1 < len(sectors) else total
+        if x + 3 < total:
+            seq[x + 3]["pop"] = 1
+        for cycle in range(x + 4, min(following, total)):
+            seq[cycle]["mode"] = sector.mode
+            seq[cycle]["slot"] = sector.slot
+        # active ends the cycle before end_pulse, so it drops between sectors
+        for cycle in range(x + 4, min(z + 4, total)):
+            seq[cycle]["active"] = 1
+        if z + 4 < total:
+            seq[z + 4]["end_pulse"] = 1
+        if sector.detect is not None:
+            stop = sector.mark + 4 if sector.mark is not None else z + 4
+            for cycle in range(sector.detect + 4, min(stop, z + 4, total)):
+                seq[cycle]["preamble"] = 1
+        data_steps = bias + sector.data_len
+        nbr_in_time = 0
+        if sector.mark is not None:
+            s, lane = sector.mark, sector.lane
+            pulse = s + 4
+            if pulse < total:
+                seq[pulse]["sync_pulse"] = 1
+            sample_cycle = s + 3
+            if sample_cycle < total:
+                nbr_in_time = int(sector.nbr_enable
+                                  and (cycles[sample_cycle]["nbr_complete"] >> sector.slot) & 1)
+            for cycle in range(pulse, min(z + 4, total)):
+                step = 135 - lane + 4 * (cycle - pulse)
+                seq[cycle]["step"] = step
+                seq[cycle]["nbr_use"] = nbr_in_time
+                seq[cycle]["data"] = int(step <= data_steps - 1)
+
+        # Records and writes
+        status = dict(sector.status)
+        start_cycle = sector.mark + 8 if sector.mark is not None else z + 15
+        record_cycle = z + 16
+        overflow_cycle = None
+        for cycle in range(start_cycle, min(record_cycle, total)):
+            if cycles[cycle]["buf_overflow"]:
+                overflow_cycle = cycle
+                break
+        writes_made = 0
+        erased = 0
+        if sector.mark is not None:
+            s, lane = sector.mark, sector.lane
+            count = (sector.data_len + 64) // 4
+            for m in range(count):
+                cycle = s + 9 + m
+                if cycle >= record_cycle or cycle >= total:
+                    break
+                if overflow_cycle is not None and cycle > overflow_cycle:
+                    break
+                erase_bits = 0
+                samples = [[0] * 4 for _ in range(3)]
+                for j in range(4):
+                    source_lane = (j + 1 + lane) % 4
+                    source_word = s - 8 + m + (j + 1 + lane) // 4
+                    for track in range(3):
+                        samples[track][j] = cycles[source_word]["samples"][track][source_lane]
+                    erase_cycle = source_word + 15
+                    if erase_cycle < total and (cycles[erase_cycle]["erase"] >> source_lane) & 1:
+                        erase_bits |= 1 << j
+                erased += bin(erase_bits).count("1")
+                writes.append((cycle, sector.slot, 32 + 4 * m, erase_bits,
+                               *[value for track in samples for value in track]))
+                writes_made += 1
+
+        edge_pre = edge_post = 0
+        var_sync = [0, 0, 0]
+        if sector.mark is not None:
+            for i in range(34):
+                edge_pre |= known_bit(30 + i, sector.preamble_len, sector.sync_len,
+                                      sector.sync_pattern) << i
+            for i in range(32):
+                edge_post |= known_bit(data_steps + i, sector.preamble_len, sector.sync_len,
+                                       sector.sync_pattern) << i
+            var_sync = list(cycles[sector.mark]["var"])
+        if start_cycle < total:
+            starts.append((start_cycle, sector.slot, sector.tag, sector.epoch,
+                           nbr_in_time if sector.mark is not None else 0, *var_sync,
+                           edge_pre, edge_post))
+
+        if overflow_cycle is not None and overflow_cycle < record_cycle - 1:
+            record_cycle = overflow_cycle + 1
+            status = {"abort_overflow": 1}
+            var_end = mse = [0, 0, 0]
+        else:
+            if overflow_cycle is not None:
+                status["abort_overflow"] = 1
+            last_data_word = z
+            if sector.mark is not None:
+                candidate = sector.mark + (data_steps - 1 - (63 - sector.lane)) // 4
+                last_data_word = min(candidate, z)
+            var_end = list(cycles[last_data_word]["var"])
+            mse = list(cycles[last_data_word]["mse"])
+        defects = sum(cycles[c]["defect_event"] for c in range(start_cycle, min(record_cycle, total)))
+        if record_cycle < total:
+            failed = cycles[record_cycle - 1]["reader_failed"]
+            ends.append((record_cycle, sector.slot, 32 + 4 * writes_made,
+                         status.get("sync_fail", 0), status.get("abort_lock", 0),
+                         status.get("abort_servo", 0), status.get("abort_overflow", 0),
+                         status.get("abort_read_gate", 0), *var_end, *mse,
+                         sector.sync_miss if sector.mark is not None else 0, failed,
+                         min(4 * (sector.mark - sector.detect) + sector.lane, 4095)
+                         if sector.mark is not None else 0,
+                         min(erased, 65535), min(defects, 255)))
+            seq[record_cycle]["ev_sync_fail"] = status.get("sync_fail", 0)
+            seq[record_cycle]["ev_abort"] = int(any(key.startswith("abort") for key in status))
+            seq[record_cycle]["ev_overflow"] = status.get("abort_overflow", 0)
+    return {"seq": seq, "start": starts, "end": ends, "write": writes}

@@ -1,0 +1,185 @@
+"""Timing loop, bit for bit and cycle by cycle: Mueller-Muller detector on T0,
+second-order loop filter, zero-phase start and loss of lock."""
+
+from collections import deque
+
+D_LOOP = 23
+CORDIC_STEPS = (512, 302, 160, 81, 41, 20, 10, 5)
+EQ_DELAY = 14
+SERVO_DELAY = 21
+UPDATE_STAGE = 5
+JUMP_DELAY = 12
+LOCK_DELAY = 2
+
+IDLE, MEASURE, SETTLE, TRACK = range(4)
+
+
+def rounded(value, shift):
+    return (value + (1 << (shift - 1))) >> shift if shift else value
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def fold(c, s):
+    if c == 0 and s == 0:
+        return 0, 0
+    if c > 0 and s >= 0:
+        return c, s
+    if c <= 0 and s > 0:
+        return s, -c
+    if c < 0 and s <= 0:
+        return -c, -s
+    return -s, c
+
+
+def preamble_phase(c, s):
+    """theta in 1/256 turn from the folded vector, by eight CORDIC steps."""
+    x, y = fold(c, s)
+    angle = 0
+    for k, table in enumerate(CORDIC_STEPS):
+        if y >= 0:
+            x, y, angle = wrap(x + (y >> k), 18), wrap(y - (x >> k), 18), angle + table
+        else:
+            x, y, angle = wrap(x - (y >> k), 18), wrap(y + (x >> k), 18), angle - table
+    return (angle + 8) >> 4
+
+
+def jump(theta):
+    return ((32 - theta + 32) % 64) - 32
+
+
+class Timing:
+    """step(inputs) per cycle; inputs: rst_n, clear, active, preamble, hold,
+    servo_gate, fe_valid, fe (3 x 4), eq_valid, z (4), decisions (mask), and
+    zone (kp, ki, lol_threshold, lol_count, own[4]). Returns phase, freq, lock_lost."""
+
+    def __init__(self):
+        self.history = deque(maxlen=SERVO_DELAY + 1)
+        self.reset()
+
+    def reset(self):
+        self.pa = 0
+        self.fa = 0
+        self.filtered = 0
+        self.count = 0
+        self.decisions = [0, 0, 0, 0]       # a[-4] .. a[-1]
+        self.previous_z = 0
+        self.previous_u = None
+        self.state = IDLE
+        self.track_from = None
+        self.measured = []
+        self.previous_preamble = False
+        self.pending = []                    # (cycle, kind, value)
+        self.lock_lost = False
+        self.lock_at = None
+        self.tracking = {}
+        self.history.clear()
+
+    def _ideal(self, bits, own):
+        """u for the newest bit of `bits` (oldest first, five bits)."""
+        value = 64 * (2 * bits[-1] - 1)
+        for i in range(1, 5):
+            value += int(own[i - 1]) * (2 * bits[-1 - i] - 1)
+        return value
+
+    def step(self, cycle, inputs):
+        if not inputs["rst_n"] or inputs["clear"]:
+            # Registered outputs still show this cycle; the clear acts at the edge
+            out = self._outputs(cycle)
+            self.reset()
+            return out
+        zone = inputs["zone"]
+        self.history.append(inputs)
+
+        # Accumulator updates due at the end of the previous cycle
+        for due, kind, value in [entry for entry in self.pending if entry[0] < cycle]:
+            if kind == "update":
+                self._apply(value, zone)
+            elif kind == "jump":
+                self.pa = (self.pa + (value << 6)) % 4096
+        self.pending = [entry for entry in self.pending if entry[0] >= cycle]
+        if self.lock_at is not None and cycle >= self.lock_at:
+            self.lock_lost = True
+            self.lock_at = None
+
+        # State of this cycle, then the sequencer moves it from the next cycle on
+        if self.state == SETTLE and cycle >= self.track_from:
+            self.state = TRACK
+            self.filtered = 0
+            self.count = 0
+        self.tracking[cycle] = self.state == TRACK
+        lock_output = int(self.lock_lost)
+
+        trigger = inputs["active"] and inputs["preamble"] and not self.previous_preamble
+        self.previous_preamble = bool(inputs["preamble"])
+        if not inputs["active"]:
+            self.state = IDLE
+            self.lock_lost = False
+            self.lock_at = None
+        if trigger:
+            self.state = MEASURE
+            self.measured = []
+
+        if self.state == MEASURE and inputs["fe_valid"]:
+            self.measured.append(inputs["fe"])
+            if len(self.measured) == 8:
+                sums = [sum(word[reader][lane] for word in [w for w in self.measured]
+                            for reader in range(3)) for lane in range(4)]
+                s_sum = wrap(sums[0] - sums[2], 16)
+                c_sum = wrap(sums[1] - sums[3], 16)
+                self.pending.append((cycle + JUMP_DELAY - 1, "jump",
+                                     jump(preamble_phase(c_sum, s_sum))))
+                self.state = SETTLE
+                self.track_from = cycle + JUMP_DELAY + D_LOOP
+
+        # Detector on the equalized word
+        if inputs["eq_valid"]:
+            bits = list(self.decisions)
+            z = list(inputs["z"])
+            mask = inputs["decisions"]
+            us = []
+            for lane in range(4):
+                bits.append((mask >> lane) & 1)
+                us.append(self._ideal(bits[-5:], zone["own"]))
+            previous_u = self.previous_u if self.previous_u is not None else self._ideal(
+                [0] * 5, zone["own"])
+            total = 0
+            for lane in range(4):
+                z_before = z[lane - 1] if lane else self.previous_z
+                u_before = us[lane - 1] if lane else previous_u
+                total += z[lane] * u_before - z_before * us[lane]
+            pe = wrap((total + 32) >> 6, 16)
+            self.decisions = bits[-4:]
+            self.previous_z = z[3]
+            self.previous_u = us[3]
+            delayed = list(self.history)
+            flags = delayed[-1 - EQ_DELAY] if len(delayed) > EQ_DELAY else None
+            servo = delayed[-1 - SERVO_DELAY] if len(delayed) > SERVO_DELAY else None
+            if (self.tracking[cycle] and flags is not None and servo is not None
+                    and not flags["hold"] and flags["active"] and not servo["servo_gate"]):
+                self.pending.append((cycle + UPDATE_STAGE, "update", (pe, cycle)))
+        out = self._outputs(cycle)
+        out["lock_lost"] = lock_output
+        return out
+
+    def _apply(self, value, zone):
+        pe, origin = value
+        if not self.tracking.get(origin + UPDATE_STAGE, False):
+            return
+        kp, ki = zone["kp"], zone["ki"]
+        proportional = min(max(rounded(pe, kp), -1023), 1023)
+        self.pa = (self.pa + proportional) % 4096
+        self.fa = min(max(self.fa + rounded(pe << 4, ki), -131072), 131071)
+        self.filtered = wrap(self.filtered + ((pe - self.filtered) >> 4), 16)
+        if abs(self.filtered) > zone["lol_threshold"]:
+            self.count += 1
+        else:
+            self.count = 0
+        if zone["lol_count"] and self.count == zone["lol_count"]:
+            self.lock_at = origin + UPDATE_STAGE + LOCK_DELAY
+
+    def _outputs(self, cycle):
+        return {"phase": self.pa >> 6, "freq": self.fa >> 8, "lock_lost": int(self.lock_lost)}

@@ -1,0 +1,62 @@
+"""Reader front end against the reference model, cycle by cycle, through its harness."""
+
+import numpy as np
+import pytest
+
+from conftest import run_sim, verilator_build
+from sbr_model import frontend, stimulus
+
+SOURCES = ["rtl/sbr_frontend.f", "dv/units/frontend/sbr_frontend_tb.sv"]
+
+BASE_ZONE = {"dc_shift": 6, "agc_shift": 8, "agc_target": 256,
+             "delay_int": [0, 3, 7], "delay_frac": [0, 5, 12]}
+
+
+@pytest.fixture(scope="module")
+def harness():
+    return verilator_build("vmodel/frontend", SOURCES, "sbr_frontend_tb")
+
+
+def run(harness, tmp_path, seed, zones, **options):
+    rng = np.random.default_rng(seed)
+    entries, zones = stimulus.frontend_run(rng, zones=zones, **options)
+    stim = tmp_path / "stim.txt"
+    out = tmp_path / "out.txt"
+    stimulus.write_frontend_stimulus(stim, entries, zones)
+    run_sim(harness, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
+                      f"+verilator+seed+{seed}"], timeout=120)
+    actual = [[int(value) for value in line.split()] for line in out.read_text().splitlines()]
+    model = frontend.Frontend()
+    zone = None
+    compared = 0
+    for cycle, (entry, got) in enumerate(zip(entries, actual)):
+        # The harness drives a zone line during the cycle before the next cycle line
+        zone = zones.get(cycle + 1, zones.get(cycle, zone))
+        want = model.step(entry, zone)
+        assert got[0] == cycle
+        if not want["known"]:
+            assert got[1] == 0, f"cycle {cycle}: valid while the pipeline fills"
+            continue
+        expected = [want["valid"], want["clip"]] + [value for reader in want["samples"]
+                                                    for value in reader]
+        assert got[1:] == expected, f"cycle {cycle}: expected {expected}, RTL gave {got[1:]}"
+        compared += 1
+    assert len(actual) == len(entries)
+    return compared
+
+
+def test_loops_and_delays(harness, tmp_path):
+    assert run(harness, tmp_path, 1, {0: BASE_ZONE}) > 500
+
+
+def test_gates_holds_and_failed_reader(harness, tmp_path):
+    other = dict(BASE_ZONE, delay_int=[15, 0, 4], delay_frac=[15, 8, 1], dc_shift=3,
+                 agc_shift=2, agc_target=180)
+    run(harness, tmp_path, 2, {0: BASE_ZONE, 300: other}, servo=set(range(120, 140)),
+        holds=((200, 260),), failed_from=400)
+
+
+def test_clear_and_extremes(harness, tmp_path):
+    extreme = dict(BASE_ZONE, dc_shift=0, agc_shift=0, agc_target=1023)
+    run(harness, tmp_path, 3, {0: extreme}, clear_at=250, amplitude=40,
+        dc_offset=(30, -40, 0))
