@@ -1,0 +1,395 @@
+"""Build and run the top-level testbench, and read back what its monitors wrote."""
+
+import os
+import re
+from dataclasses import dataclass
+from pathlib import Path
+
+import conftest
+
+ROOT = conftest.ROOT
+RUNS = conftest.BUILD / "vtb" / "runs"
+
+# Setting SBR_TB_STUBS to a folder of empty unit modules builds the top with
+# those units left out, except the ones named in SBR_TB_REAL. This is for
+# register work before the datapath exists; by default the full design is built.
+STUB_DIR = os.environ.get("SBR_TB_STUBS")
+REAL_UNITS = {u for u in os.environ.get("SBR_TB_REAL", "").split(",") if u}
+
+# SBR_TB_SMALL=1 builds the reduced sizes of the package, for quick local runs
+SMALL = os.environ.get("SBR_TB_SMALL") == "1"
+
+
+def top_units():
+    text = (ROOT / "rtl" / "sbr_top.sv").read_text()
+    return sorted(set(re.findall(r"^\s*(sbr_\w+)\s+u_\w+\s*\(", text, re.M)))
+
+
+def missing_units():
+    """Units instantiated by the top whose RTL file is not in rtl/ yet."""
+    return [u for u in top_units() if not (ROOT / "rtl" / f"{u}.sv").exists()]
+
+
+def stub_mode():
+    return STUB_DIR is not None
+
+
+def stubbed_units():
+    if not stub_mode():
+        return []
+    return sorted(p.stem for p in Path(STUB_DIR).glob("sbr_*.sv") if p.stem not in REAL_UNITS)
+
+
+def _sources():
+    if not stub_mode() and (ROOT / "rtl" / "sbr_top.f").exists():
+        return ["rtl/sbr_top.f", "dv/tb/tb.f"]
+    stubbed = stubbed_units()
+    rtl = []
+    for path in sorted((ROOT / "rtl").glob("*.sv")):
+        stem = path.stem
+        if stem in ("sbr_pkg", "sbr_top") or stem in stubbed:
+            continue
+        if any(stem.startswith(unit + "_") for unit in stubbed):
+            continue
+        rtl.append(str(path.relative_to(ROOT)))
+    packages = [s for s in rtl if s.endswith("_pkg.sv")]
+    others = [s for s in rtl if not s.endswith("_pkg.sv")]
+    stubs = [str(Path(STUB_DIR) / f"{u}.sv") for u in stubbed] if stubbed else []
+    return ["rtl/sbr_pkg.sv"] + packages + others + stubs + ["rtl/sbr_top.sv", "dv/tb/tb.f"]
+
+
+def build(defines=()):
+    name = "vtb/top_stub" if stub_mode() else "vtb/top"
+    if SMALL:
+        defines = tuple(defines) + ("SBR_SMALL",)
+    if defines:
+        name += "_" + "_".join(d.lower() for d in defines)
+
+    # SBR_TB_REUSE=1 runs an earlier build of this session's name as it is
+    binary = conftest.BUILD / name / "tb_top"
+    if os.environ.get("SBR_TB_REUSE") == "1" and binary.exists():
+        return binary
+    return conftest.verilator_build(name, _sources(), "tb_top", defines=defines)
+
+
+class Script:
+    """Command script for tb_script, one command a line."""
+
+    def __init__(self):
+        self.lines = []
+
+    def add(self, *words):
+        self.lines.append(" ".join(str(w) for w in words))
+        return self
+
+    def set(self, key, value):
+        return self.add("set", key, value)
+
+    def write(self, addr, data, strb=0xF):
+        return self.add("apb_write", f"{addr:04x}", f"{data & 0xFFFFFFFF:08x}", f"{strb:x}")
+
+    def write_expect(self, addr, data, strb=0xF, slverr=0):
+        return self.add("apb_write_expect", f"{addr:04x}", f"{data & 0xFFFFFFFF:08x}",
+                        f"{strb:x}", slverr)
+
+    def read(self, addr):
+        return self.add("apb_read", f"{addr:04x}")
+
+    def expect(self, addr, data, mask=0xFFFFFFFF, slverr=0):
+        return self.add("apb_expect", f"{addr:04x}", f"{data & 0xFFFFFFFF:08x}",
+                        f"{mask & 0xFFFFFFFF:08x}", slverr)
+
+    def poll(self, addr, mask, value, reads=200):
+        return self.add("apb_poll", f"{addr:04x}", f"{mask:08x}", f"{value:08x}", reads)
+
+    def idle(self, cycles):
+        return self.add("idle", cycles)
+
+    def reset(self, cycles):
+        return self.add("reset", cycles)
+
+    def text(self):
+        return "\n".join(self.lines + ["finish"]) + "\n"
+
+
+@dataclass
+class ApbRecord:
+    cycle: int
+    write: bool
+    addr: int
+    data: int
+    strb: int
+    slverr: int
+
+
+@dataclass
+class LlrBeat:
+    cycle: int
+    tag: int
+    epoch: int
+    track: int
+    pass_: int
+    iteration: int
+    step: int
+    first: int
+    abort: int
+    final: int
+    last: int
+    llrs: list
+
+
+def _rows(path):
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            yield line.split()
+
+
+def _llrs(hex_text):
+    value = int(hex_text, 16)
+    out = []
+    for i in range(16):
+        byte = (value >> (8 * i)) & 0xFF
+        out.append(byte - 256 if byte >= 128 else byte)
+    return out
+
+
+class Records:
+    """Files written by tb_monitor and tb_script for one run."""
+
+    def __init__(self, folder, stdout):
+        self.folder = Path(folder)
+        self.stdout = stdout
+
+    def apb(self):
+        return [ApbRecord(int(r[0]), r[1] == "W", int(r[2], 16), int(r[3], 16), int(r[4], 16),
+                          int(r[5])) for r in _rows(self.folder / "apb.txt")]
+
+    def reads(self, addr=None):
+        return [r for r in self.apb() if not r.write and (addr is None or r.addr == addr)]
+
+    def llr(self):
+        return [LlrBeat(*[int(x) for x in r[:11]], _llrs(r[11]))
+                for r in _rows(self.folder / "llr.txt")]
+
+    def afe(self):
+        return [(int(r[0]), int(r[1]), int(r[2])) for r in _rows(self.folder / "afe.txt")]
+
+    def adc(self):
+        return [[int(x) for x in r] for r in _rows(self.folder / "adc.txt")]
+
+    def media(self):
+        """Written data bits per (sector, track), with the sector's positions."""
+        sectors = {}
+        for r in _rows(self.folder / "media.txt"):
+            sector, track, first, start, length = (int(x) for x in r[:5])
+            bits = []
+            for digit in r[5]:
+                value = int(digit, 16)
+                bits += [(value >> j) & 1 for j in range(4)]
+            sectors[(sector, track)] = dict(first=first, data_start=start, bits=bits[:length])
+        return sectors
+
+
+def run(script, name, timeout=600, plusargs=(), defines=()):
+    binary = build(defines)
+    folder = RUNS / name
+    folder.mkdir(parents=True, exist_ok=True)
+    for old in folder.glob("*.txt"):
+        old.unlink()
+    (folder / "script.txt").write_text(script.text())
+    if os.environ.get("SBR_TB_TRACE_EQ") == "1":
+        plusargs = (*plusargs, "trace_eq")
+    result = conftest.run_sim(binary, [f"script={folder / 'script.txt'}", f"outdir={folder}",
+                                       *plusargs], timeout=timeout)
+    assert "TB PASS" in result.stdout, result.stdout[-3000:]
+    return Records(folder, result.stdout)
+
+
+# Sector setup shared by the end-to-end tests
+
+def _package():
+    from sbr_model import params
+    return params.SMALL if SMALL else params.FULL
+
+
+STEP_BIAS = 64
+WIN_CORE = _package().WIN_CORE
+EVENT_CMD_EMPTY = 0
+EVENT_SYNC_FAIL = 1
+
+
+@dataclass
+class Format:
+    preamble_len: int = 160
+    sync_pattern: int = 0xA3B5
+    sync_len: int = 16
+    sync_tolerance: int = 1
+    sync_window: int = 64
+    postamble_len: int = 64
+
+
+@dataclass
+class Loops:
+    dc_shift: int = 12
+    agc_shift: int = 10
+    agc_target: int = 160
+    timing_kp_shift: int = 1
+    timing_ki_shift: int = 7
+    lms_shift: int = 15
+    var_shift: int = 6
+
+
+def _mean_abs_media(rng_seed=1, length=20000):
+    """Mean |y| of one reader over random bits, in media units."""
+    import numpy as np
+    from sbr_model import media
+    rng = np.random.default_rng(rng_seed)
+    bits = media.random_bits(rng, media.TRACK_ROWS, length)
+    return float(np.mean(np.abs(media.read_samples(bits)[1][2:-2])))
+
+
+def zone_words(mode, fmt=Format(), loops=Loops(), snr_db=20.0):
+    """The 160 zone-table words of one zone, packed as the interface document
+    lays them out. Targets and seeds come from the model's zone design.
+
+    The AGC drives the mean |v| of the front-end samples to agc_target, so one
+    media unit is agc_target / 32 / mean|y| front-end units.
+    """
+    from sbr_model import design
+    tracks = {0: 1, 1: 2, 2: 3}[mode]
+    fe_scale = loops.agc_target / 32.0 / _mean_abs_media()
+    words = [0] * 160
+    words[0] = fmt.preamble_len & 0xFFF
+    words[1] = fmt.sync_pattern & 0xFFFFFFFF
+    words[2] = fmt.sync_len | fmt.sync_tolerance << 8 | fmt.sync_window << 16
+    words[3] = (fmt.postamble_len | loops.dc_shift << 8 | loops.agc_shift << 12
+                | loops.agc_target << 16)
+    words[4] = 0
+    words[5] = (loops.timing_kp_shift | loops.timing_ki_shift << 4 | loops.lms_shift << 8
+                | loops.var_shift << 12)
+    # Loss of lock off (count 0), asperity and drop-out detection out of reach
+    words[6] = 0
+    words[7] = 0xFFF
+    words[8] = 0xFF
+    words[9] = 0xFFFF
+
+    seed_sets = [(1, 1, 1), (0, 1, 1), (1, 0, 1), (1, 1, 0)]
+    for seed_set, mask in enumerate(seed_sets):
+        zone = design.design_zone(tracks, snr_db=snr_db, fir_taps=_package().FIR_TAPS,
+                                  reader_mask=mask)
+        own, iti, fir = design.quantize_zone(zone, fe_scale=fe_scale)
+        if seed_set == 0:
+            for track in range(3):
+                words[10 + track] = sum((int(own[track][j]) & 0xFF) << (8 * j) for j in range(4))
+                words[13 + track] = sum((int(iti[track][j]) & 0xFF) << (8 * j) for j in range(3))
+        for track in range(3):
+            for reader in range(3):
+                n = 9 * seed_set + 3 * track + reader
+                for tap in range(fir.shape[2]):
+                    field = int(fir[track][reader][tap]) & 0xFFF
+                    words[16 + 4 * n + tap // 2] |= field << (16 if tap % 2 else 0)
+    return words
+
+
+def program_zone(script, zone, words):
+    for word, value in enumerate(words):
+        script.write_expect(0x2000 + 1024 * zone + 4 * word, value)
+
+
+def media_format(script, fmt, data_len):
+    script.set("preamble", fmt.preamble_len).set("sync_pattern", f"{fmt.sync_pattern:x}")
+    script.set("sync_len", fmt.sync_len).set("postamble", fmt.postamble_len)
+    script.set("data_len", data_len)
+
+
+def push_command(script, tag, data_len, mode=0, zone=0, iterations=0, nbr_addr=None,
+                 llr_scale=8):
+    """Stage and push one command. An LLR scale of 8 is a gain of one."""
+    word0 = tag | zone << 8 | mode << 12 | iterations << 16 | llr_scale << 24
+    if nbr_addr is not None:
+        word0 |= 1 << 21
+    script.write_expect(0x0040, word0)
+    script.write_expect(0x0044, data_len)
+    script.write_expect(0x0048, (nbr_addr or 0) & 0xFFFFFFFF)
+    script.write_expect(0x004C, (nbr_addr or 0) >> 32)
+    script.write_expect(0x0050, 1)
+
+
+def read_status(script, count):
+    """Read and pop count status records, six words each."""
+    for _ in range(count):
+        for word in range(6):
+            script.read(0x0080 + 4 * word)
+        script.write_expect(0x0098, 1)
+
+
+def status_records(records):
+    reads = [r for r in records.reads() if 0x0080 <= r.addr <= 0x0094]
+    return [tuple(r.data for r in reads[i:i + 6]) for i in range(0, len(reads) - 5, 6)]
+
+
+def core_windows(data_len):
+    """Core step ranges of the single-track windows of a sector."""
+    ranges = []
+    first = 0
+    while first < data_len:
+        ranges.append((first, min(first + WIN_CORE, data_len) - 1))
+        first += WIN_CORE
+    return ranges
+
+
+def packets(beats):
+    """Beats grouped into packets by TLAST, per (tag, epoch, track, pass, iteration)."""
+    groups = {}
+    open_packets = {}
+    for beat in beats:
+        key = (beat.tag, beat.epoch, beat.track, beat.pass_, beat.iteration)
+        open_packets.setdefault(key, []).append(beat)
+        if beat.last:
+            groups.setdefault(key, []).append(open_packets.pop(key))
+    return groups, open_packets
+
+
+def check_packets(beats, tag, epoch, track, data_len, pass_=0, iteration=0):
+    """Packet structure of one track and pass against the window tiling. Returns
+    the LLRs of the data steps in order."""
+    groups, left_open = packets(beats)
+    key = (tag, epoch, track, pass_, iteration)
+    assert key not in left_open, f"packet of {key} without TLAST"
+    assert key in groups, f"no packets for {key}"
+    windows = core_windows(data_len)
+    got = groups[key]
+    assert len(got) == len(windows), f"{len(got)} packets for {len(windows)} windows"
+    llrs = []
+    for index, (packet, (first, last)) in enumerate(zip(got, windows)):
+        steps = [b.step for b in packet]
+        assert steps == list(range(first, last + 1, 16)), f"window {index} steps {steps}"
+        assert [b.first for b in packet] == [1] + [0] * (len(packet) - 1)
+        assert all(b.abort == 0 for b in packet)
+        final = 1 if index == len(windows) - 1 else 0
+        assert all(b.final == final for b in packet), f"final_packet in window {index}"
+        for b in packet:
+            llrs += b.llrs
+    return llrs
+
+
+def bit_errors(llrs, bits):
+    """Positions where the LLR's sign disagrees with the written bit. A zero
+    LLR counts as an error because the sign rule makes every LLR nonzero."""
+    return [i for i, (llr, bit) in enumerate(zip(llrs, bits))
+            if llr == 0 or (llr < 0) != (bit == 1)]
+
+
+def model_top():
+    """The model's top-level run, or None while it does not exist."""
+    try:
+        from sbr_model import top
+    except ImportError:
+        return None
+    return top if hasattr(top, "run") else None
+
+
+def positions(records):
+    return [(int(r[0]), float(r[1])) for r in _rows(records.folder / "position.txt")]

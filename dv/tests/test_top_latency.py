@@ -1,0 +1,48 @@
+"""Latency target: the last first-pass LLR of a 4 KB sector leaves within 2,000
+cycles of the sector's last sample."""
+
+import sys
+
+import pytest
+
+from conftest import ROOT
+
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+import tb_run  # noqa: E402
+from tb_run import Format, Script  # noqa: E402
+
+DATA_LEN = 36864
+LATENCY_LIMIT = 2000
+NBR_ADDR = 0x40_0000
+
+if tb_run.stub_mode():
+    pytest.skip("the latency run needs the whole datapath", allow_module_level=True)
+
+
+@pytest.mark.xfail(bool(tb_run.missing_units()),
+                   reason=f"units not yet in rtl/: {', '.join(tb_run.missing_units())}",
+                   run=True)
+def test_top_latency_4k_one_track():
+    fmt = Format()
+    s = Script().set("seed", 5).set("snr", 20).set("gap", 400).set("apb_gap", 1)
+    tb_run.media_format(s, fmt, DATA_LEN)
+    tb_run.program_zone(s, 0, tb_run.zone_words(0, fmt))
+    s.set("nbr_addr", f"{NBR_ADDR:x}")
+    tb_run.push_command(s, 0x4B, DATA_LEN, nbr_addr=NBR_ADDR)
+    s.write_expect(0x0000, 0x1)
+    s.poll(0x0018, 1 << 12, 1 << 12)
+    s.add("sector")
+    s.add("wait_gate", 60000)
+    s.add("wait_llr", DATA_LEN // 16, 20000, 0x4B)
+    s.set("max_cycles", 200000)
+    records = tb_run.run(s, "latency_4k", timeout=1200)
+
+    # The last sample is the ADC word that carries the last data bit
+    media = records.media()[(0, 1)]
+    last_bit = media["data_start"] + DATA_LEN - 1
+    last_sample = next(c for c, p in tb_run.positions(records) if p + 3.5 >= last_bit)
+    first_pass = [b for b in records.llr() if b.tag == 0x4B and b.pass_ == 0]
+    assert len(first_pass) == DATA_LEN // 16
+    latency = max(b.cycle for b in first_pass) - last_sample
+    print(f"latency {latency} cycles after the last sample (limit {LATENCY_LIMIT})")
+    assert latency <= LATENCY_LIMIT

@@ -1,0 +1,365 @@
+"""One-track mode end to end: ADC samples in, LLR packets and status out."""
+
+import sys
+from collections import defaultdict
+
+import pytest
+
+from conftest import ROOT
+
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+import tb_run  # noqa: E402
+from tb_run import Format, Script  # noqa: E402
+
+BLOCK_STATUS = 0x0018
+CTRL = 0x0000
+ERR_COUNT = [0x00C0 + 4 * i for i in range(8)]
+PREPARED = 1 << 12
+SYNC_FAIL = 1 << 16
+NBR_IN_TIME = 1 << 21
+NBR_ADDR = 0x8_0000_1000
+
+needs_units = pytest.mark.xfail(
+    bool(tb_run.missing_units()),
+    reason=f"units not yet in rtl/: {', '.join(tb_run.missing_units())}", run=True)
+needs_model = pytest.mark.xfail(
+    tb_run.model_top() is None, reason="top-level run of the reference model not there yet",
+    run=True)
+if tb_run.stub_mode():
+    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
+
+
+def setup(fmt=Format(), data_len=256, snr=99, seed=7, gap=400):
+    """Hardware reset and zone 0 programmed for one track. APB transfers get
+    one idle cycle between them, back-to-back ones are a register test."""
+    s = Script().set("seed", seed).set("snr", snr).set("gap", gap).set("apb_gap", 1)
+    tb_run.media_format(s, fmt, data_len)
+    tb_run.program_zone(s, 0, tb_run.zone_words(0, fmt))
+    return s
+
+
+def nbr_addr(tag):
+    return NBR_ADDR + 0x2000 * tag
+
+
+def sector(s, tag, data_len, wait=True):
+    """Push a command, wait until it is prepared, then lay its sector. The
+    one-track target carries K's ITI, so every sector fetches K."""
+    s.set("nbr_addr", f"{nbr_addr(tag):x}")
+    tb_run.push_command(s, tag, data_len, nbr_addr=nbr_addr(tag))
+    s.write_expect(CTRL, 0x1)
+    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+    s.set("data_len", data_len)
+    s.add("sector")
+    if wait:
+        s.add("wait_gate", 40000)
+    s.set("nbr_addr", -1)
+
+
+def finish_sectors(s, beats, status_count, limit=60000, tag=None):
+    s.add("wait_llr", beats, limit, *([tag] if tag is not None else []))
+    s.idle(200)
+    tb_run.read_status(s, status_count)
+
+
+def check_sector(records, index, tag, data_len, epoch=0):
+    """Packets of T0's first pass, and every hard decision equal to the written bit."""
+    llrs = tb_run.check_packets(records.llr(), tag, epoch, 0, data_len)
+    bits = records.media()[(index, 1)]["bits"]
+    errors = tb_run.bit_errors(llrs, bits)
+    assert not errors, f"sector {index}: {len(errors)} bit errors, first at {errors[:8]}"
+
+
+def check_status(record, tag, data_len, sync_fail=False):
+    word0 = record[0]
+    assert word0 & 0xFF == tag
+    assert bool(word0 & SYNC_FAIL) == sync_fail, f"status {record[0]:08x}"
+    assert (word0 >> 17) & 0xF == 0, f"abort bits in {word0:08x}"
+    if not sync_fail:
+        assert record[1] & 0xFFFF == tb_run.STEP_BIAS + data_len + 32
+
+
+def compare_with_model(records):
+    """Every LLR beat, AFE code and status word against the reference model."""
+    result = tb_run.model_top().run(records.folder)
+    got = defaultdict(list)
+    for b in records.llr():
+        got[(b.tag, b.epoch, b.track, b.pass_, b.iteration)].append(
+            (b.tag, b.epoch, b.track, b.pass_, b.iteration, b.step, b.first, b.abort, b.final,
+             b.last, list(b.llrs)))
+    want = defaultdict(list)
+    for beat in result.llr:
+        want[tuple(beat[:5])].append(tuple(beat[:10]) + (list(beat[10]),))
+    assert got.keys() == want.keys()
+    for key in want:
+        for index, (g, w) in enumerate(zip(got[key], want[key])):
+            assert g == w, f"{key} beat {index}: block {g}, model {w}"
+        assert len(got[key]) == len(want[key]), f"{key}: beat count"
+    afe = {c: (p, f) for c, p, f in records.afe()}
+    for cycle, phase, freq in result.afe:
+        assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
+    assert tb_run.status_records(records) == [tuple(r) for r in result.status]
+
+
+@needs_units
+def test_top_onetrack_noiseless():
+    s = setup(data_len=1008)
+    sector(s, 0x11, 1008)
+    finish_sectors(s, 1008 // 16, 1)
+    records = tb_run.run(s, "onetrack_noiseless")
+    check_sector(records, 0, 0x11, 1008)
+    check_status(tb_run.status_records(records)[0], 0x11, 1008)
+
+
+@needs_units
+@needs_model
+@pytest.mark.parametrize("snr", [14, 18, 24])
+def test_top_onetrack_noisy_bitexact(snr):
+    s = setup(data_len=512, snr=snr, seed=100 + snr)
+    sector(s, 0x20 + snr, 512)
+    sector(s, 0x40 + snr, 512)
+    finish_sectors(s, 2 * 512 // 16, 2)
+    records = tb_run.run(s, f"onetrack_snr{snr}")
+    compare_with_model(records)
+
+
+@needs_units
+def test_top_onetrack_back_to_back_short():
+    lengths = [64, 16, 128, 48, 256]
+    # The gap leaves room for the next command's 160-cycle zone load
+    s = setup(data_len=64, gap=640)
+    for index, length in enumerate(lengths):
+        tb_run.push_command(s, 0x80 + index, length, nbr_addr=nbr_addr(0x80 + index))
+    s.write_expect(CTRL, 0x1)
+    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+    for index, length in enumerate(lengths):
+        s.set("data_len", length).set("nbr_addr", f"{nbr_addr(0x80 + index):x}")
+        s.add("sector")
+    s.add("wait_gate", 40000)
+    finish_sectors(s, sum(lengths) // 16, len(lengths))
+    records = tb_run.run(s, "onetrack_back_to_back")
+    for index, length in enumerate(lengths):
+        check_sector(records, index, 0x80 + index, length)
+    for record, (index, length) in zip(tb_run.status_records(records), enumerate(lengths)):
+        check_status(record, 0x80 + index, length)
+    if tb_run.model_top() is not None:
+        compare_with_model(records)
+
+
+@needs_units
+@pytest.mark.parametrize("ppm", [-300, 200])
+def test_top_onetrack_frequency_offset(ppm):
+    s = setup(data_len=2000 // 16 * 16)
+    s.set("offset_ppm", ppm)
+    sector(s, 0x31, 1984)
+    finish_sectors(s, 1984 // 16, 1)
+    records = tb_run.run(s, f"onetrack_ppm{ppm}")
+    check_sector(records, 0, 0x31, 1984)
+
+    # By the end of the sector the frequency code has taken up the offset:
+    # (1 + ppm 1e-6)(1 + f 2^-18) = 1 gives f = -0.262 ppm
+    media = records.media()[(0, 1)]
+    end = media["data_start"] + 1984
+    cycle = next(c for c, p in tb_run.positions(records) if p >= end)
+    freq = dict((c, f) for c, _, f in records.afe())[cycle]
+    wanted = -ppm * 1e-6 * 2 ** 18
+    assert abs(freq - wanted) < 0.4 * abs(wanted), f"freq code {freq}, offset needs {wanted:.0f}"
+    if tb_run.model_top() is not None:
+        compare_with_model(records)
+
+
+@needs_units
+def test_top_onetrack_llr_backpressure():
+    runs = {}
+    for name, ready in (("free", ("llr_ready", 0, 0, 0)), ("random", ("llr_ready", 1, 30, 0)),
+                        ("periodic", ("llr_ready", 2, 3, 17))):
+        s = setup(data_len=1008, snr=18, seed=21)
+        s.add(*ready)
+        sector(s, 0x51, 1008)
+        finish_sectors(s, 1008 // 16, 1, limit=200000)
+        runs[name] = tb_run.run(s, f"onetrack_ready_{name}")
+
+    # Stalls change timing and never values
+    reference = [(b.step, b.llrs) for b in runs["free"].llr()]
+    for name in ("random", "periodic"):
+        tb_run.check_packets(runs[name].llr(), 0x51, 0, 0, 1008)
+        assert [(b.step, b.llrs) for b in runs[name].llr()] == reference, name
+    if tb_run.model_top() is not None:
+        for records in runs.values():
+            compare_with_model(records)
+
+
+@needs_units
+@pytest.mark.parametrize("latency, in_time", [(4, True), (2500, False)])
+def test_top_onetrack_neighbor_timing(latency, in_time):
+    s = setup(data_len=512, snr=99, seed=33)
+    s.set("axi_lat_min", latency).set("axi_lat_max", latency + 3)
+    sector(s, 0x61, 512)
+    finish_sectors(s, 512 // 16, 1, limit=200000)
+    records = tb_run.run(s, f"onetrack_nbr_{latency}")
+    check_sector(records, 0, 0x61, 512)
+    status = tb_run.status_records(records)[0]
+    check_status(status, 0x61, 512)
+    assert bool(status[0] & NBR_IN_TIME) == in_time
+
+    # The fetch read K's data bits from the address in the command
+    ar = list(tb_run._rows(records.folder / "axi_ar.txt"))
+    assert ar and int(ar[0][2], 16) == nbr_addr(0x61)
+    if tb_run.model_top() is not None:
+        compare_with_model(records)
+
+
+@needs_units
+def test_top_onetrack_sync_fail():
+    s = setup(data_len=256)
+
+    # The media's mark is not the zone's, so the search window runs out
+    s.set("sync_pattern", "5c4a")
+    sector(s, 0x71, 256)
+    s.idle(400)
+    s.set("sync_pattern", "a3b5")
+    sector(s, 0x72, 256)
+    finish_sectors(s, 256 // 16, 2)
+    s.expect(ERR_COUNT[1], 1)
+    records = tb_run.run(s, "onetrack_sync_fail")
+    assert not [b for b in records.llr() if b.tag == 0x71], "LLRs from a sync-fail sector"
+    status = tb_run.status_records(records)
+    check_status(status[0], 0x71, 256, sync_fail=True)
+    check_status(status[1], 0x72, 256)
+    check_sector(records, 1, 0x72, 256)
+
+
+@needs_units
+def test_top_onetrack_empty_command_queue():
+    s = setup(data_len=256)
+    s.write_expect(CTRL, 0x1)
+    s.set("nbr_addr", -1)
+    s.add("sector")
+    s.add("wait_gate", 40000)
+    s.idle(100)
+    s.expect(ERR_COUNT[0], 1)
+    s.expect(BLOCK_STATUS, 0, 0xF << 8)
+    sector(s, 0x81, 256)
+    finish_sectors(s, 256 // 16, 1)
+    records = tb_run.run(s, "onetrack_cmd_empty")
+    assert all(b.tag == 0x81 for b in records.llr())
+    check_sector(records, 1, 0x81, 256)
+
+
+@needs_units
+def test_top_onetrack_hw_reset_mid_traffic():
+    s = setup(data_len=1008)
+    s.add("llr_ready", 2, 1, 3)
+    sector(s, 0x91, 1008)
+    s.add("wait_llr", 8, 40000)
+    s.reset(5)
+
+    # First cycle after reset, then a clean sector with the zone still loaded
+    s.expect(BLOCK_STATUS, 0)
+    s.expect(CTRL, 0)
+    s.add("llr_ready", 0, 0, 0)
+    sector(s, 0x92, 1008)
+    finish_sectors(s, 1008 // 16, 1, limit=80000, tag=0x92)
+    records = tb_run.run(s, "onetrack_hw_reset")
+    after = [b for b in records.llr() if b.tag == 0x92]
+    tb_run.check_packets(after, 0x92, 0, 0, 1008)
+    check_sector_beats(records, after, 1, 1008)
+
+
+@needs_units
+def test_top_onetrack_soft_reset_mid_traffic():
+    s = setup(data_len=1008)
+    s.add("llr_ready", 2, 1, 3)
+    sector(s, 0xA1, 1008)
+    s.add("wait_llr", 8, 40000)
+    s.write_expect(CTRL, 0x3)
+    s.add("wait_soft_reset", 40000)
+
+    # First cycle after the soft reset: new epoch, queues empty
+    s.expect(BLOCK_STATUS, 1 << 2)
+    s.add("llr_ready", 0, 0, 0)
+    sector(s, 0xA2, 1008)
+    finish_sectors(s, 1008 // 16, 1, limit=80000, tag=0xA2)
+    records = tb_run.run(s, "onetrack_soft_reset")
+
+    beats = records.llr()
+    before = [b for b in beats if b.tag == 0xA1]
+    assert before and before[-1].last == 1, "the interrupted packet was not closed"
+    assert before[-1].abort == 1 or before[-1].final == 1
+    after = [b for b in beats if b.tag == 0xA2]
+    assert all(b.epoch == 1 for b in after)
+    tb_run.check_packets(after, 0xA2, 1, 0, 1008)
+    check_sector_beats(records, after, 1, 1008)
+    status = tb_run.status_records(records)
+    assert status and status[0][0] & 0xFF == 0xA2 and (status[0][0] >> 8) & 3 == 1
+
+
+def check_sector_beats(records, beats, index, data_len):
+    llrs = [x for b in sorted(beats, key=lambda b: b.step) for x in b.llrs]
+    bits = records.media()[(index, 1)]["bits"]
+    errors = tb_run.bit_errors(llrs[:data_len], bits)
+    assert not errors, f"sector {index}: {len(errors)} bit errors"
+
+
+@needs_units
+def test_top_onetrack_random_initial_state():
+    s = setup(data_len=512, snr=99, seed=44)
+    sector(s, 0xB1, 512)
+    finish_sectors(s, 512 // 16, 1)
+    records = tb_run.run(s, "onetrack_rand_init",
+                         plusargs=["verilator+rand+reset+2", "verilator+seed+12345"])
+    check_sector(records, 0, 0xB1, 512)
+
+
+@needs_units
+def test_top_onetrack_soft_reset_fetch_outstanding():
+    # Slow memory so that K's fetch is still open when the soft reset starts,
+    # and an a-priori packet arriving during the drain
+    s = setup(data_len=1008, seed=45)
+    s.set("axi_lat_min", 150).set("axi_lat_max", 200)
+    sector(s, 0xC1, 1008)
+    s.add("apr", 0, 0xC1, 0, 1, 0, 0, 20)
+    s.set("apr_gap", 50)
+    s.write_expect(CTRL, 0x3)
+    s.add("wait_soft_reset", 40000)
+    s.expect(BLOCK_STATUS, 1 << 2)
+
+    # The next sector must see only its own K
+    s.set("axi_lat_min", 4).set("axi_lat_max", 8).set("apr_gap", 0)
+    sector(s, 0xC2, 1008)
+    finish_sectors(s, 1008 // 16, 1, limit=80000, tag=0xC2)
+    s.idle(2000)
+    records = tb_run.run(s, "onetrack_soft_reset_fetch")
+
+    # Every burst's data was taken, none was left hanging
+    ar = list(tb_run._rows(records.folder / "axi_ar.txt"))
+    r = list(tb_run._rows(records.folder / "axi_r.txt"))
+    assert len(r) == sum(int(row[3]) + 1 for row in ar)
+    assert len(list(tb_run._rows(records.folder / "apr.txt"))) == 1008 // 16
+
+    after = [b for b in records.llr() if b.tag == 0xC2]
+    assert all(b.epoch == 1 for b in after)
+    tb_run.check_packets(after, 0xC2, 1, 0, 1008)
+    check_sector_beats(records, after, 1, 1008)
+    status = tb_run.status_records(records)
+    assert status[0][0] & NBR_IN_TIME
+
+
+@needs_units
+def test_top_onetrack_neighbor_error_response():
+    s = setup(data_len=512, snr=99, seed=46)
+    s.add("axi_error", 1)
+    sector(s, 0xD1, 512)
+    finish_sectors(s, 512 // 16, 1)
+    s.expect(ERR_COUNT[4], 1)
+    records = tb_run.run(s, "onetrack_nbr_error")
+
+    # One 128-bit beat of K carries 128 data bits, none of which may add ITI
+    status = tb_run.status_records(records)[0]
+    check_status(status, 0xD1, 512)
+    assert status[3] & 0xFFFF == 128
+    r = list(tb_run._rows(records.folder / "axi_r.txt"))
+    assert int(r[1][3]) == 2
+    tb_run.check_packets(records.llr(), 0xD1, 0, 0, 512)
+    if tb_run.model_top() is not None:
+        compare_with_model(records)
