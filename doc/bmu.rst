@@ -1,0 +1,319 @@
+Branch-metric unit
+==================
+
+``sbr_bmu`` holds ten lanes, one in front of each engine. A lane runs the two
+contexts of its engine. For each context it fetches the window's samples,
+neighbor bits, lower-track decisions and a-priori LLRs, removes the ITI that
+lies outside the trellis, and turns every step into the branch metrics of one
+``eng_in_t`` word. Beside each step it sends the erasure flag and the clipped
+a-priori values it applied (``side_t``) to the LLR lane of the same engine.
+
+Every value a lane produces is a function of the descriptor, the sector
+configuration and the data read from the stores. Stalls change when a step
+leaves, never what it carries.
+
+Windows and contexts
+--------------------
+
+The scheduler starts a window with ``i_issue_valid[lane]``, ``i_issue_ctx`` and
+``i_issue_desc``. The context must be idle. The lane latches the descriptor,
+and from ``i_sector_cfg[desc.slot]`` the taps and the variances of the tracks
+it detects. Four cycles of setup follow (tap and weight preparation), then
+the context runs steps ``first_step`` to ``last_step`` in order, one step at
+a time. ``first_step`` and ``last_step + 1`` must be multiples of 16, which
+holds for every window the tiling produces. ``i_clear`` returns both contexts
+to idle in the next cycle and drops every outstanding fetch count.
+
+The lower trellis track is ``track_low`` (0, or 1 for an upper window) and the
+upper one ``track_low + 1``. A window of sub-detector ``SUB_SINGLE`` runs the
+one-track trellis on ``track_low``. Every other sub-detector runs the
+two-track trellis.
+
+Step order into the engine
+--------------------------
+
+A free-running phase bit alternates every cycle. Context 0 may issue a step
+only in phase 0 and context 1 only in phase 1, so each context sends at most
+one step every second cycle and the two interleave through the engine's
+two-stage loop. A context that is not ready in its phase sends nothing in
+that cycle (``valid`` low), and the engine holds that context's state. The
+pipeline behind the issue point never stalls.
+
+.. list-table:: ``eng_in_t`` fields as driven by a lane
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Field
+     - Value
+   * - ``valid``
+     - A step is carried.
+   * - ``ctx``
+     - The context of the step.
+   * - ``pair``
+     - The window runs the two-track trellis.
+   * - ``start``
+     - The step is ``first_step``. The engine starts all states equal.
+   * - ``core``
+     - ``core_first`` <= step <= ``core_last``.
+   * - ``last``
+     - The step is ``last_step``.
+   * - ``bm[s'][m]``
+     - Branch metric into state ``s'`` with dropped symbol ``m``. Entries with
+       ``m`` = 2 or 3 are zero in one-track windows.
+
+Data fetch
+----------
+
+Each context owns one requester on each of the four read ports. The
+requester index is ``2 * lane + ctx``. A request names a 16-step word (word
+``w`` holds steps ``16w`` to ``16w + 15``, internal numbering) and is
+accepted when ``valid`` and ``ready`` are both high. Responses come back in
+order through the provider's own FIFO, the lane reads the head
+(``rdata_valid``, ``rdata``) and pops it with ``rdata_pop`` once it has used
+the word's last step. A context has at most four words requested and not yet
+popped on each port.
+
+.. list-table:: Words fetched for one window
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - Port
+     - Words
+     - Request rule
+   * - ``buf_rd``
+     - ``first_step/16`` to ``last_step/16``
+     - Word ``w`` is requested once ``16(w+1) <= i_buf_written[slot]`` (see
+       aborted sectors below for a partial last word).
+   * - ``nbr_rd``
+     - ``first_step/16 - 1`` to ``last_step/16``, only when ``iti`` is
+       ``ITI_KNOWN``
+     - Word ``w`` is requested once ``16(w+1) <= i_nbr_written[slot]``, or at
+       once when ``16w >= STEP_BIAS + data_len`` (edge bits loaded at sync).
+   * - ``dec_rd``
+     - ``first_step/16 - 1`` to ``last_step/16``, only when ``iti`` is
+       ``ITI_DECIDED``
+     - Requested in order. The decision store answers a word only once all its
+       bits are written.
+   * - ``apr_rd``
+     - Data words (``STEP_BIAS/16`` <= ``w`` < ``(STEP_BIAS + data_len)/16``)
+       of the window, only when ``apriori`` is set
+     - Requested in order with ``o_apr_rd_track = track_low``. The ring
+       answers a word only once it is in the ring.
+
+The bounds ``i_buf_written[slot]`` and ``i_nbr_written[slot]`` are internal
+step indices (every step below the bound is in the store). A word is never
+requested before its bound covers it, so stale data of an earlier sector in
+the same slot can't be read. The first neighbor and decision word lies below
+the window and only supplies the two bits before ``first_step``.
+
+A step is ready when the head words it needs are present: its sample word,
+its neighbor or decision word (the bits of the two steps before it come from
+the previous word, which the lane keeps when it pops it) and, for a data step
+of a window with ``apriori`` set, its a-priori word. Until then the context
+waits. This is how a late neighbor fetch, a first-pass window that catches
+up with the write position, or an upper window waiting for lower decisions
+stalls rather than using stale data.
+
+Aborted sectors
+^^^^^^^^^^^^^^^
+
+Once ``i_sector_cfg[slot].aborted`` is set, every step at or past
+``end_step`` is treated as erased. No word ``w`` with ``16w >= end_step`` is
+requested on any port, and such a step never waits for data and gets no
+a-priori cost. A word that was requested before the abort, or that holds steps
+on both sides of ``end_step``, is still read and popped. Such a partial last
+word is requested once ``aborted`` is set even though ``i_buf_written[slot]``
+does not cover all of it (the buffer reads its missing steps as zero, and
+they are erased anyway).
+
+Arithmetic of one step
+----------------------
+
+Samples are ``EQ_W`` = 9 bits with ``EQ_FRAC`` = 5 (a level of 1.0 is 32
+LSBs), and taps are ``TAP_W`` = 8 bits with ``TAP_FRAC`` = 6 (1.0 is 64). We
+keep the whole distance calculation in tap units, 1/64, by doubling the
+sample. No rounding happens anywhere before the squaring, and the ideal
+values are exact. A bit ``b`` enters every sum as its written level
+``x(b) = 2b - 1``, so a tap is added for a 1 and subtracted for a 0.
+
+The taps of track ``t`` are ``h[t][j] = target_own[t][j-1]`` for delays
+``j`` = 1 to 4 (the delay-0 tap is 1.0 and is not stored) and
+``g[t][j] = target_iti[t][j]`` for delays 0 to 2 on the track below. The
+one-track trellis uses ``h[t][1..4]``, the two-track trellis ``h[t][1..2]``.
+
+Causal ITI
+^^^^^^^^^^
+
+The ITI of the track below the lower trellis track is subtracted before the
+distance. With ``z`` the neighbor bits (``ITI_KNOWN``) or the decided T0 bits
+(``ITI_DECIDED``) and ``g = g[track_low]``,
+
+.. math::
+
+   \mathrm{iti}_k = \sum_{j=0}^{2} g_j \, x(z_{k-j})
+
+with a term left out when its neighbor bit carries the ``error`` flag of an
+error response. With ``ITI_NONE`` the sum is zero. The sum is formed with
+adders and negation only and fits 10 bits. The lower-track residual is
+``r0 = 2 * sample[track_low][k] - iti`` and the upper-track residual is
+``r1 = 2 * sample[track_low + 1][k]`` (11 bits signed each).
+
+Ideal values
+^^^^^^^^^^^^
+
+In a one-track window the ideal value of the five bits
+``v = {a[k], a[k-1], a[k-2], a[k-3], a[k-4]}`` is
+
+.. math::
+
+   I_A(v) = 64\,x(a_k) + \sum_{j=1}^{4} h_j \, x(a_{k-j})
+
+with ``h = h[track_low]``, 32 values. In a two-track window the lower track's
+ideal value depends on ``u = {b0[k], b0[k-1], b0[k-2]}`` and the upper track's
+on ``v = {b1[k], b1[k-1], b1[k-2], b0[k], b0[k-1], b0[k-2]}``:
+
+.. math::
+
+   I_B(u) = 64\,x(b0_k) + h_1 x(b0_{k-1}) + h_2 x(b0_{k-2})
+
+   I_A(v) = 64\,x(b1_k) + h'_1 x(b1_{k-1}) + h'_2 x(b1_{k-2})
+            + \sum_{j=0}^{2} g'_j \, x(b0_{k-j})
+
+with ``h = h[track_low]``, ``h' = h[track_low + 1]`` and
+``g' = g[track_low + 1]``, so 8 plus 64 values. Every ideal value fits 11
+bits signed. The tables are formed from the context's taps in the pipeline
+and are not stored.
+
+Distance and weight
+^^^^^^^^^^^^^^^^^^^
+
+For every table entry the lane forms
+
+.. math::
+
+   e = r - I, \qquad q = \lfloor e^2 / 64 \rfloor, \qquad
+   p = q \cdot w, \qquad c = \min(\lfloor p / 1024 \rfloor, C_{MAX})
+
+where ``r`` is ``r0`` for the one-track table and for ``I_B`` and ``r1`` for
+the two-track ``I_A``, ``|e|`` fits 11 bits, ``q`` 16 bits and ``p`` 28
+bits. The square and the weight product each have a pipeline stage of their
+own. The channel term of a transition is ``c_A(v)`` in a one-track window and
+``min(c_A(v) + c_B(u), C_MAX)`` in a two-track window. An erased step has a
+channel term of zero on every branch.
+
+The weight ``w`` (12 bits unsigned) of track ``t`` is computed once at setup
+from its variance ``V``, which is ``var_sync[t]`` for a ``PASS_FIRST`` window
+and ``var_end[t]`` for any later pass. ``V`` is taken as the noise variance
+in units of 2^-16 of a squared level (64 times the variance in squared sample
+LSBs). Let ``n`` be the position of the leading one of ``max(V, 1)`` and
+``i`` the six bits below it, zero-filled when ``n < 6``. The constant table
+is
+
+.. math::
+
+   R(i) = \lfloor 8192 / (64 + i) + 1/2 \rfloor, \quad i = 0 \ldots 63
+
+(values 128 down to 65), and
+
+.. math::
+
+   w = \min(R(i) \cdot 2^{14-n},\ 4095) \ \text{for}\ n \le 14, \qquad
+   w = \lfloor (R(i) + 1) / 2 \rfloor \ \text{for}\ n = 15 .
+
+This gives ``c`` close to ``32 e^2 / V``, or 4 metric units per nat. The
+weight saturates for ``V`` of 512 or less (a noise standard deviation of 0.088
+of a level), which only compresses the metric scale of very clean sectors.
+
+.. list-table:: Channel term clip ``C_MAX`` and a-priori clip ``A_MAX``
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Trellis
+     - ``C_MAX``
+     - ``A_MAX``
+     - ``BM_MAX``
+   * - one track
+     - 150
+     - 50
+     - 200
+   * - two tracks
+     - 240
+     - 48
+     - 336
+
+A-priori cost
+^^^^^^^^^^^^^
+
+For a data step (``STEP_BIAS`` <= ``k`` < ``STEP_BIAS + data_len``, and not
+past the end of an aborted sector) of a window with ``apriori`` set, track ``track_low + j`` has the 8-bit a-priori
+LLR ``L_j`` from word element ``[j][k mod 16]``, positive meaning 0.
+Otherwise ``L_j`` is zero. The lane clips it to
+``Lc_j = max(-A_MAX, min(A_MAX, L_j))`` (so -128 becomes ``-A_MAX``) and
+charges the bit value that ``Lc_j`` disfavours:
+
+.. math::
+
+   \mathrm{cost}_j(0) = \max(-Lc_j, 0), \qquad
+   \mathrm{cost}_j(1) = \max(Lc_j, 0)
+
+For example ``L = -90`` in a two-track window gives ``Lc = -48``, a cost of 48
+on every branch whose new bit is 0 and 0 on those whose new bit is 1. The
+one-track trellis uses ``j = 0`` only.
+
+Branch metrics
+^^^^^^^^^^^^^^
+
+For to-state ``s'`` and dropped symbol ``m`` the new bits and table indices
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Trellis
+     - ``bm[s'][m]``
+   * - one track
+     - ``c_A({s'[3:0], m[0]}) + cost_0(s'[3])``
+   * - two tracks
+     - ``min(c_A({s'[3], s'[2], m[1], s'[1], s'[0], m[0]}) + c_B({s'[1], s'[0], m[0]}), C_MAX) + cost_0(s'[1]) + cost_1(s'[3])``
+
+The sum is at most ``BM_MAX`` and is never clipped.
+
+Sideband to the LLR lane
+------------------------
+
+``o_side[lane]`` leaves in the same cycle as the step's ``eng_in_t``, for
+every step of the window (warm-up steps included). ``ctx`` names the context,
+``erase`` is the step's erasure (the buffer's flag, or past the end of an
+aborted sector), and ``apriori[j]`` is ``Lc_j`` as a 7-bit signed value (zero
+where no a-priori applies, and ``apriori[1]`` zero in one-track windows). The
+LLR lane keeps the entries of core steps and subtracts exactly these values.
+It also counts the steps, so it knows when the lane has sent ``last_step``.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 0
+     - Phase and readiness, step selection from the head words, pops
+   * - 1
+     - ITI sum and residuals, ideal-value tables from the context's taps,
+       a-priori clip
+   * - 2
+     - Errors ``e`` and magnitudes
+   * - 3
+     - Squares
+   * - 4
+     - Weight products
+   * - 5
+     - Shift, channel clip, two-track sum and clip, erasure
+   * - 6
+     - A-priori costs added, ``eng_in_t`` and ``side_t`` registered
+
+A step issued in stage 0 in cycle ``n`` reaches the engine port in cycle
+``n + 7``.

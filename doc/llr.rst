@@ -1,0 +1,197 @@
+LLR unit
+========
+
+``sbr_llr`` turns the engines' decided symbols and reliabilities into 8-bit
+extrinsic bit LLRs, keeps them in retirement slots until the scheduler lets
+their window go, and sends them on the LLR stream. It also takes the
+decoder's a-priori LLRs from the a-priori stream into a ring that the BMU
+lanes read. Ten conversion lanes sit behind the ten engines, one retirement
+store and one output stream are shared, and the ring is shared too.
+
+Conversion lane
+---------------
+
+When the scheduler issues a window to an engine context, the LLR lane of that
+engine latches the descriptor for the context. Each ``eng_out_t`` step of the
+context is one core step, in order from ``core_first`` to ``core_last``
+(``last`` marks ``core_last``). The lane pairs it with the oldest queued
+``side_t`` entry of the same context. The BMU sends ``side_t`` for every step
+from ``first_step`` to ``last_step``. The lane counts them, queues those of
+core steps per context (``2 * PATH_DEPTH`` entries), and so pairs them without
+depending on the engine's latency.
+
+Bit LLRs
+^^^^^^^^
+
+With ``rel[mu]`` the reliability of symbol value ``mu = {bit1, bit0}`` (bit 0
+is the lower trellis track), the a-posteriori LLR of bit ``b`` is
+
+.. math::
+
+   L_b = \min_{\mu:\,\mu_b = 1} rel[\mu] - \min_{\mu:\,\mu_b = 0} rel[\mu]
+
+so ``L_0 = min(rel[1], rel[3]) - min(rel[0], rel[2])`` and
+``L_1 = min(rel[2], rel[3]) - min(rel[0], rel[1])`` in a two-track window.
+A one-track window uses ``L_0 = rel[1] - rel[0]`` only. ``L_b`` lies in -127
+to 127. The survivor's own entry is zero, so a nonzero ``L_b`` already has
+the sign of the decided bit ``symbol[b]``. A zero ``L_b`` (a metric tie) is
+replaced by +1 when ``symbol[b]`` is 0 and by -1 when it is 1, which makes
+the sign of every a-posteriori LLR equal the hard decision.
+
+The study's two-track example (shingled-recording study, section II-B) with
+reliabilities 40, 0, 32 and 24 for symbols 00, 01, 10 and 11 and decision 01
+gives ``L_1 = min(32, 24) - min(40, 0) = 24`` and
+``L_0 = min(0, 24) - min(40, 32) = -32``, that is 0.6 and -0.8 at 40 LSBs a
+unit.
+
+Extrinsic, scaling and saturation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. math::
+
+   E_b = L_b - Lc_b
+
+where ``Lc_b`` is ``side.apriori[b]``, the clipped a-priori the BMU added
+(zero on first passes and outside the data). ``E_b`` fits 9 bits signed. With
+``S`` the sector's 4-bit ``llr_scale`` (8 is a gain of one), the product
+``P = E_b * S`` is rounded half away from zero and saturated:
+
+.. math::
+
+   \mathrm{out}_b = \mathrm{sign}(P) \cdot
+   \min\left(\lfloor (|P| + 4) / 8 \rfloor,\ 127\right)
+
+so -128 never leaves the block. On an erased step (``side.erase``) both
+outputs are zero. For example ``L = 24``, ``Lc = -48`` and ``S = 8`` give
+``E = 72`` and an output of 72, and ``S = 5`` gives ``|P| = 360`` and 45.
+
+Bit ``b`` belongs to track ``track_low + b``. Only tracks set in the
+descriptor's ``out_tracks`` are sent.
+
+Decision store writes
+^^^^^^^^^^^^^^^^^^^^^
+
+For a window of sub-detector ``SUB_LOWER`` the lane writes the decided T0 bit
+``symbol[0]`` of every core step through ``o_dec_write_*`` (slot, internal
+step index, bit), at most one write a cycle a lane. Other windows write
+nothing.
+
+Window quality
+^^^^^^^^^^^^^^
+
+The lane counts the LLRs of the window that are sent (tracks in
+``out_tracks``), are not erased and have ``|L_b| < 8`` (two nats at four
+metric units a nat). The count is reported in ``o_window_quality`` with
+``o_window_sent_valid``.
+
+Retirement slots
+----------------
+
+A window's LLRs wait in retirement slot ``desc.rslot``. There are
+``RETIRE_SLOTS`` (24) slots, more than the 20 contexts, so a context never
+waits for its own window to drain. A slot holds ``SLOT_WORDS`` = 33 words of
+16 steps of two tracks (528 steps, the longest core), and all slots live in
+one ``sbr_ram_1r1w`` of 256-bit words at address ``rslot * 33 + word``.
+
+A lane gathers 16 steps of a context in a word register and then offers the
+word for writing. One word a cycle is written, chosen round robin among the
+20 contexts. A context fills a word in no less than 32 cycles, so its offered
+word is always written before the next one is complete. The slot is marked
+complete when the word that holds ``core_last`` has been written.
+``o_ctx_done[lane][ctx]`` pulses for one cycle once that word is written and
+the BMU lane has sent the window's ``last_step``, whichever comes later. With
+``PATH_DEPTH`` shorter than the warm-up (the reduced build) the BMU lane is
+still sending warm-up steps when the last core step leaves the engine, and
+the context must not be reissued before it is done.
+
+LLR stream
+----------
+
+The scheduler repeats every issued descriptor on ``i_retire_valid`` one cycle
+after the issue. The unit keeps two queues of retirement slots in issue order,
+one for first passes and one for later passes, each as deep as there are
+slots. A window is started when its slot is complete. The first-pass queue
+goes first whenever its oldest window is complete, so windows of one kind and
+pass of a sector always leave in issue order.
+
+A started window sends one packet per track of ``out_tracks``, lowest track
+first, each of ``(core_last - core_first + 1) / 16`` beats in step order. The
+next window is chosen in the cycle of the last read, so beats of one packet,
+of the next packet and of the next window follow each other with no idle
+cycle whenever the next slot is complete. The output runs through a
+four-entry FIFO, so TREADY low holds TVALID and TDATA steady and the read
+pipeline keeps its place.
+
+When the last beat of a window has been accepted, ``o_window_sent_valid``
+pulses with the window's descriptor and ``o_window_quality``, and in the same
+cycle ``o_rslot_free_valid`` returns ``o_rslot_free = rslot``.
+
+A window's packets are final when the descriptor has ``last_window`` set, or
+when the sector is aborted and ``end_step <= core_last + 1`` (the last window
+issued after an abort). ``final_packet`` is set on every beat of a final
+window's packets, and the abort flag as well when the sector is aborted. Both
+are decided from ``i_sector_cfg[slot]`` when the window starts. Field
+positions are in :doc:`interface`.
+
+A-priori ring
+-------------
+
+Beats on the a-priori stream are matched to a sector by TUSER tag and epoch
+against every slot with ``valid`` and ``apr_pending`` set. A sector's beats
+must arrive in step order with its tracks' beats for the same 16 steps next to
+each other, lowest track first, and one sector must end before the next one
+begins. A beat with no matching sector, a beat out of that order, and a beat
+for a second sector while another is incomplete are accepted, dropped and
+counted with a one-cycle pulse of ``o_ev_apr_discard``. The epoch changes at
+every datapath soft reset, so beats sent before it can never match a sector
+that reuses the tag.
+
+Accepted beats are written in arrival order into the ring, ``APR_RING_WORDS``
+(1,024) words of one beat each, in two banks of even and odd addresses. The
+beat of data word ``d`` (steps ``16d`` to ``16d + 15`` of the data) and track
+``t`` of a sector with ``n`` detected tracks is at
+``base + n * d + t`` modulo the ring size, where ``base`` is where the
+sector's first beat went. ``o_apr_tready`` is low while the ring is full.
+
+``o_apr_avail[slot]`` is ``STEP_BIAS + 16 * D`` when the beats of ``D``
+complete data words (all tracks) are in, and becomes
+``STEP_BIAS + data_len + EDGE_STEPS`` when the sector's last beat is in, so
+an iteration window can be issued once its ``last_step`` is below it. It is 0
+for a slot with no a-priori in the ring, and it returns to 0 within two
+cycles when the slot's ``iterations_done`` changes or the slot is not valid.
+
+A BMU read for word ``w`` and track ``t`` returns ``[0]`` from data word
+``w - STEP_BIAS/16`` of track ``t`` and ``[1]`` from track ``t + 1`` (zero when
+the sector has no track ``t + 1``). The ring grants one read a cycle, round robin among
+requesters with room in their two-word response FIFO and whose word is in
+the ring. The word reaches the head of the requester's response FIFO three
+cycles after the grant.
+
+Ring space is freed in order as windows finish. The unit keeps, in issue
+order, the windows issued with ``apriori`` set, each with the ring position
+it frees, fixed at issue. That position is the start of data word
+``(core_last + 1 - WIN_WARM - STEP_BIAS) / 16`` of the sector (the first word
+the next window reads), or the end of the sector for a ``last_window``. When
+the oldest window has finished (its ``o_ctx_done``), the ring frees
+everything before its position. Because the ring is freed in issue order, the
+a-priori windows of one sector must all be issued before those of a sector
+whose stream came later, which the scheduler's oldest-sector-first order
+gives.
+
+The ring holds at least ten window ranges of the widest mode (a three-track
+window reads 34 words of three tracks, 102 beats).
+
+Soft reset
+----------
+
+``i_drain`` starts the drain of a datapath soft reset. No new beat enters the
+output FIFO, and the beats already in it are sent. If the last beat sent did
+not close its packet, one more beat follows with zero LLRs, TLAST, the abort
+flag and ``final_packet`` set, ``first`` clear, the step 16 past the last beat
+and its other fields copied. Every packet thus ends with TLAST and no beat
+changes while TVALID is high. On the a-priori stream, a packet in progress is
+accepted and dropped up to its TLAST without being counted, and TREADY then
+stays low. ``o_drained`` is set once both are done and holds until
+``i_clear``, which empties the lanes, the slots, the queues and the ring.
+
+During a hardware reset ``o_llr_tvalid`` and ``o_apr_tready`` are low.

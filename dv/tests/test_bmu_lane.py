@@ -1,0 +1,270 @@
+"""BMU lane against an independent implementation of doc/bmu.rst."""
+
+import random
+
+import pytest
+
+from conftest import run_sim, verilator_build
+
+SOURCES = [
+    "rtl/sbr_pkg.sv",
+    "rtl/sbr_bmu_pkg.sv",
+    "rtl/sbr_bmu_weight.sv",
+    "rtl/sbr_bmu_fetch.sv",
+    "rtl/sbr_bmu_metric.sv",
+    "rtl/sbr_bmu_lane.sv",
+    "dv/units/bmu/sbr_bmu_lane_tb.sv",
+]
+
+STEP_BIAS = 64
+SUB_SINGLE, SUB_PAIR, SUB_LOWER, SUB_UPPER = range(4)
+ITI_NONE, ITI_KNOWN, ITI_DECIDED = range(3)
+PASS_FIRST, PASS_ITER = 0, 1
+C_MAX = {False: 150, True: 240}
+A_MAX = {False: 50, True: 48}
+MEM_STEPS = 420
+
+
+@pytest.fixture(scope="module")
+def lane_binary():
+    return verilator_build("lanes/bmu_lane", SOURCES, "sbr_bmu_lane_tb")
+
+
+# Reference arithmetic
+def level(bit):
+    return 1 if bit else -1
+
+
+def recip(index):
+    return int(8192 / (64 + index) + 0.5)
+
+
+def weight(variance):
+    value = max(variance, 1)
+    lead = value.bit_length() - 1
+    index = ((value << (15 - lead)) >> 9) & 63
+    if lead == 15:
+        return (recip(index) + 1) // 2
+    return min(recip(index) << (14 - lead), 4095)
+
+
+def clip_apriori(value, pair):
+    limit = A_MAX[pair]
+    return max(-limit, min(limit, value))
+
+
+class Sector:
+    def __init__(self, rng, slot, data_len, tap_span=70):
+        self.slot = slot
+        self.data_len = data_len
+        self.var_sync = [rng.choice([0, 1, 300, 511, 512, 4000, 40000, 65535, rng.randrange(65536)])
+                         for _ in range(3)]
+        self.var_end = [rng.choice([700, 2500, rng.randrange(65536)]) for _ in range(3)]
+        self.own = [[rng.randint(-tap_span, tap_span) for _ in range(4)] for _ in range(3)]
+        self.iti = [[rng.randint(-tap_span, tap_span) for _ in range(3)] for _ in range(3)]
+        self.sample = [[rng.randint(-256, 255) for _ in range(MEM_STEPS)] for _ in range(3)]
+        self.erase = [int(rng.random() < 0.05) for _ in range(MEM_STEPS)]
+        self.kbit = [rng.randrange(2) for _ in range(MEM_STEPS)]
+        self.kerr = [int(rng.random() < 0.05) for _ in range(MEM_STEPS)]
+        self.dec = [rng.randrange(2) for _ in range(MEM_STEPS)]
+        self.apr = [[rng.choice([-128, 127, -127, rng.randint(-128, 127)]) for _ in range(MEM_STEPS)]
+                    for _ in range(3)]
+        self.end_step = None
+
+    def records(self):
+        taps = [t for track in self.own for t in track] + [t for track in self.iti for t in track]
+        lines = ["cfg %d %d %s %s %s" % (self.slot, self.data_len, " ".join(map(str, self.var_sync)),
+                                         " ".join(map(str, self.var_end)), " ".join(map(str, taps)))]
+        for step in range(MEM_STEPS):
+            lines.append("mem %d %d %d %d %d %d %d %d %d %d %d %d" % (
+                self.slot, step, self.sample[0][step], self.sample[1][step], self.sample[2][step],
+                self.erase[step], self.kbit[step], self.kerr[step], self.dec[step],
+                self.apr[0][step], self.apr[1][step], self.apr[2][step]))
+        return lines
+
+
+class Window:
+    def __init__(self, cycle, ctx, sector, pass_, sub, iti, apriori, first, core_first, core_last, last):
+        self.cycle = cycle
+        self.ctx = ctx
+        self.sector = sector
+        self.pass_ = pass_
+        self.sub = sub
+        self.track_low = 1 if sub == SUB_UPPER else 0
+        self.iti = iti
+        self.apriori = apriori
+        self.first, self.core_first, self.core_last, self.last = first, core_first, core_last, last
+
+    def record(self):
+        return "win %d %d %d %d %d %d %d %d %d %d %d %d" % (
+            self.cycle, self.ctx, self.sector.slot, self.pass_, self.sub, self.track_low, self.iti,
+            int(self.apriori), self.first, self.core_first, self.core_last, self.last)
+
+    def expected(self):
+        sec = self.sector
+        pair = self.sub != SUB_SINGLE
+        low, up = self.track_low, self.track_low + 1
+        variances = sec.var_sync if self.pass_ == PASS_FIRST else sec.var_end
+        w_low = weight(variances[low])
+        w_up = weight(variances[up]) if pair else w_low
+        h = sec.own[low]
+        h_up = sec.own[up] if pair else None
+        g = sec.iti[low]
+        g_up = sec.iti[up] if pair else None
+        cmax = C_MAX[pair]
+
+        def channel(error, w):
+            return min((((error * error) >> 6) * w) >> 10, cmax)
+
+        steps, sides = [], []
+        for k in range(self.first, self.last + 1):
+            past = sec.end_step is not None and k >= sec.end_step
+            erased = past or sec.erase[k]
+            if self.iti == ITI_KNOWN:
+                iti = sum(g[j] * level(sec.kbit[k - j]) for j in range(3) if not sec.kerr[k - j])
+            elif self.iti == ITI_DECIDED:
+                iti = sum(g[j] * level(sec.dec[k - j]) for j in range(3))
+            else:
+                iti = 0
+            r0 = 2 * sec.sample[low][k] - iti
+            r1 = 2 * sec.sample[up][k] if pair else 0
+            data = STEP_BIAS <= k < STEP_BIAS + sec.data_len and not past
+            apr = [0, 0]
+            if self.apriori and data:
+                apr[0] = clip_apriori(sec.apr[low][k], pair)
+                if pair:
+                    apr[1] = clip_apriori(sec.apr[up][k], pair)
+
+            def cost(j, bit):
+                return max(-apr[j], 0) if bit == 0 else max(apr[j], 0)
+
+            bm = []
+            for s in range(16):
+                b = [(s >> i) & 1 for i in range(4)]
+                for m in range(4):
+                    if not pair:
+                        if m >= 2:
+                            bm.append(0)
+                            continue
+                        bits = [b[3], b[2], b[1], b[0], m & 1]  # a[k] .. a[k-4]
+                        ideal = 64 * level(bits[0]) + sum(h[j - 1] * level(bits[j]) for j in range(1, 5))
+                        c = 0 if erased else channel(r0 - ideal, w_low)
+                        bm.append(c + cost(0, b[3]))
+                    else:
+                        b1 = [b[3], b[2], (m >> 1) & 1]
+                        b0 = [b[1], b[0], m & 1]
+                        ideal_up = (64 * level(b1[0]) + h_up[0] * level(b1[1]) + h_up[1] * level(b1[2])
+                                    + sum(g_up[j] * level(b0[j]) for j in range(3)))
+                        ideal_low = 64 * level(b0[0]) + h[0] * level(b0[1]) + h[1] * level(b0[2])
+                        c = 0 if erased else min(channel(r1 - ideal_up, w_up)
+                                                 + channel(r0 - ideal_low, w_low), cmax)
+                        bm.append(c + cost(0, b[1]) + cost(1, b[3]))
+            core = self.core_first <= k <= self.core_last
+            steps.append([int(pair), int(k == self.first), int(core), int(k == self.last)] + bm)
+            sides.append([int(erased), apr[0], apr[1]])
+        return steps, sides
+
+
+def run(binary, tmp_path, sectors, windows, extra, run_cycles, seed):
+    lines = []
+    for sector in sectors:
+        lines += sector.records()
+    lines += [w.record() for w in windows] + extra + ["run %d" % run_cycles]
+    stim = tmp_path / "stim.txt"
+    out = tmp_path / "out.txt"
+    stim.write_text("\n".join(lines) + "\n")
+    run_sim(binary, [f"stim={stim}", f"out={out}", f"seed={seed}"], timeout=120)
+    steps = {0: [], 1: []}
+    sides = {0: [], 1: []}
+    rates = {0: [], 1: []}
+    for line in out.read_text().splitlines():
+        parts = line.split()
+        values = [int(v) for v in parts[1:]]
+        if parts[0] == "step":
+            steps[values[0]].append(values[1:])
+        elif parts[0] == "side":
+            sides[values[0]].append(values[1:])
+        elif parts[0] == "rate":
+            rates[values[0]].append(values[1:])
+    return steps, sides, rates
+
+
+def check(windows, steps, sides):
+    for ctx in (0, 1):
+        want_steps, want_sides = [], []
+        for window in windows:
+            if window.ctx == ctx:
+                s, d = window.expected()
+                want_steps += s
+                want_sides += d
+        assert len(steps[ctx]) == len(want_steps), f"context {ctx}: step count"
+        for index, (have, want) in enumerate(zip(steps[ctx], want_steps)):
+            assert have == want, f"context {ctx} step {index}:\n{have}\n{want}"
+        assert sides[ctx] == want_sides, f"context {ctx}: sideband differs"
+
+
+def growing_bounds(slot, start_cycle, every, buf_from, nbr_from, dec_from, top):
+    """Store bounds that advance one word every few cycles, so the lane stalls."""
+    lines = []
+    buf, nbr, dec = buf_from, nbr_from, dec_from
+    cycle = start_cycle
+    while min(buf, nbr, dec) < top:
+        lines.append("bound %d %d %d %d %d" % (cycle, slot, buf, nbr, dec))
+        buf, nbr, dec = min(buf + 16, top), min(nbr + 16, top), min(dec + 16, top)
+        cycle += every
+    lines.append("bound %d %d %d %d %d" % (cycle, slot, top, top, top))
+    return lines
+
+
+@pytest.mark.parametrize("seed", [21, 22])
+def test_windows_all_trellises(lane_binary, tmp_path, seed):
+    rng = random.Random(seed)
+    sector = Sector(rng, 0, 256)
+    top = STEP_BIAS + 256 + 32
+    windows = [
+        Window(10, 0, sector, PASS_FIRST, SUB_SINGLE, ITI_KNOWN, False, 32, 64, 159, 191),
+        Window(11, 1, sector, PASS_ITER, SUB_PAIR, ITI_KNOWN, True, 96, 128, 223, 255),
+        Window(1500, 0, sector, PASS_ITER, SUB_UPPER, ITI_DECIDED, True, 160, 192, 319, 351),
+        Window(1503, 1, sector, PASS_FIRST, SUB_LOWER, ITI_NONE, False, 32, 64, 303, 335),
+    ]
+    extra = growing_bounds(0, 0, 24, 64, 48, 64, top)
+    steps, sides, _ = run(lane_binary, tmp_path, [sector], windows, extra, 3200, seed)
+    check(windows, steps, sides)
+
+
+def test_abort_mid_window(lane_binary, tmp_path):
+    rng = random.Random(31)
+    sector = Sector(rng, 2, 256)
+    sector.end_step = 200
+    windows = [
+        Window(5, 0, sector, PASS_FIRST, SUB_PAIR, ITI_KNOWN, False, 32, 64, 303, 335),
+        Window(6, 1, sector, PASS_FIRST, SUB_SINGLE, ITI_KNOWN, True, 128, 160, 303, 335),
+    ]
+    # Samples stop at 192. The abort flushes steps 192 to 199, the partial
+    # word must still be read, and steps from 200 on must neither stall nor
+    # carry data.
+    extra = growing_bounds(2, 0, 30, 64, 64, 64, 192)
+    extra += ["abort 600 2 200", "bound 600 2 200 352 352"]
+    steps, sides, _ = run(lane_binary, tmp_path, [sector], windows, extra, 2000, 31)
+    check(windows, steps, sides)
+
+
+@pytest.mark.parametrize("seed", [23])
+def test_full_rate(lane_binary, tmp_path, seed):
+    """With every word written in advance both contexts step every second cycle."""
+    rng = random.Random(seed)
+    sector = Sector(rng, 1, 256)
+    top = STEP_BIAS + 256 + 32
+    windows = [
+        Window(10, 0, sector, PASS_FIRST, SUB_SINGLE, ITI_KNOWN, False, 32, 64, 303, 335),
+        Window(11, 1, sector, PASS_ITER, SUB_PAIR, ITI_KNOWN, True, 32, 64, 303, 335),
+        Window(900, 0, sector, PASS_ITER, SUB_UPPER, ITI_DECIDED, True, 48, 80, 303, 335),
+        Window(901, 1, sector, PASS_FIRST, SUB_LOWER, ITI_NONE, False, 32, 64, 303, 335),
+    ]
+    extra = ["bound 0 1 %d %d %d" % (top, top, top)]
+    steps, sides, rates = run(lane_binary, tmp_path, [sector], windows, extra, 1900, seed)
+    check(windows, steps, sides)
+    for ctx in (0, 1):
+        assert len(rates[ctx]) == 2
+        for count, cycles in rates[ctx]:
+            assert cycles == 2 * (count - 1), f"context {ctx}: {count} steps took {cycles} cycles"

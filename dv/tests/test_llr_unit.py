@@ -1,0 +1,386 @@
+"""LLR unit at the reduced size: retirement order, packets, TUSER, the a-priori ring and drain.
+
+Expected values come from an independent implementation of doc/llr.rst.
+"""
+
+import random
+
+import pytest
+
+from conftest import run_sim, verilator_build
+from test_llr_lane import bit_llrs, output_llr, random_step
+
+SOURCES = [
+    "rtl/sbr_pkg.sv",
+    "rtl/sbr_llr_pkg.sv",
+    "rtl/sbr_fifo.sv",
+    "rtl/sbr_ram_1r1w.sv",
+    "rtl/sbr_llr_lane.sv",
+    "rtl/sbr_llr_retire.sv",
+    "rtl/sbr_llr_apr.sv",
+    "rtl/sbr_llr.sv",
+    "dv/units/llr/sbr_llr_tb.sv",
+]
+
+STEP_BIAS = 64
+WIN_WARM = 32
+WORD = 16
+RING_WORDS = 64
+MODE_ONE, MODE_TWO, MODE_THREE = range(3)
+SUB_SINGLE, SUB_PAIR, SUB_LOWER, SUB_UPPER = range(4)
+PASS_FIRST, PASS_ITER = 0, 1
+SIDE_LAG = 9
+
+
+@pytest.fixture(scope="module")
+def unit_binary():
+    return verilator_build("lanes/llr_unit", SOURCES, "sbr_llr_tb", defines=("SBR_SMALL",))
+
+
+class Sector:
+    def __init__(self, slot, tag, epoch, mode, data_len, scale, aborted=False, end_step=0,
+                 apr_pending=False):
+        self.slot, self.tag, self.epoch, self.mode = slot, tag, epoch, mode
+        self.data_len, self.scale = data_len, scale
+        self.aborted, self.end_step, self.apr_pending = aborted, end_step, apr_pending
+
+    def command(self, iterations_done=0):
+        return "cfg %d 1 %d %d %d %d %d %d %d %d %d" % (
+            self.slot, self.tag, self.epoch, self.mode, self.data_len, self.scale,
+            int(self.aborted), self.end_step, int(self.apr_pending), iterations_done)
+
+
+class Window:
+    def __init__(self, rng, lane, ctx, sector, pass_, sub, core_first, core_last, rslot, last,
+                 apriori=False):
+        self.lane, self.ctx, self.sector, self.pass_, self.sub = lane, ctx, sector, pass_, sub
+        self.core_first, self.core_last, self.rslot, self.last = core_first, core_last, rslot, last
+        self.apriori = apriori
+        self.pair = sub != SUB_SINGLE
+        self.track_low = 1 if sub == SUB_UPPER else 0
+        self.out_tracks = {SUB_SINGLE: 1, SUB_PAIR: 3, SUB_LOWER: 1, SUB_UPPER: 6}[sub]
+        self.steps = [random_step(rng, self.pair) for _ in range(core_last - core_first + 1)]
+
+    def issue(self):
+        return "issue %d %d %d %d 0 %d %d %d %d %d %d %d %d" % (
+            self.lane, self.ctx, self.sector.slot, self.pass_, self.sub, self.track_low,
+            self.out_tracks, int(self.apriori), self.core_first, self.core_last, self.rslot,
+            int(self.last))
+
+    def beats(self):
+        """Expected LLR beats: (tag, epoch, track, pass, iter, step, first, abort, final, last, llrs)."""
+        sec = self.sector
+        ended = sec.aborted and sec.end_step <= self.core_last + 1
+        final = self.last or ended
+        abort = sec.aborted and final
+        llrs = [[], []]
+        for symbol, rel, erase, apriori in self.steps:
+            posterior = bit_llrs(rel, symbol, self.pair)
+            for bit, value in enumerate(posterior):
+                llrs[bit].append(output_llr(value, apriori[bit], sec.scale, erase))
+        out = []
+        words = len(self.steps) // WORD
+        for bit in (0, 1):
+            track = self.track_low + bit
+            if bit == 1 and not self.pair or not (self.out_tracks >> track) & 1:
+                continue
+            for word in range(words):
+                out.append((sec.tag, sec.epoch, track, self.pass_, 0,
+                            self.core_first - STEP_BIAS + WORD * word, int(word == 0), int(abort),
+                            int(final), int(word == words - 1),
+                            llrs[bit][WORD * word:WORD * (word + 1)]))
+        return out
+
+    def quality(self):
+        count = 0
+        for symbol, rel, erase, _ in self.steps:
+            for bit, value in enumerate(bit_llrs(rel, symbol, self.pair)):
+                if (self.out_tracks >> (self.track_low + bit)) & 1 and not erase and abs(value) < 8:
+                    count += 1
+        return count
+
+
+class Timeline:
+    def __init__(self):
+        self.cycles = {}
+
+    def add(self, cycle, command):
+        self.cycles.setdefault(cycle, []).append(command)
+
+    def run_window(self, rng, window, start, feed=None):
+        """Issue at start, then sideband and engine steps of the window's context from feed."""
+        self.add(start, window.issue())
+        side_next = out_next = 0
+        cycle = start + 2 if feed is None else feed
+        steps = window.steps
+        # the BMU sends the warm-up steps too, and they are not queued
+        filler = [(0, [0, 0, 0, 0], 0, [0, 0])] * WIN_WARM
+        sides = filler + steps + filler
+        while out_next < len(steps) or side_next < len(sides):
+            core_sent = side_next - WIN_WARM
+            if cycle % 2 == window.ctx and side_next < len(sides) and rng.random() < 0.9:
+                _, _, erase, apriori = sides[side_next]
+                self.add(cycle, "side %d %d %d %d %d" % (window.lane, window.ctx, erase, *apriori))
+                side_next += 1
+            elif (cycle % 2 != window.ctx and out_next < min(core_sent, len(steps))
+                  and rng.random() < 0.9
+                  and (core_sent - out_next > SIDE_LAG or core_sent >= len(steps))):
+                symbol, rel, _, _ = steps[out_next]
+                self.add(cycle, "eng %d %d %d %d %d %d %d %d" % (
+                    window.lane, window.ctx, int(out_next == len(steps) - 1), symbol, *rel))
+                out_next += 1
+            cycle += 1
+        return cycle
+
+    def text(self, tail):
+        lines = []
+        for cycle in range(max(self.cycles) + 1):
+            lines += self.cycles.get(cycle, [])
+            lines.append("tick 1")
+        lines += tail
+        return "\n".join(lines) + "\n"
+
+
+def simulate(binary, tmp_path, text, seed, ready):
+    stim = tmp_path / "stim.txt"
+    out = tmp_path / "out.txt"
+    stim.write_text(text)
+    run_sim(binary, [f"stim={stim}", f"out={out}", f"seed={seed}", f"ready={ready}"], timeout=120)
+    events = []
+    for line in out.read_text().splitlines():
+        parts = line.split()
+        events.append((parts[0], [int(v) for v in parts[1:]]))
+    return events
+
+
+def llr_beats(events):
+    return [(v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11:])
+            for kind, v in events if kind == "llr"]
+
+
+@pytest.mark.parametrize("seed,ready", [(41, 70), (42, 100)])
+def test_retirement_order_and_packets(unit_binary, tmp_path, seed, ready):
+    rng = random.Random(seed)
+    pair = Sector(1, 7, 2, MODE_TWO, 192, rng.randrange(1, 16))
+    single = Sector(2, 9, 2, MODE_ONE, 64, 8)
+    aborted = Sector(3, 11, 1, MODE_TWO, 192, 8, aborted=True, end_step=150)
+    w0 = Window(rng, 0, 0, pair, PASS_FIRST, SUB_PAIR, 64, 159, 2, False)
+    w1 = Window(rng, 1, 0, pair, PASS_FIRST, SUB_PAIR, 160, 255, 4, True)
+    w2 = Window(rng, 0, 1, single, PASS_FIRST, SUB_SINGLE, 64, 127, 0, True)
+    w3 = Window(rng, 1, 1, aborted, PASS_FIRST, SUB_PAIR, 64, 159, 5, False)
+    timeline = Timeline()
+    for sector in (pair, single, aborted):
+        timeline.add(0, sector.command())
+    # w0 is issued first but finishes last, so everything after it must wait
+    # and then leave back to back.
+    timeline.run_window(rng, w0, 9, feed=600)
+    timeline.run_window(rng, w1, 10)
+    timeline.run_window(rng, w2, 11)
+    timeline.run_window(rng, w3, 12)
+    events = simulate(unit_binary, tmp_path, timeline.text([]), seed, ready)
+
+    order = [w0, w1, w2, w3]
+    expected = [beat for window in order for beat in window.beats()]
+    got = llr_beats(events)
+    assert len(got) == len(expected)
+    for index, (have, want) in enumerate(zip(got, expected)):
+        assert have == want, f"beat {index}:\n{have}\n{want}"
+    sent = [v for kind, v in events if kind == "sent"]
+    assert sent == [[w.rslot, w.quality()] for w in order]
+    assert [v[0] for kind, v in events if kind == "free"] == [w.rslot for w in order]
+    done = sorted(tuple(v) for kind, v in events if kind == "done")
+    assert done == sorted((w.lane, w.ctx) for w in order)
+    if ready == 100:
+        cycles = [v[0] for kind, v in events if kind == "llr"]
+        assert cycles == list(range(cycles[0], cycles[0] + len(cycles))), "idle cycle between beats"
+
+
+def apr_beat(tag, epoch, track, step, last, llrs):
+    return "apr %d %d %d %d %d %s" % (tag, epoch, track, step, int(last), " ".join(map(str, llrs)))
+
+
+def test_apriori_ring(unit_binary, tmp_path):
+    rng = random.Random(51)
+    data_len = 576
+    words = data_len // WORD
+    sector = Sector(0, 3, 1, MODE_TWO, data_len, 8, apr_pending=True)
+    llrs = {(track, word): [rng.randint(-128, 127) for _ in range(WORD)]
+            for track in (0, 1) for word in range(words)}
+    timeline = Timeline()
+    timeline.add(0, sector.command())
+    # a beat for no sector, then the sector in order with one repeated beat
+    timeline.add(1, apr_beat(99, 1, 0, 0, True, [1] * WORD))
+    for word in range(words):
+        for track in (0, 1):
+            last = word == words - 1 and track == 1
+            timeline.add(1, apr_beat(3, 1, track, WORD * word, last, llrs[(track, word)]))
+            if word == 2 and track == 0:
+                timeline.add(1, apr_beat(3, 1, 0, WORD * word, False, [5] * WORD))
+    # Iteration windows read their range at issue, as a BMU lane would, and
+    # free the ring as they finish.
+    reads = {}
+    start = 200
+    for index, core_first in enumerate(range(64, 64 + data_len, 96)):
+        window = Window(rng, index % 2, 0, sector, PASS_ITER, SUB_PAIR, core_first,
+                        core_first + 95, index % 6, core_first + 96 >= 64 + data_len, apriori=True)
+        req = 2 * window.lane + window.ctx
+        first_word = max((core_first - WIN_WARM) // WORD, STEP_BIAS // WORD)
+        last_word = min((core_first + 95 + WIN_WARM) // WORD, (STEP_BIAS + data_len) // WORD - 1)
+        for word in range(first_word, last_word + 1):
+            timeline.add(start, "read %d 0 0 %d" % (req, word))
+            reads.setdefault(req, []).append((0, word))
+        start = timeline.run_window(rng, window, start) + 5
+    # the pass completes and the next iteration starts from an empty ring
+    timeline.add(start + 20, sector.command(iterations_done=1))
+    events = simulate(unit_binary, tmp_path, timeline.text([]), 51, 100)
+
+    assert [kind for kind, _ in events].count("discard") == 2
+    assert "stall" in [kind for kind, _ in events], "the ring never filled"
+    avail = [v[1] for kind, v in events if kind == "avail" and v[0] == 0]
+    assert avail[0] == STEP_BIAS
+    assert STEP_BIAS + data_len + 32 in avail
+    assert avail[-1] == 0, "availability not cleared for the next iteration"
+    assert all(b > a for a, b in zip(avail[:avail.index(STEP_BIAS + data_len + 32) + 1],
+                                     avail[1:avail.index(STEP_BIAS + data_len + 32) + 1]))
+    for req, items in reads.items():
+        got = [v[1:] for kind, v in events if kind == "rdata" and v[0] == req]
+        want = [llrs[(track, word - 4)] + llrs[(track + 1, word - 4)] for track, word in items]
+        assert got == want, f"requester {req}"
+
+
+def test_drain_closes_packet(unit_binary, tmp_path):
+    rng = random.Random(61)
+    sector = Sector(1, 4, 0, MODE_TWO, 192, 8)
+    window = Window(rng, 0, 0, sector, PASS_FIRST, SUB_PAIR, 64, 159, 1, False)
+    timeline = Timeline()
+    timeline.add(0, sector.command())
+    end = timeline.run_window(rng, window, 5)
+    timeline.add(end + 12, "drain")
+    events = simulate(unit_binary, tmp_path, timeline.text(["tick 50"]), 61, 30)
+
+    got = llr_beats(events)
+    expected = window.beats()
+    assert "drained" in [kind for kind, _ in events]
+    assert 0 < len(got) <= len(expected) + 1
+    sent = [beat for beat in got if beat in expected]
+    assert got[:len(sent)] == expected[:len(sent)]
+    if not got[len(sent) - 1][9]:
+        close = got[len(sent)]
+        previous = got[len(sent) - 1]
+        assert close[10] == [0] * WORD and close[9] == 1 and close[7] == 1 and close[8] == 1
+        assert close[5] == previous[5] + WORD and close[2] == previous[2]
+        assert len(got) == len(sent) + 1
+    else:
+        assert len(got) == len(sent)
+
+
+def test_reset_mid_traffic(unit_binary, tmp_path):
+    rng = random.Random(71)
+    sector = Sector(1, 6, 3, MODE_TWO, 192, 8, apr_pending=True)
+    before = Window(rng, 0, 0, sector, PASS_FIRST, SUB_PAIR, 64, 159, 1, False)
+    after = Window(rng, 1, 1, sector, PASS_FIRST, SUB_PAIR, 160, 255, 3, True)
+    timeline = Timeline()
+    timeline.add(0, sector.command())
+    for word in range(4):
+        for track in (0, 1):
+            timeline.add(1, apr_beat(6, 3, track, WORD * word, False, [word] * WORD))
+    end = timeline.run_window(rng, before, 5)
+    # The reset lands while the first window's packets are leaving.
+    timeline.add(end + 10, "reset 6")
+    # A window issued in the first cycle after the reset
+    timeline.run_window(rng, after, end + 11)
+    events = simulate(unit_binary, tmp_path, timeline.text([]), 71, 60)
+
+    kinds = [kind for kind, _ in events]
+    assert "handshake_in_reset" not in kinds
+    marker = kinds.index("reset")
+    assert "llr" in kinds[:marker], "the reset did not land in mid-traffic"
+    got = llr_beats(events[marker:])
+    assert got == after.beats()
+    assert [v for kind, v in events[marker:] if kind == "sent"] == [[after.rslot, after.quality()]]
+    # a-priori state is cleared by the reset
+    avail_after = [v for kind, v in events[marker:] if kind == "avail"]
+    assert all(v[1] == 0 for v in avail_after)
+
+
+def test_drain_then_clear(unit_binary, tmp_path):
+    rng = random.Random(81)
+    sector = Sector(2, 8, 1, MODE_ONE, 128, 8)
+    first = Window(rng, 0, 1, sector, PASS_FIRST, SUB_SINGLE, 64, 127, 2, False)
+    second = Window(rng, 1, 0, sector, PASS_FIRST, SUB_SINGLE, 128, 191, 2, True)
+    timeline = Timeline()
+    timeline.add(0, sector.command())
+    end = timeline.run_window(rng, first, 5)
+    timeline.add(end + 15, "drain")
+    timeline.add(end + 120, "clear")
+    timeline.run_window(rng, second, end + 121)
+    events = simulate(unit_binary, tmp_path, timeline.text([]), 81, 40)
+
+    kinds = [kind for kind, _ in events]
+    marker = kinds.index("reset")
+    assert "drained" in kinds[:marker]
+    before = llr_beats(events[:marker])
+    assert before, "the drain did not land in mid-traffic"
+    assert before[-1][9] == 1, "drain left a packet open"
+    assert llr_beats(events[marker:]) == second.beats()
+
+
+def test_abort_and_final_flags(unit_binary, tmp_path):
+    rng = random.Random(91)
+    at_edge = Sector(0, 21, 1, MODE_TWO, 192, 8, aborted=True, end_step=160)
+    inside = Sector(1, 22, 1, MODE_ONE, 192, 8, aborted=True, end_step=200)
+    clean = Sector(2, 23, 1, MODE_TWO, 192, 8)
+    windows = [
+        Window(rng, 0, 0, at_edge, PASS_FIRST, SUB_PAIR, 64, 159, 0, False),
+        Window(rng, 0, 1, inside, PASS_FIRST, SUB_SINGLE, 64, 159, 1, False),
+        Window(rng, 1, 0, inside, PASS_FIRST, SUB_SINGLE, 160, 255, 2, False),
+        Window(rng, 1, 1, clean, PASS_FIRST, SUB_PAIR, 64, 159, 3, False),
+    ]
+    timeline = Timeline()
+    for sector in (at_edge, inside, clean):
+        timeline.add(0, sector.command())
+    for index, window in enumerate(windows):
+        timeline.run_window(rng, window, 5 + index)
+    events = simulate(unit_binary, tmp_path, timeline.text([]), 91, 80)
+
+    got = llr_beats(events)
+    assert got == [beat for window in windows for beat in window.beats()]
+    flags = [(beat[0], beat[7], beat[8]) for beat in got if beat[6]]
+    # (tag, abort, final) of each packet's first beat
+    assert flags == [(21, 1, 1), (21, 1, 1), (22, 0, 0), (22, 1, 1), (23, 0, 0), (23, 0, 0)]
+
+
+def test_retirement_full_size(tmp_path):
+    binary = verilator_build("lanes/llr_unit_full", SOURCES, "sbr_llr_tb")
+    rng = random.Random(101)
+    pair = Sector(3, 30, 0, MODE_TWO, 1024, 12)
+    upper = Sector(1, 31, 0, MODE_THREE, 1024, 6)
+    windows = [
+        Window(rng, 9, 1, pair, PASS_FIRST, SUB_PAIR, 64, 543, 23, False),
+        Window(rng, 4, 0, upper, PASS_FIRST, SUB_UPPER, 64, 591, 17, False),
+        Window(rng, 7, 1, pair, PASS_ITER, SUB_PAIR, 544, 1023, 20, True),
+    ]
+    timeline = Timeline()
+    for sector in (pair, upper):
+        timeline.add(0, sector.command())
+    for index, window in enumerate(windows):
+        timeline.run_window(rng, window, 5 + index)
+    events = simulate(binary, tmp_path, timeline.text([]), 101, 90)
+
+    # Windows leave whole, each queue in issue order. The iteration window may
+    # go between the first-pass ones when it is complete first.
+    got = llr_beats(events)
+    first_pass = [w for w in windows if w.pass_ == PASS_FIRST]
+    later = [w for w in windows if w.pass_ != PASS_FIRST]
+    position = 0
+    order = []
+    while position < len(got):
+        for queue in (first_pass, later):
+            if queue and got[position:position + len(queue[0].beats())] == queue[0].beats():
+                order.append(queue.pop(0))
+                position += len(order[-1].beats())
+                break
+        else:
+            raise AssertionError(f"beat {position} starts no queued window: {got[position][:10]}")
+    assert not first_pass and not later
+    assert [v[0] for kind, v in events if kind == "free"] == [w.rslot for w in order]

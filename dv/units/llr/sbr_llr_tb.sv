@@ -1,0 +1,398 @@
+// Stimulus-file harness for the whole LLR unit
+//
+// Run with +stim=<file> +out=<file> +seed=<n> +ready=<percent>. Commands set
+// the inputs of the current cycle until "tick N" runs N cycles:
+//
+//   cfg SLOT VALID TAG EPOCH MODE DATA_LEN SCALE ABORTED END_STEP APR_PENDING ITER_DONE
+//   issue LANE CTX SLOT PASS ITER SUB TRACK_LOW OUT_TRACKS APRIORI CORE_FIRST CORE_LAST RSLOT LAST
+//   side LANE CTX ERASE APR0 APR1
+//   eng LANE CTX LAST SYMBOL REL0 REL1 REL2 REL3
+//   apr TAG EPOCH TRACK STEP LAST LLR0 .. LLR15     queued for the a-priori stream
+//   read REQ SLOT TRACK WORD                        queued for a requester
+//   drain
+//   clear                                           i_clear for one cycle
+//   reset N                                         i_rst_n low for N cycles, queues emptied
+//   tick N
+//
+// "issue" repeats the descriptor on the retire port one cycle later, as the
+// scheduler does. The stream sink takes beats with probability READY percent
+// and the a-priori source offers queued beats with gaps. Output lines:
+//
+//   llr CYCLE TAG EPOCH TRACK PASS ITER STEP FIRST ABORT FINAL LAST LLR0 .. LLR15
+//   sent RSLOT QUALITY
+//   free RSLOT
+//   done LANE CTX
+//   avail SLOT VALUE          on every change
+//   rdata REQ A0_0 .. A0_15 A1_0 .. A1_15
+//   discard
+//   stall                     a cycle with a-priori TVALID high and TREADY low
+//   drained
+//   reset                     when a reset or clear starts
+module sbr_llr_tb;
+
+  import sbr_pkg::*;
+
+  localparam int RESET_CYCLES = 4;
+
+  typedef struct {
+    logic [STREAM_W-1:0] data;
+    logic                last;
+    apr_user_t           user;
+  } apr_beat_t;
+
+  typedef struct {
+    int slot;
+    int track;
+    int word;
+  } read_t;
+
+  logic clk;
+  logic rst_n;
+  logic drain;
+  logic clear;
+  logic drained;
+  eng_out_t [NUM_LANES-1:0] engine_out;
+  side_t [NUM_LANES-1:0] side;
+  logic [NUM_LANES-1:0] issue_valid;
+  logic issue_ctx;
+  win_desc_t issue_desc;
+  sector_cfg_t [NUM_SLOTS-1:0] sector_cfg;
+  logic retire_valid;
+  win_desc_t retire_desc;
+  logic rslot_free_valid;
+  logic [RSLOT_W-1:0] rslot_free;
+  logic [NUM_LANES-1:0][NUM_CONTEXTS-1:0] ctx_done;
+  logic window_sent_valid;
+  win_desc_t window_sent_desc;
+  logic [15:0] window_quality;
+  logic [NUM_LANES-1:0] dec_write_valid;
+  logic [NUM_LANES-1:0][SLOT_W-1:0] dec_write_slot;
+  logic [NUM_LANES-1:0][STEP_W-1:0] dec_write_step;
+  logic [NUM_LANES-1:0] dec_write_bit;
+  logic [NUM_SLOTS-1:0][STEP_W-1:0] apr_avail;
+  logic [NUM_SLOTS-1:0][STEP_W-1:0] apr_avail_seen;
+  logic [NUM_REQ-1:0] rd_valid;
+  logic [NUM_REQ-1:0][SLOT_W-1:0] rd_slot;
+  logic [NUM_REQ-1:0][1:0] rd_track;
+  logic [NUM_REQ-1:0][WORD_W-1:0] rd_word;
+  logic [NUM_REQ-1:0] rd_ready;
+  logic [NUM_REQ-1:0] rdata_valid;
+  apr_word_t [NUM_REQ-1:0] rdata;
+  logic [NUM_REQ-1:0] rdata_pop;
+  logic llr_tvalid;
+  logic llr_tready;
+  logic [STREAM_W-1:0] llr_tdata;
+  logic llr_tlast;
+  llr_user_t llr_tuser;
+  logic apr_tvalid;
+  logic apr_tready;
+  logic [STREAM_W-1:0] apr_tdata;
+  logic apr_tlast;
+  apr_user_t apr_tuser;
+  logic ev_discard;
+
+  apr_beat_t apr_queue[$];
+  read_t read_queue[NUM_REQ][$];
+  int out_fd;
+  int ready_percent;
+  int cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+  logic signed [LLR_W-1:0] value;
+
+  sbr_llr u_llr (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_clear            (clear),
+      .i_drain            (drain),
+      .o_drained          (drained),
+      .i_ctrl             ('0),
+      .i_engine_out       (engine_out),
+      .i_side             (side),
+      .i_issue_valid      (issue_valid),
+      .i_issue_ctx        (issue_ctx),
+      .i_issue_desc       (issue_desc),
+      .i_sector_cfg       (sector_cfg),
+      .i_retire_valid     (retire_valid),
+      .i_retire_desc      (retire_desc),
+      .o_rslot_free_valid (rslot_free_valid),
+      .o_rslot_free       (rslot_free),
+      .o_ctx_done         (ctx_done),
+      .o_window_sent_valid(window_sent_valid),
+      .o_window_sent_desc (window_sent_desc),
+      .o_window_quality   (window_quality),
+      .o_dec_write_valid  (dec_write_valid),
+      .o_dec_write_slot   (dec_write_slot),
+      .o_dec_write_step   (dec_write_step),
+      .o_dec_write_bit    (dec_write_bit),
+      .o_apr_avail        (apr_avail),
+      .i_apr_rd_valid     (rd_valid),
+      .i_apr_rd_slot      (rd_slot),
+      .i_apr_rd_track     (rd_track),
+      .i_apr_rd_word      (rd_word),
+      .o_apr_rd_ready     (rd_ready),
+      .o_apr_rdata_valid  (rdata_valid),
+      .o_apr_rdata        (rdata),
+      .i_apr_rdata_pop    (rdata_pop),
+      .o_llr_tvalid       (llr_tvalid),
+      .i_llr_tready       (llr_tready),
+      .o_llr_tdata        (llr_tdata),
+      .o_llr_tlast        (llr_tlast),
+      .o_llr_tuser        (llr_tuser),
+      .i_apr_tvalid       (apr_tvalid),
+      .o_apr_tready       (apr_tready),
+      .i_apr_tdata        (apr_tdata),
+      .i_apr_tlast        (apr_tlast),
+      .i_apr_tuser        (apr_tuser),
+      .o_ev_apr_discard   (ev_discard)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Retire repeats the issue one cycle later
+  always_ff @(posedge clk) begin
+    retire_valid <= rst_n && |issue_valid;
+    retire_desc  <= issue_desc;
+  end
+
+  // Stream sink, a-priori source and read requesters at the edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (apr_tvalid && apr_tready) void'(apr_queue.pop_front());
+      for (int req = 0; req < NUM_REQ; req++) begin
+        if (rd_valid[req] && rd_ready[req]) void'(read_queue[req].pop_front());
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    llr_tready <= $urandom_range(99, 0) < ready_percent;
+    if (apr_tvalid && !apr_tready) begin
+      apr_tvalid <= 1'b1;
+    end else if (apr_queue.size() > 0 && $urandom_range(9, 0) < 8) begin
+      apr_tvalid <= 1'b1;
+    end else begin
+      apr_tvalid <= 1'b0;
+    end
+    for (int req = 0; req < NUM_REQ; req++) begin
+      rdata_pop[req] <= 1'b0;
+    end
+  end
+
+  // Queue heads are presented between edges.
+  always @(negedge clk) begin
+    apr_tdata <= '0;
+    apr_tlast <= 1'b0;
+    apr_tuser <= '0;
+    if (apr_queue.size() > 0) begin
+      apr_tdata <= apr_queue[0].data;
+      apr_tlast <= apr_queue[0].last;
+      apr_tuser <= apr_queue[0].user;
+    end
+    for (int req = 0; req < NUM_REQ; req++) begin
+      rd_valid[req] <= read_queue[req].size() > 0;
+      rd_slot[req]  <= '0;
+      rd_track[req] <= '0;
+      rd_word[req]  <= '0;
+      if (read_queue[req].size() > 0) begin
+        rd_slot[req]  <= SLOT_W'(read_queue[req][0].slot);
+        rd_track[req] <= 2'(read_queue[req][0].track);
+        rd_word[req]  <= WORD_W'(read_queue[req][0].word);
+      end
+    end
+  end
+
+  // Beats are logged with the values sampled at the edge.
+  always @(posedge clk) begin
+    if (rst_n && llr_tvalid && llr_tready) begin
+      $fwrite(out_fd, "llr %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, llr_tuser.tag,
+              llr_tuser.epoch, llr_tuser.track, llr_tuser.pass, llr_tuser.iteration,
+              llr_tuser.step, llr_tuser.first, llr_tuser.abort, llr_tuser.final_packet, llr_tlast);
+      for (int lane = 0; lane < BEAT_LLRS; lane++) begin
+        value = llr_tdata[LLR_W*lane+:LLR_W];
+        $fwrite(out_fd, " %0d", value);
+      end
+      $fwrite(out_fd, "\n");
+    end
+  end
+
+  // Log, and pop response words as they are logged
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (window_sent_valid)
+        $fdisplay(out_fd, "sent %0d %0d", window_sent_desc.rslot, window_quality);
+      if (rslot_free_valid) $fdisplay(out_fd, "free %0d", rslot_free);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
+          if (ctx_done[lane][ctx]) $fdisplay(out_fd, "done %0d %0d", lane, ctx);
+        end
+      end
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (apr_avail[slot] != apr_avail_seen[slot]) begin
+          $fdisplay(out_fd, "avail %0d %0d", slot, apr_avail[slot]);
+        end
+      end
+      apr_avail_seen <= apr_avail;
+      for (int req = 0; req < NUM_REQ; req++) begin
+        if (rdata_valid[req]) begin
+          $fwrite(out_fd, "rdata %0d", req);
+          for (int track = 0; track < 2; track++) begin
+            for (int lane = 0; lane < WORD_STEPS; lane++) begin
+              value = rdata[req][track][lane];
+              $fwrite(out_fd, " %0d", value);
+            end
+          end
+          $fwrite(out_fd, "\n");
+          rdata_pop[req] <= 1'b1;
+        end
+      end
+      if (ev_discard) $fdisplay(out_fd, "discard");
+      if (apr_tvalid && !apr_tready) $fdisplay(out_fd, "stall");
+    end
+  end
+
+  always @(posedge drained) $fdisplay(out_fd, "drained");
+
+  task automatic quiet();
+    issue_valid = '0;
+    engine_out  = '0;
+    side        = '0;
+  endtask
+
+  initial begin
+    string stim_name;
+    string out_name;
+    string command;
+    int seed;
+    int v[32];
+    int count;
+    int fd;
+
+    if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim");
+    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
+    void'($urandom(seed));
+    fd     = $fopen(stim_name, "r");
+    out_fd = $fopen(out_name, "w");
+    if (fd == 0 || out_fd == 0) $fatal(1, "cannot open stimulus or output");
+
+    cycle          = 0;
+    rst_n          = 1'b0;
+    drain          = 1'b0;
+    clear          = 1'b0;
+    sector_cfg     = '0;
+    issue_ctx      = 1'b0;
+    issue_desc     = '0;
+    apr_tvalid     = 1'b0;
+    apr_tdata      = '0;
+    apr_tlast      = 1'b0;
+    apr_tuser      = '0;
+    rd_valid       = '0;
+    rd_slot        = '0;
+    rd_track       = '0;
+    rd_word        = '0;
+    rdata_pop      = '0;
+    llr_tready     = 1'b0;
+    apr_avail_seen = '0;
+    quiet();
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+
+    while ($fscanf(
+        fd, "%s", command
+    ) == 1) begin
+      if (command == "cfg") begin
+        for (int index = 0; index < 11; index++) count = $fscanf(fd, "%d", v[index]);
+        sector_cfg[v[0]].valid           = v[1][0];
+        sector_cfg[v[0]].tag             = TAG_W'(v[2]);
+        sector_cfg[v[0]].epoch           = EPOCH_W'(v[3]);
+        sector_cfg[v[0]].mode            = mode_e'(v[4]);
+        sector_cfg[v[0]].data_len        = STEP_W'(v[5]);
+        sector_cfg[v[0]].llr_scale       = 4'(v[6]);
+        sector_cfg[v[0]].aborted         = v[7][0];
+        sector_cfg[v[0]].end_step        = STEP_W'(v[8]);
+        sector_cfg[v[0]].apr_pending     = v[9][0];
+        sector_cfg[v[0]].iterations_done = 2'(v[10]);
+      end else if (command == "issue") begin
+        for (int index = 0; index < 13; index++) count = $fscanf(fd, "%d", v[index]);
+        issue_valid[v[0]]      = 1'b1;
+        issue_ctx              = v[1][0];
+        issue_desc             = '0;
+        issue_desc.slot        = SLOT_W'(v[2]);
+        issue_desc.pass        = pass_e'(v[3]);
+        issue_desc.iteration   = 2'(v[4]);
+        issue_desc.sub         = sub_e'(v[5]);
+        issue_desc.track_low   = 2'(v[6]);
+        issue_desc.out_tracks  = 3'(v[7]);
+        issue_desc.apriori     = v[8][0];
+        issue_desc.core_first  = STEP_W'(v[9]);
+        issue_desc.core_last   = STEP_W'(v[10]);
+        issue_desc.first_step  = STEP_W'(v[9] - WIN_WARM);
+        issue_desc.last_step   = STEP_W'(v[10] + WIN_WARM);
+        issue_desc.rslot       = RSLOT_W'(v[11]);
+        issue_desc.last_window = v[12][0];
+      end else if (command == "side") begin
+        for (int index = 0; index < 5; index++) count = $fscanf(fd, "%d", v[index]);
+        side[v[0]].valid      = 1'b1;
+        side[v[0]].ctx        = v[1][0];
+        side[v[0]].erase      = v[2][0];
+        side[v[0]].apriori[0] = 7'(v[3]);
+        side[v[0]].apriori[1] = 7'(v[4]);
+      end else if (command == "eng") begin
+        for (int index = 0; index < 8; index++) count = $fscanf(fd, "%d", v[index]);
+        engine_out[v[0]].valid  = 1'b1;
+        engine_out[v[0]].ctx    = v[1][0];
+        engine_out[v[0]].last   = v[2][0];
+        engine_out[v[0]].symbol = 2'(v[3]);
+        for (int mu = 0; mu < NUM_SYMBOLS; mu++) engine_out[v[0]].rel[mu] = REL_W'(v[4+mu]);
+      end else if (command == "apr") begin
+        apr_beat_t beat;
+        for (int index = 0; index < 21; index++) count = $fscanf(fd, "%d", v[index]);
+        beat.user.tag   = TAG_W'(v[0]);
+        beat.user.epoch = EPOCH_W'(v[1]);
+        beat.user.track = 2'(v[2]);
+        beat.user.step  = STEP_W'(v[3]);
+        beat.last       = v[4][0];
+        for (int lane = 0; lane < BEAT_LLRS; lane++)
+        beat.data[LLR_W*lane+:LLR_W] = LLR_W'(v[5+lane]);
+        apr_queue.push_back(beat);
+      end else if (command == "read") begin
+        for (int index = 0; index < 4; index++) count = $fscanf(fd, "%d", v[index]);
+        read_queue[v[0]].push_back('{slot: v[1], track: v[2], word: v[3]});
+      end else if (command == "drain") begin
+        drain = 1'b1;
+      end else if (command == "clear" || command == "reset") begin
+        if (command == "reset") count = $fscanf(fd, "%d", v[0]);
+        else v[0] = 1;
+        $fdisplay(out_fd, "reset");
+        apr_queue.delete();
+        for (int req = 0; req < NUM_REQ; req++) read_queue[req].delete();
+        drain = 1'b0;
+        if (command == "reset") rst_n = 1'b0;
+        else clear = 1'b1;
+        repeat (v[0]) begin
+          @(negedge clk);
+          quiet();
+          if (llr_tvalid || apr_tready) $fdisplay(out_fd, "handshake_in_reset");
+        end
+        rst_n = 1'b1;
+        clear = 1'b0;
+      end else if (command == "tick") begin
+        count = $fscanf(fd, "%d", v[0]);
+        repeat (v[0]) begin
+          @(negedge clk);
+          quiet();
+        end
+      end else begin
+        $fatal(1, "unknown command %s", command);
+      end
+    end
+
+    repeat (200) @(negedge clk);
+    $fclose(out_fd);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,499 @@
+// A-priori input stream and ring. Beats of the one sector being received are
+// written in arrival order into a ring of two banks, so a read of two
+// adjacent tracks takes one word from each bank. Reads are granted one a cycle
+// to the lane contexts, and ring space is freed in issue order as the windows
+// that read it finish.
+module sbr_llr_apr
+  import sbr_pkg::*;
+  import sbr_llr_pkg::*;
+(
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_clear,
+    input  logic                                           i_drain,
+    output logic                                           o_drained,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The ring uses the tag, epoch, mode, length and iteration fields only.
+    input  sector_cfg_t [ NUM_SLOTS-1:0]                   i_sector_cfg,
+    input  win_desc_t                                      i_issue_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [ NUM_LANES-1:0]                   i_issue_valid,
+    input  logic                                           i_issue_ctx,
+    input  logic        [ NUM_LANES-1:0][NUM_CONTEXTS-1:0] i_ctx_done,
+    output logic        [ NUM_SLOTS-1:0][      STEP_W-1:0] o_apr_avail,
+    input  logic        [   NUM_REQ-1:0]                   i_apr_rd_valid,
+    input  logic        [   NUM_REQ-1:0][      SLOT_W-1:0] i_apr_rd_slot,
+    input  logic        [   NUM_REQ-1:0][             1:0] i_apr_rd_track,
+    input  logic        [   NUM_REQ-1:0][      WORD_W-1:0] i_apr_rd_word,
+    output logic        [   NUM_REQ-1:0]                   o_apr_rd_ready,
+    output logic        [   NUM_REQ-1:0]                   o_apr_rdata_valid,
+    output apr_word_t   [   NUM_REQ-1:0]                   o_apr_rdata,
+    input  logic        [   NUM_REQ-1:0]                   i_apr_rdata_pop,
+    input  logic                                           i_apr_tvalid,
+    output logic                                           o_apr_tready,
+    input  logic        [  STREAM_W-1:0]                   i_apr_tdata,
+    input  logic                                           i_apr_tlast,
+    input  logic        [APR_USER_W-1:0]                   i_apr_tuser,
+    output logic                                           o_ev_apr_discard
+);
+
+  localparam int RING_W = $clog2(APR_RING_WORDS);
+  localparam int PTR_W = RING_W + 1;
+  localparam int BANK_DEPTH = APR_RING_WORDS / 2;
+  localparam int REQ_W = $clog2(NUM_REQ);
+  localparam int LANE_W = ENGINE_W;
+  localparam int RESP_DEPTH = 2;
+  localparam int RESP_LEVEL_W = $clog2(RESP_DEPTH + 1);
+  localparam int RELEASE_DEPTH = NUM_REQ;
+  localparam int RELEASE_W = $clog2(RELEASE_DEPTH);
+  localparam int RESP_W = $bits(apr_word_t);
+  localparam logic [WORD_W-1:0] DATA_FIRST_WORD = unsigned'(WORD_W'(STEP_BIAS / WORD_STEPS));
+
+  apr_user_t user;
+
+  assign user = i_apr_tuser;
+
+  // Tracks of a sector's mode
+  function automatic logic [1:0] track_count(input mode_e mode);
+    case (mode)
+      MODE_ONE:   return 2'd1;
+      MODE_TWO:   return 2'd2;
+      MODE_THREE: return 2'd3;
+      default:    return 2'd3;
+    endcase
+  endfunction
+
+  function automatic logic [PTR_W-1:0] times_tracks(input logic [WORD_W-1:0] word,
+                                                    input logic [1:0] count);
+    case (count)
+      2'd1:    return PTR_W'(word);
+      2'd2:    return PTR_W'({word, 1'b0});
+      default: return PTR_W'({word, 1'b0} + {1'b0, word});
+    endcase
+  endfunction
+
+  // Per-slot stream state
+  logic [NUM_SLOTS-1:0] started_r;
+  logic [NUM_SLOTS-1:0] complete_r;
+  logic [NUM_SLOTS-1:0][WORD_W-1:0] groups_r;
+  logic [NUM_SLOTS-1:0][PTR_W-1:0] base_r;
+  logic [NUM_SLOTS-1:0][1:0] seen_iterations_r;
+  logic [NUM_SLOTS-1:0][1:0] tracks;
+  logic [NUM_SLOTS-1:0][WORD_W-1:0] data_words;
+  logic [NUM_SLOTS-1:0] restart;
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    assign tracks[slot] = track_count(i_sector_cfg[slot].mode);
+    assign data_words[slot] = WORD_W'(i_sector_cfg[slot].data_len >> $clog2(WORD_STEPS));
+    assign restart[slot] = !i_sector_cfg[slot].valid
+        || i_sector_cfg[slot].iterations_done != seen_iterations_r[slot];
+  end
+
+  // Stream acceptance
+  logic tready_r;
+  logic draining_r;
+  logic in_packet_r;
+  logic active_r;
+  logic [SLOT_W-1:0] active_slot_r;
+  logic [WORD_W-1:0] expect_word_r;
+  logic [1:0] expect_track_r;
+  logic [PTR_W-1:0] write_ptr_r;
+  logic [PTR_W-1:0] release_ptr_r;
+  logic beat;
+  logic match;
+  logic [SLOT_W-1:0] match_slot;
+  logic fresh;
+  logic in_order;
+  logic take;
+  logic begin_stream;
+
+  assign beat = i_apr_tvalid && o_apr_tready;
+
+  always_comb begin
+    match      = 1'b0;
+    match_slot = '0;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (i_sector_cfg[slot].valid && i_sector_cfg[slot].apr_pending
+          && i_sector_cfg[slot].tag == user.tag && i_sector_cfg[slot].epoch == user.epoch) begin
+        match      = 1'b1;
+        match_slot = slot[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // A sector's first beat opens its stream, the others must follow in order.
+  assign fresh = !started_r[match_slot] && !restart[match_slot] && user.step == '0 && user.track == '0;
+  assign in_order = active_r && match_slot == active_slot_r
+      && user.step == {expect_word_r, 4'b0} && user.track == expect_track_r;
+  assign begin_stream = !active_r && fresh;
+  assign take = beat && !draining_r && match && (begin_stream || in_order);
+
+  logic last_track;
+  logic last_word;
+
+  assign last_track = (begin_stream ? 2'd0 : expect_track_r) == tracks[match_slot] - 2'd1;
+  assign last_word  = (begin_stream ? '0 : expect_word_r) == data_words[match_slot] - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      active_r       <= 1'b0;
+      active_slot_r  <= '0;
+      expect_word_r  <= '0;
+      expect_track_r <= '0;
+      write_ptr_r    <= '0;
+    end else if (take) begin
+      write_ptr_r   <= write_ptr_r + 1'b1;
+      active_slot_r <= match_slot;
+      if (last_track && last_word) begin
+        active_r <= 1'b0;
+      end else begin
+        active_r <= 1'b1;
+      end
+      if (last_track) begin
+        expect_track_r <= '0;
+        expect_word_r  <= (begin_stream ? '0 : expect_word_r) + 1'b1;
+      end else begin
+        expect_track_r <= (begin_stream ? 2'd0 : expect_track_r) + 2'd1;
+        expect_word_r  <= begin_stream ? '0 : expect_word_r;
+      end
+    end
+  end
+
+  // Slot bookkeeping
+  logic release_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      started_r         <= '0;
+      complete_r        <= '0;
+      groups_r          <= '0;
+      base_r            <= '0;
+      seen_iterations_r <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        seen_iterations_r[slot] <= i_sector_cfg[slot].iterations_done;
+        if (restart[slot]) begin
+          started_r[slot]  <= 1'b0;
+          complete_r[slot] <= 1'b0;
+          groups_r[slot]   <= '0;
+        end else if (take && match_slot == slot[SLOT_W-1:0]) begin
+          if (begin_stream) begin
+            started_r[slot] <= 1'b1;
+            base_r[slot]    <= write_ptr_r;
+          end
+          if (last_track) groups_r[slot] <= groups_r[slot] + 1'b1;
+          if (last_track && last_word) complete_r[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      o_apr_avail <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (!started_r[slot]) o_apr_avail[slot] <= '0;
+        else if (complete_r[slot]) begin
+          o_apr_avail[slot] <= unsigned'(STEP_W'(STEP_BIAS + EDGE_STEPS)) + i_sector_cfg[slot].data_len;
+        end else begin
+          o_apr_avail[slot] <= unsigned'(STEP_W'(STEP_BIAS)) + {groups_r[slot], 4'b0};
+        end
+      end
+    end
+  end
+
+  // Ring full, drain and discards
+  logic [PTR_W-1:0] write_ptr_nxt;
+  logic [PTR_W-1:0] release_ptr_nxt;
+  logic [PTR_W-1:0] release_target;
+
+  assign write_ptr_nxt = write_ptr_r + PTR_W'(take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      tready_r         <= 1'b0;
+      draining_r       <= 1'b0;
+      in_packet_r      <= 1'b0;
+      o_ev_apr_discard <= 1'b0;
+    end else begin
+      if (i_drain) draining_r <= 1'b1;
+      if (beat) in_packet_r <= !i_apr_tlast;
+      o_ev_apr_discard <= beat && !draining_r && !take;
+      if (draining_r || i_drain) tready_r <= in_packet_r && !(beat && i_apr_tlast);
+      else tready_r <= write_ptr_nxt - release_ptr_nxt < unsigned'(PTR_W'(APR_RING_WORDS));
+    end
+  end
+
+  assign o_apr_tready = tready_r && i_rst_n;
+  assign o_drained    = draining_r && !in_packet_r;
+
+  // Ring banks, even and odd addresses
+  logic write_r;
+  logic [RING_W-1:0] write_addr_r;
+  logic [STREAM_W-1:0] write_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) write_r <= 1'b0;
+    else write_r <= take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      write_addr_r <= write_ptr_r[RING_W-1:0];
+      write_data_r <= i_apr_tdata;
+    end
+  end
+
+  logic grant_r;
+  logic read_r;
+  logic [1:0][RING_W-2:0] bank_addr;
+  logic [1:0][STREAM_W-1:0] bank_data;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    sbr_ram_1r1w #(
+        .WIDTH(STREAM_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_we   (write_r && write_addr_r[0] == unsigned'(1'(bank))),
+        .i_waddr(write_addr_r[RING_W-1:1]),
+        .i_wdata(write_data_r),
+        .i_re   (grant_r),
+        .i_raddr(bank_addr[bank]),
+        .o_rdata(bank_data[bank])
+    );
+  end
+
+  // Read grants, one a cycle, round robin over requesters with room
+  logic [NUM_REQ-1:0] eligible;
+  logic [NUM_REQ-1:0][RESP_LEVEL_W-1:0] resp_level;
+  logic [NUM_REQ-1:0][1:0] in_flight_r;
+  logic [NUM_REQ-1:0] resp_full;
+  logic [NUM_REQ-1:0] resp_empty;
+  logic [NUM_REQ-1:0][RESP_W-1:0] resp_data;
+  logic [REQ_W-1:0] rr_r;
+  logic grant_any;
+  logic [REQ_W-1:0] grant_index;
+
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_eligible
+    logic [SLOT_W-1:0] slot;
+    logic [WORD_W-1:0] data_word;
+
+    assign slot = i_apr_rd_slot[req];
+    assign data_word = i_apr_rd_word[req] - DATA_FIRST_WORD;
+    assign eligible[req] = i_apr_rd_valid[req] && started_r[slot] && !restart[slot]
+        && (complete_r[slot] || data_word < groups_r[slot])
+        && {1'b0, resp_level[req]} + {1'b0, in_flight_r[req]} < unsigned'((RESP_LEVEL_W + 1)'(RESP_DEPTH));
+  end
+
+  always_comb begin
+    grant_any   = 1'b0;
+    grant_index = '0;
+    for (int offset = NUM_REQ - 1; offset >= 0; offset--) begin
+      logic [REQ_W:0] index;
+      index = {1'b0, rr_r} + unsigned'((REQ_W + 1)'(offset));
+      if (index >= unsigned'((REQ_W + 1)'(NUM_REQ)))
+        index = index - unsigned'((REQ_W + 1)'(NUM_REQ));
+      if (eligible[index[REQ_W-1:0]]) begin
+        grant_any   = 1'b1;
+        grant_index = index[REQ_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    o_apr_rd_ready = '0;
+    if (grant_any) o_apr_rd_ready[grant_index] = 1'b1;
+  end
+
+  // Grant, RAM read, response push
+  logic [REQ_W-1:0] grant_req_r;
+  logic [RING_W-1:0] grant_addr_r;
+  logic grant_pair_r;
+  logic [REQ_W-1:0] read_req_r;
+  logic read_odd_r;
+  logic read_pair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      rr_r    <= '0;
+      grant_r <= 1'b0;
+      read_r  <= 1'b0;
+    end else begin
+      grant_r <= grant_any;
+      read_r  <= grant_r;
+      if (grant_any)
+        rr_r <= (grant_index == unsigned'(REQ_W'(NUM_REQ - 1))) ? '0 : grant_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_any) begin
+      logic [SLOT_W-1:0] slot;
+      slot = i_apr_rd_slot[grant_index];
+      grant_req_r <= grant_index;
+      grant_addr_r <= RING_W'(base_r[slot] + times_tracks(
+          i_apr_rd_word[grant_index] - DATA_FIRST_WORD, tracks[slot]
+      ) + PTR_W'(i_apr_rd_track[grant_index]));
+      grant_pair_r <= i_apr_rd_track[grant_index] + 2'd1 < tracks[slot];
+    end
+    if (grant_r) begin
+      read_req_r  <= grant_req_r;
+      read_odd_r  <= grant_addr_r[0];
+      read_pair_r <= grant_pair_r;
+    end
+  end
+
+  // The odd word of an even start shares its row, the even word of an odd
+  // start is in the next row.
+  assign bank_addr[0] = grant_addr_r[RING_W-1:1] + (RING_W - 1)'(grant_addr_r[0]);
+  assign bank_addr[1] = grant_addr_r[RING_W-1:1];
+
+  typedef logic [WORD_STEPS-1:0][LLR_W-1:0] apr_lanes_t;
+
+  apr_word_t read_word;
+
+  assign read_word[0] = apr_lanes_t'(read_odd_r ? bank_data[1] : bank_data[0]);
+  assign read_word[1] = apr_lanes_t'(!read_pair_r ? '0 : (read_odd_r ? bank_data[0] : bank_data[1]));
+
+  // Response FIFOs
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_resp
+    logic push;
+
+    assign push = read_r && read_req_r == unsigned'(REQ_W'(req));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) in_flight_r[req] <= '0;
+      else begin
+        in_flight_r[req] <= in_flight_r[req] + 2'(grant_any && grant_index == unsigned'(REQ_W'(req)))
+            - 2'(push);
+      end
+    end
+
+    sbr_fifo #(
+        .WIDTH(RESP_W),
+        .DEPTH(RESP_DEPTH)
+    ) u_resp (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_push (push),
+        .i_wdata(RESP_W'(read_word)),
+        .i_pop  (i_apr_rdata_pop[req]),
+        .o_rdata(resp_data[req]),
+        .o_full (resp_full[req]),
+        .o_empty(resp_empty[req]),
+        .o_level(resp_level[req])
+    );
+
+    assign o_apr_rdata_valid[req] = !resp_empty[req];
+    assign o_apr_rdata[req]       = apr_word_t'(resp_data[req]);
+
+`ifndef SYNTHESIS
+    a_resp_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) push |-> !resp_full[req])
+    else $error("a-priori response FIFO %0d overflows", req);
+`endif
+  end
+
+  // Release queue: a-priori windows in issue order
+  logic [RELEASE_DEPTH-1:0] entry_valid_r;
+  logic [RELEASE_DEPTH-1:0] entry_done_r;
+  logic [RELEASE_DEPTH-1:0][LANE_W-1:0] entry_lane_r;
+  logic [RELEASE_DEPTH-1:0] entry_ctx_r;
+  logic [RELEASE_DEPTH-1:0][PTR_W-1:0] entry_target_r;
+  logic [RELEASE_W-1:0] head_r;
+  logic [RELEASE_W-1:0] tail_r;
+  logic issue_apr;
+  logic [LANE_W-1:0] issue_lane;
+  logic [WORD_W-1:0] issue_release_word;
+  logic [PTR_W-1:0] issue_target;
+  logic [STEP_W-1:0] next_first;
+
+  always_comb begin
+    issue_lane = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (i_issue_valid[lane]) issue_lane = unsigned'(LANE_W'(lane));
+    end
+  end
+
+  assign issue_apr = |i_issue_valid && i_issue_desc.apriori;
+  assign next_first = i_issue_desc.core_last + 1'b1 - unsigned'(STEP_W'(WIN_WARM));
+  assign issue_release_word = (next_first > unsigned'(STEP_W'(STEP_BIAS)))
+      ? WORD_W'((next_first - unsigned'(STEP_W'(STEP_BIAS))) >> $clog2(
+      WORD_STEPS
+  )) : '0;
+
+  // The ring position to free up to is fixed at issue, when the sector's
+  // stream base is known, so a later stream of the same slot can't move it.
+  assign issue_target = base_r[i_issue_desc.slot] + times_tracks(
+      i_issue_desc.last_window ? data_words[i_issue_desc.slot] : issue_release_word,
+      tracks[i_issue_desc.slot]
+  );
+
+  assign release_valid = entry_valid_r[head_r] && entry_done_r[head_r];
+  assign release_target = entry_target_r[head_r];
+  assign release_ptr_nxt = release_valid ? release_target : release_ptr_r;
+
+  function automatic logic [RELEASE_W-1:0] bump(input logic [RELEASE_W-1:0] index);
+    return (index == unsigned'(RELEASE_W'(RELEASE_DEPTH - 1))) ? '0 : index + 1'b1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      entry_valid_r <= '0;
+      entry_done_r  <= '0;
+      head_r        <= '0;
+      tail_r        <= '0;
+      release_ptr_r <= '0;
+    end else begin
+      release_ptr_r <= release_ptr_nxt;
+      for (int entry = 0; entry < RELEASE_DEPTH; entry++) begin
+        if (entry_valid_r[entry] && i_ctx_done[entry_lane_r[entry]][entry_ctx_r[entry]]) begin
+          entry_done_r[entry] <= 1'b1;
+        end
+      end
+      if (release_valid) begin
+        entry_valid_r[head_r] <= 1'b0;
+        head_r                <= bump(head_r);
+      end
+      if (issue_apr) begin
+        entry_valid_r[tail_r] <= 1'b1;
+        entry_done_r[tail_r]  <= 1'b0;
+        tail_r                <= bump(tail_r);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_apr) begin
+      entry_lane_r[tail_r]   <= issue_lane;
+      entry_ctx_r[tail_r]    <= i_issue_ctx;
+      entry_target_r[tail_r] <= issue_target;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Checks
+  a_release_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    issue_apr |-> !entry_valid_r[tail_r])
+  else $error("a-priori release queue overflow");
+
+  a_ring_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    write_ptr_r - release_ptr_r <= unsigned'(PTR_W'(APR_RING_WORDS)))
+  else $error("a-priori ring overfilled");
+
+  a_no_beat_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_apr_tready)
+  else $error("a-priori TREADY during reset");
+
+  a_release_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    release_valid |-> release_target - release_ptr_r <= write_ptr_r - release_ptr_r)
+  else $error("a-priori release beyond the written data");
+`endif
+
+endmodule
