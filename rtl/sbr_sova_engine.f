@@ -1,0 +1,7 @@
+rtl/sbr_pkg.sv
+rtl/sbr_sova_pkg.sv
+rtl/sbr_sova_rel_update.sv
+rtl/sbr_sova_acs.sv
+rtl/sbr_sova_path.sv
+rtl/sbr_sova_best.sv
+rtl/sbr_sova_engine.sv
