@@ -1,0 +1,345 @@
+Scheduler
+=========
+
+The scheduler keeps a table of the sectors that are in flight, cuts each
+sector pass into windows and issues those windows to free engine contexts.
+It hands out retirement slots, tracks which windows have been sent, releases
+buffer segments behind the last pass of a sector and builds one status record
+per completed pass. In three-track mode it also holds the final T0 decisions
+that feed the upper sub-detector.
+
+A sector lives in one of ``NUM_SLOTS`` = 4 slots from command preparation until
+its last pass is done. Passes of one slot run one after the other, while
+passes of different slots overlap freely.
+
+Sector table
+------------
+
+``o_sector_cfg[slot]`` is the view of the sector that the BMU and LLR lanes
+use. The sequencer never waits, so ``i_sector_start_valid`` and
+``i_sector_end_valid`` are taken in any cycle, both in the same cycle if they
+name different slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``valid``
+     - 1 from the sector start until the slot is free again.
+   * - ``tag``, ``epoch``, ``data_len``, ``nbr_enable``, ``iterations``
+     - From ``i_sector_start`` (``cmd`` and ``epoch``).
+   * - ``target_own``, ``target_iti``, ``var_sync``
+     - From ``i_sector_start``.
+   * - ``mode``, ``llr_scale``
+     - From the command, replaced by the retry command's values when a retry
+       pass starts.
+   * - ``var_end``
+     - From ``i_sector_end``.
+   * - ``ended``
+     - Set 8 cycles after ``i_sector_end_valid`` for the slot.
+   * - ``aborted``
+     - Set with ``ended`` if the end record has ``sync_fail`` or any abort bit.
+   * - ``end_step``
+     - ``STEP_BIAS + data_len + EDGE_STEPS`` until ``ended``. Then the same for
+       a sector that was not aborted, and the lower of the recorded
+       ``end_step`` and the buffer's ``o_written`` for an aborted one.
+   * - ``iterations_done``
+     - Number of completed iteration passes.
+   * - ``apr_pending``
+     - 1 from the completion of the pass before an iteration pass until the
+       completion of that iteration pass.
+
+The 8-cycle delay before ``ended`` covers the buffer's flush of a partial word
+after an abort, so ``end_step`` is final and never above what is in the buffer.
+Lanes erase every step at or above ``end_step`` once ``ended`` is set, and they
+never stall on such a step. The sequencer records as ``end_step`` the first
+step that it did not write. Every end record must follow the start record of
+its sector, also for a sync failure.
+
+Slots
+-----
+
+The slot offered to the register block on ``o_slot_free`` is the lowest free
+slot, with ``o_slot_free_valid`` high while any slot is free. A cycle with
+``i_slot_take`` high marks it taken. A slot becomes free again when every pass
+of its sector is done, the sector is not held for retry, its last status
+record has been accepted and its segments are back in the buffer's free list.
+For the last point the scheduler waits ``NUM_SEGMENTS`` + 4 cycles after it has
+sent the final release.
+
+Windows
+-------
+
+A sector of L data bits (a multiple of 16) is cut into windows over internal
+step indices. Single, pair and lower windows start their cores at
+``STEP_BIAS`` = 64, upper windows start with a longer core so that the rest of
+their cores sit ``UPPER_OFFSET`` = 48 steps behind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Window
+     - Core, internal steps
+     - Count
+   * - Single, pair, lower w
+     - 64 + 480w to min(64 + 480w + 479, 64 + L - 1)
+     - ceil(L / 480)
+   * - Upper 0
+     - 64 to min(64 + 527, 64 + L - 1)
+     - 1
+   * - Upper w > 0
+     - 64 + 480w + 48 to min(64 + 480w + 527, 64 + L - 1)
+     - ceil((L - 528) / 480) when L > 528
+
+Every window adds ``WIN_WARM`` = 32 warm-up steps on each side, so
+``first_step = core_first - 32`` and ``last_step = core_last + 32``. For
+L = 36,864 there are 77 windows of each kind. The lower cores are 76 of 480
+steps and one of 384, and the upper cores are 528, then 75 of 480, then 336.
+A sector of 1,008 bits has lower cores of 480, 480 and 48 and upper cores of
+528 and 480. At ``SBR_SMALL`` the core is ``WIN_CORE`` = 96 and the first upper
+core 144, with the same rules.
+
+The hardware never divides. A window generator per slot and kind holds the
+next core start, adds the core length after each issue and marks the last
+window when the next start would reach ``64 + L``.
+
+Window descriptor
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``slot``
+     - Sector slot.
+   * - ``pass``, ``iteration``
+     - ``PASS_FIRST`` with 0, ``PASS_ITER`` with 1 to 3, ``PASS_RETRY`` with 0.
+   * - ``sub``
+     - ``SUB_SINGLE`` (one track), ``SUB_PAIR`` (two tracks), ``SUB_LOWER`` and
+       ``SUB_UPPER`` (three tracks).
+   * - ``track_low``
+     - Lower track of the trellis: 0, or 1 for ``SUB_UPPER``.
+   * - ``out_tracks``
+     - ``3'b001`` single and lower, ``3'b011`` pair, ``3'b110`` upper.
+   * - ``iti``
+     - ``ITI_DECIDED`` for upper windows. Otherwise ``ITI_KNOWN`` if the
+       sector's ``nbr_enable`` is set and ``ITI_NONE`` if not.
+   * - ``apriori``
+     - 1 for iteration passes.
+   * - ``first_step``, ``core_first``, ``core_last``, ``last_step``
+     - Internal step indices as above, inclusive.
+   * - ``rslot``
+     - Retirement slot.
+   * - ``last_window``
+     - The last window of its kind in the pass.
+
+Issue
+-----
+
+At most one window is issued a cycle. ``o_issue_valid`` is one-hot over the
+lanes, ``o_issue_ctx`` names the context and ``o_issue_desc`` the window. A
+window is issued only when a context is free, a retirement slot is free and
+its dependencies are met. The context is the lowest free one, counting lane 0
+context 0, lane 0 context 1, lane 1 context 0 and so on. It is busy from issue
+until ``i_ctx_done[lane][ctx]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Window
+     - Issued once
+   * - First pass, single, pair or lower
+     - ``i_buf_written[slot] > core_first``, so the buffer word that holds
+       its first core step is written (and the warm-up words before it).
+   * - Iteration pass
+     - ``i_apr_avail[slot] >= min(last_step + 1, 64 + L)``, so the a-priori
+       LLRs of every data step of its range are in the ring.
+   * - Upper, any pass
+     - Lower window w + 1 of the same pass has been issued, or every lower
+       window has, and the decision words holding ``first_step - 2`` and
+       ``first_step`` are complete in the decision store.
+   * - Retry pass, lower or one kind
+     - No further condition.
+
+A first-pass window needs its first core word rather than its first word,
+so that a window is never issued for a core that lies wholly past an abort.
+The lane still stalls on any later step that is not yet written.
+
+Among the windows that may go, the scheduler picks by class, then by sector
+age (oldest start first), then lower or single before upper:
+
+#. first passes, single, pair and lower windows,
+#. first passes, upper windows,
+#. iteration passes,
+#. retry passes.
+
+Dependency checks are registered, so a window kind that has just issued
+waits one cycle before its next window can go. The upper decision check
+visits one slot a cycle in turn. Neither matters at the rate needed, one
+window every 55 cycles or so.
+
+After an abort, every first-pass window whose core starts below
+``end_step`` is still issued, and no other. Windows already in flight run to
+their end. Every pass of an aborted sector follows the same rule, an aborted
+sector runs no iteration passes and its segments are released as usual.
+
+Retirement
+----------
+
+Retirement slots come from a free list of ``RETIRE_SLOTS`` (24) entries, handed
+out in issue order. The descriptor of every issued window, with its slot, is
+repeated on ``o_retire_valid`` / ``o_retire_desc`` one cycle after the issue,
+so the LLR unit queues windows per track and pass in issue order. A slot comes
+back with ``i_rslot_free_valid``. A slot is never handed out again while it is
+held.
+
+``i_window_sent_valid`` reports that every packet of a window has left, with
+the window's descriptor and its quality count. Windows of one kind and pass of
+a slot must be sent in issue order, each exactly once, which the scheduler
+checks. A pass is complete when every window of every kind in it has been
+issued and sent and, for the first pass, the sector has ended.
+
+Release
+-------
+
+Segments are released only during the last commanded pass of a sector that is
+not held (the first pass if ``iterations`` is 0 or the sector is aborted, the
+last iteration otherwise), and after a retry pass. After each window is sent,
+the release step of its kind becomes the ``first_step`` of the next window of
+that kind, and ``o_release_step`` for the slot is the lower of the kinds in
+use. When the pass is complete the release step is 65,535. One release leaves
+a cycle, the lowest slot first, and only when the step has moved.
+
+For example, in a two-track sector with no iteration the release after window
+3 is sent is step 1,952, which frees nothing at full size, and the one after
+window 4 is 2,432, which frees segment 0.
+
+Status
+------
+
+One ``status_t`` record is made for every completed pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Value
+   * - ``tag``, ``epoch``, ``nbr_in_time``
+     - From the sector start.
+   * - ``pass``, ``iteration``
+     - The completed pass.
+   * - ``sync_fail``, ``abort_*``, ``sync_miss``, ``reader_failed``
+     - From the sector end.
+   * - ``sync_offset``, ``erased_steps``, ``defect_events``, ``mse``
+     - From the sector end.
+   * - ``end_step``
+     - The sector table's ``end_step``.
+   * - ``nbr_error_bits``
+     - ``i_nbr_error_bits[slot]`` when the record is made.
+   * - ``quality``
+     - Sum of ``i_window_quality`` over the windows of the pass, saturating
+       at 65,535.
+
+Records leave one at a time on ``o_status_valid`` / ``o_status`` and stay until
+``i_status_ready``. Slots waiting to send a record are served lowest first. If
+the status queue is full, the record is held, its slot is kept, and the next
+pass of that sector does not start. A-priori data for the next iteration can
+still arrive, because ``apr_pending`` is set when the pass completes.
+
+Iterations
+----------
+
+An iteration pass starts after the previous pass of the sector has completed
+and its record has been accepted. Like every pass, it also waits until no
+decision word of its slot is still being assembled or queued, and its windows
+are held back for 4 cycles after it starts. The LLR unit must bring ``i_apr_avail[slot]`` to ``STEP_BIAS`` or
+below within 2 cycles of a change of ``iterations_done``, so the ring's
+pointer of the previous iteration is never taken for the new one.
+
+Decision store
+--------------
+
+The decision store holds one bit per step of T0 for every slot, in 16-bit
+words of sector words 0 to 2,309 (steps 0 to 36,959). It is one
+``sbr_ram_sp`` of 4 x 2,310 words with a completion flag per word in flops.
+
+Every three-track pass starts by clearing the flags of its slot and writing the
+known words. Bit ``i`` of ``edge_bits.pre`` is step ``30 + i`` (sector words 1
+to 3, steps 16 to 29 read as 0), and bit ``i`` of ``edge_bits.post`` is step
+``64 + L + i`` (two words).
+
+The LLR lanes write the final T0 decision of every core step of every lower
+window on ``i_dec_write_*``, one bit a lane and cycle, in step order within a
+window. A lane keeps one word being filled per context and writes it when its
+step 15 arrives. A word's flag is set when it is written to the RAM.
+
+A lane reads the store through the ``dec_rd`` ports, which work like the
+buffer's read ports with a two-entry response FIFO per requester. A request
+for a word whose flag is not set waits until the word is written, without
+blocking the other requesters. Writes have priority over reads. Once an
+aborted sector has ended, a request for a word whose first step is at or
+above ``end_step`` is answered without waiting, and its bits are undefined.
+The lane erases those steps anyway, and this way a request made before the
+abort never hangs.
+
+Retry
+-----
+
+A retry command names a held sector by tag. It is accepted in any cycle
+outside reset and drain. A sector is held once all its commanded passes are
+done and their records accepted. If a held sector has the command's tag, one
+of two things happens:
+
+* With ``release_hold`` clear, the retry pass starts at once in the command's
+  mode and LLR scaling. It has no a-priori input and follows the abort rule
+  if the sector was aborted. When it completes and its record is accepted,
+  the sector is released and its slot freed, so a held sector is retried
+  once.
+* With ``release_hold`` set, no pass runs and no record is made. The sector
+  is released (one release of step 65,535) and its slot freed.
+
+Otherwise the command is dropped and ``o_ev_retry_reject`` pulses for one
+cycle, in the cycle after the command is accepted.
+
+Soft reset and clear
+--------------------
+
+During ``i_drain`` no window is issued and no retry is accepted, while sector
+records, sent windows and decision writes are still taken. ``o_drained`` is
+high when no context is busy and no decision word is waiting to be written.
+``i_clear`` returns every slot, context, retirement slot and flag to its reset
+state in one cycle. While ``i_rst_n`` is low, and in the first cycle after it
+rises, ``o_slot_free_valid``, ``o_retry_ready``, ``o_dec_rd_ready`` and every
+valid output are low.
+
+Verification
+------------
+
+The unit testbench (``dv/units/scheduler``, run by ``dv/tests/test_scheduler.py``
+at full size and at ``SBR_SMALL``) surrounds the scheduler with stand-ins for
+the sequencer, the buffer's written pointers, the decoder's a-priori pointer,
+the engine contexts (one step every two cycles, stalling on samples and on
+decisions) and the LLR unit's sending. It checks every issued window against
+the tiling above, the descriptor fields, the issue rules of the table above,
+context and retirement-slot reuse, every status record, every release (never
+below an unsent window, never for a held sector or a pass that is not the
+last) and the decision words read by upper windows. The tests are ``one``,
+``two`` and ``three`` (one mode each), ``mix`` (random modes, lengths,
+iterations, holds and aborts, some with the buffer stopping short as after an
+overflow) and ``retry`` (held sectors retried in another mode or let go, and
+retries of unknown tags).
+
+``dv/formal/sbr_scheduler_order.sby`` checks at ``SBR_SMALL`` that the window
+generators and the issue stage hand out the windows of every slot and kind
+once each and in step order, that retirement repeats the issue order, and
+that no busy context or held retirement slot is given out. The inputs are
+free apart from the rules stated in the harness. The bounded task (14 cycles,
+enough for five windows of one kind) passes. The unbounded task (PDR) did not
+finish within 30 minutes.
