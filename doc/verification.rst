@@ -1,0 +1,258 @@
+Verification
+============
+
+The block has one transaction-level reference model, ``sbr_model`` in
+``dv/model``, written in Python with NumPy and SciPy from these documents by
+engineers who did not read the RTL. It is bit-exact: each unit has a model
+function that the unit tests drive, and the sector-level composition takes the
+port activity that the top-level testbench records. It also carries a
+floating-point Max-Log-MAP detector of the same trellis and the firmware's
+joint target and equalizer design (the shingled-recording study, section II,
+equations 6 to 8), which produces the zone targets and seeds that the tests
+load.
+
+Expected values come from the model or from an independent implementation
+inside a test, never from the design. The tests are pytest files in
+``dv/tests`` and run with ``make test``. Every random test draws from a fixed
+seed.
+
+Unit tests
+----------
+
+The hardest units have their own testbenches in ``dv/units``. A harness reads
+a stimulus file, drives the unit every cycle and writes every output to a
+file, which the test compares with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test file
+     - What it checks
+   * - ``test_sova.py``
+     - SOVA engine against the model: random and extreme branch metrics, both
+       trellises, both contexts interleaved, stalls, clear mid-window,
+       noiseless decisions and the sign invariant.
+   * - ``test_sova_harness.py``
+     - The engine harness runs and stops on a broken interleave rule.
+   * - ``test_bmu.py``, ``test_bmu_lane.py``
+     - BMU lane against the model and against an independent implementation
+       of :doc:`bmu`, every trellis, aborted sectors.
+   * - ``test_llr.py``, ``test_llr_lane.py``
+     - LLR lane against the model and an independent implementation,
+       including the study's two-track example, ties and saturated
+       wrong-sign a-priori.
+   * - ``test_llr_unit.py``
+     - Retirement order, packets and TUSER, the a-priori ring and its discard
+       rule, drain and clear, reset in mid-traffic.
+   * - ``test_llr_model.py``
+     - The model against the worked examples of the documents and the study.
+   * - ``test_equalizer.py``, ``test_timing.py``
+     - Equalizer and timing loop against the model, cycle by cycle.
+   * - ``test_eq_timing_harness.py``
+     - Both harnesses from random initial state with assertions on.
+   * - ``test_frontend.py``, ``test_sync.py``, ``test_defect.py``
+     - Front end, sequencer and defect monitor against the model.
+   * - ``test_frontend_unit.py``, ``test_sync_unit.py``, ``test_defect_unit.py``
+     - The same units against independent implementations of their documents.
+   * - ``test_sample_buffer.py``, ``test_scheduler.py``
+     - Buffer data integrity, ordering, release, overflow and abort. Window
+       tiling, issue rules, ordering, release, status and retry.
+
+Top-level tests
+---------------
+
+The top-level testbench in ``dv/tb`` holds a 2-D head-and-media model with the
+study's 3x3 read sensitivity, AWGN, frequency offset, asperities, drop-outs and
+a dying reader, an AFE that obeys the phase and frequency codes, an APB host,
+an AXI memory with programmable latency and error injection, and a decoder
+stand-in. Monitors record every port for the model, and protocol assertions
+watch every port. A cycle watchdog fails a run that hangs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test file
+     - What it checks
+   * - ``test_top_regs.py``
+     - Reset values, read and write, PSTRB, PSLVERR, back-to-back transfers,
+       queue full and empty, status order, counters and interrupts, soft reset,
+       hardware reset in mid-traffic with an access in the first cycle after.
+   * - ``test_top_media.py``
+     - The head, media and AFE models against the interface contract.
+   * - ``test_top_onetrack.py``
+     - One-track sectors end to end: noiseless, noisy and bit-exact, back to
+       back, frequency offset, backpressure, early and late neighbor data,
+       sync failure, empty queue, both resets in mid-traffic, random initial
+       state.
+   * - ``test_top_latency.py``
+     - The latency target on a 4 KB sector.
+
+Mutants
+-------
+
+The file ``dv/mutants/mutants.tsv`` holds one-line faults spread over the
+units, about half of them in control logic. They are deliberate test bugs and
+never enter the design: ``dv/mutants/run.py`` copies ``rtl/`` to
+``build/mutants/<id>/``, applies one row to the copy and runs the row's test
+against it with ``SBR_RTL_ROOT`` and ``SBR_BUILD_TAG`` set. A mutant is killed
+when its test fails. A build error or a time-out never counts as a kill. The
+rows were drawn once from a fixed seed and are never redrawn. A row is removed
+only when its line no longer builds or is gone from the RTL.
+
+Every row below was run once, one mutant at a time, with the small
+configuration where the test has one. Each named test was first run on the
+unmodified RTL and passed there. All 29 rows are killed or shown equivalent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 14 62
+
+   * - Id
+     - Unit
+     - Verdict
+     - Test
+   * - M01
+     - scheduler
+     - killed
+     - ``test_scheduler.py::test_scheduler[small-three-1]``
+   * - M02
+     - bmu
+     - killed
+     - ``test_bmu_lane.py::test_abort_mid_window``
+   * - M03
+     - sync
+     - killed
+     - ``test_sync.py::test_normal_sectors``
+   * - M04
+     - scheduler
+     - killed
+     - ``test_scheduler.py::test_scheduler[small-three-1]``
+   * - M05
+     - defect
+     - killed
+     - ``test_defect_corners.py::test_clear_with_events_pending[63-255]``
+   * - M06
+     - scheduler
+     - killed
+     - ``test_scheduler.py::test_scheduler[small-mix-1]``
+   * - M07
+     - fifo
+     - killed
+     - ``test_regs.py::test_regs[1]``
+   * - M08
+     - llr
+     - killed
+     - ``test_llr_unit.py::test_apriori_ring``
+   * - M09
+     - regs
+     - killed
+     - ``test_regs.py::test_regs[1]``
+   * - M10
+     - sync
+     - killed
+     - ``test_sync_unit.py::test_sectors_normal_and_errors``
+   * - M11
+     - llr
+     - killed
+     - ``test_llr_lane.py::test_random_windows[11]``
+   * - M12
+     - equalizer
+     - killed
+     - ``test_equalizer.py::test_clear_mid_sector``
+   * - M13
+     - sync
+     - killed
+     - ``test_sync.py::test_normal_sectors``
+   * - M14
+     - sova
+     - killed
+     - ``test_sova.py::test_random_windows[small-1-one]``
+   * - M15
+     - llr
+     - killed
+     - ``test_llr_lane.py::test_random_windows[12]``
+   * - M16
+     - defect
+     - killed
+     - ``test_defect.py::test_asperities_and_dropouts``
+   * - M17
+     - timing
+     - equivalent
+     - ``test_timing.py::test_loss_of_lock``
+   * - M18
+     - sync
+     - killed
+     - ``test_sync.py::test_normal_sectors``
+   * - M19
+     - scheduler
+     - killed
+     - ``test_scheduler.py::test_scheduler[small-retry-1]``
+   * - M21
+     - llr
+     - killed
+     - ``test_llr_lane.py::test_random_windows[11]``
+   * - M22
+     - bmu
+     - killed
+     - ``test_bmu_lane.py::test_windows_all_trellises[21]``
+   * - M23
+     - axi
+     - killed
+     - ``test_axi.py::test_axi[deep_outstanding_errors]``
+   * - M24
+     - bmu
+     - killed
+     - ``test_bmu_lane.py::test_windows_all_trellises[21]``
+   * - M25
+     - sample_buffer
+     - killed
+     - ``test_sample_buffer.py::test_sample_buffer[small-stream-1]``
+   * - M26
+     - defect
+     - killed
+     - ``test_defect_corners.py::test_stuck_far_from_zero``
+   * - M27
+     - llr
+     - equivalent
+     - ``test_llr_lane.py::test_random_windows[11]``
+   * - M28
+     - scheduler
+     - killed
+     - ``test_scheduler.py::test_scheduler[small-three-1]``
+   * - M29
+     - equalizer
+     - killed
+     - ``test_equalizer.py::test_one_track_with_neighbor``
+   * - M30
+     - bmu
+     - killed
+     - ``test_bmu_lane.py::test_windows_all_trellises[21]``
+
+Two rows are equivalent and are waived:
+
+* M17 changes ``filtered_r < 0`` to ``filtered_r <= 0`` in the lock detector
+  of ``sbr_timing``. The two differ only when ``filtered_r`` is 0, and then
+  both arms give a magnitude of 0.
+* M27 changes ``a < b`` to ``a <= b`` in ``rel_min`` of ``sbr_llr_lane``. The
+  two differ only when the unsigned inputs are equal, and then both arms
+  return the same value.
+
+Row M20 was removed. Its replacement line in ``sbr_bmu_weight`` casts to
+``RECIP_W - WEIGHT_EXP`` bits, which is negative, so Verilator rejects it.
+
+The existing defect tests missed M05 and M26, so
+``test_defect_corners.py`` was added, with expected values from the model.
+``test_clear_with_events_pending`` clears the monitor while asperity events
+still wait in the pre-margin look-ahead and checks that no span reaches the
+words after the clear (M05). ``test_stuck_far_from_zero`` holds readers near
++400, -450 and +505 with a little noise, with the asperity detector off so the
+drop-out path is seen, and checks drop-outs and a failure (M26). Seed 11 of
+``test_llr_lane.py::test_random_windows`` has no lower-track window, so it
+checks no decision steps and M15 uses seed 12.
+
+Not run against mutants: the full-size configurations, the SOVA full
+configuration and the top-level tests. The sova, bmu, llr, sample_buffer and
+scheduler rows were run while those units were still changing, so they must
+be rerun once the units settle, and a row whose line changes leaves the table.

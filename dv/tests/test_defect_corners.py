@@ -1,0 +1,72 @@
+"""Defect monitor corner cases against the reference model."""
+
+import numpy as np
+import pytest
+
+from conftest import run_sim, verilator_build
+from sbr_model import defect, stimulus
+
+SOURCES = ["rtl/sbr_defect.f", "dv/units/defect/sbr_defect_tb.sv"]
+NAMES = ("loop_hold", "erase", "reader_failed", "fallback", "defect_event", "ev_reader_fail")
+
+ZONE = {"ta_threshold": 1000, "dropout_threshold": 20, "dropout_len": 16, "erase_pre": 8,
+        "erase_post": 16, "fail_len": 300}
+
+
+@pytest.fixture(scope="module")
+def harness():
+    return verilator_build("vmodel/defect", SOURCES, "sbr_defect_tb")
+
+
+def stick(entries, rng, reader, first, last, level):
+    """Hold one reader near a level with +-2 of noise over steps first to last."""
+    for step in range(first, last):
+        cycle, lane = divmod(step, 4)
+        entries[cycle]["samples"][reader][lane] = level + int(rng.integers(-2, 3))
+
+
+def compare(harness, tmp_path, seed, entries, zone):
+    stim = tmp_path / "stim.txt"
+    out = tmp_path / "out.txt"
+    stimulus.write_defect_stimulus(stim, entries, zone)
+    run_sim(harness, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
+                      f"+verilator+seed+{seed}"], timeout=120)
+    actual = [tuple(int(value) for value in line.split()) for line in out.read_text().splitlines()]
+    expected = defect.run_defect(entries, zone)
+    assert len(actual) == len(expected)
+    for cycle, (want, got) in enumerate(zip(expected, actual)):
+        if got[1:] != want:
+            fields = [f"{name} expected {w}, RTL {g}"
+                      for name, w, g in zip(NAMES, want, got[1:]) if w != g]
+            raise AssertionError(f"cycle {cycle}: " + "; ".join(fields))
+    return expected
+
+
+def test_stuck_far_from_zero(harness, tmp_path):
+    """Readers stuck near +400 and -450 are quiet, so they drop out and one fails.
+
+    The asperity detector is off here because a stuck level would trip it first
+    and hide the drop-out path."""
+    rng = np.random.default_rng(11)
+    entries = stimulus.defect_run(rng, total=1400)
+    stick(entries, rng, 1, 800, 1400, 400)
+    stick(entries, rng, 2, 2400, 3600, -450)
+    stick(entries, rng, 0, 4000, 4200, 505)
+    zone = dict(ZONE, ta_threshold=0, fail_len=1000)
+    expected = compare(harness, tmp_path, 11, entries, zone)
+    assert sum(line[4] for line in expected) >= 3, "the stuck spans raised no drop-outs"
+    assert any(line[2] for line in expected), "no reader failed"
+
+
+@pytest.mark.parametrize("pre, post", [(63, 255), (20, 100)])
+def test_clear_with_events_pending(harness, tmp_path, pre, post):
+    """An asperity flagged just before a clear must not erase words after it."""
+    rng = np.random.default_rng(12 + pre)
+    clear_at = 700
+    first = 4 * (clear_at - 14)
+    entries = stimulus.defect_run(rng, total=1100, clear_at=clear_at,
+                                  asperities=((first, 40, 400),))
+    zone = dict(ZONE, erase_pre=pre, erase_post=post)
+    expected = compare(harness, tmp_path, 12, entries, zone)
+    assert any(line[0] for line in expected[clear_at - 12:clear_at + 1]), \
+        "the asperity was not flagged before the clear"
