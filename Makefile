@@ -6,8 +6,10 @@ BUILD     := build
 PYTHON    ?= python3
 JOBS      ?= $(shell nproc)
 
+include syn/unit.mk
+
 .PHONY: all lint lint-verilator lint-slang format-check test test-quick elab \
-        synth-unit synth pnr model clean
+        formal clean
 
 all: lint test elab
 
@@ -18,14 +20,16 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/sbr_lint.vlt -f $(FILELIST)
 	verilator --lint-only -Wall --top-module $(TOP) +define+SBR_SMALL rtl/sbr_lint.vlt -f $(FILELIST)
 
+# slang at its default warning level, every warning an error
 lint-slang:
-	slang --top $(TOP) -f $(FILELIST) -Weverything -Wno-unused -Wno-padding \
-	  -Wno-implicit-port-type-mismatch
-	slang --top $(TOP) -DSBR_SMALL -f $(FILELIST) -Weverything -Wno-unused -Wno-padding \
-	  -Wno-implicit-port-type-mismatch
+	slang --top $(TOP) -f $(FILELIST) -Werror
+	slang --top $(TOP) -DSBR_SMALL -f $(FILELIST) -Werror
 
 format-check:
-	verible-verilog-format --flagfile .verible-format --verify $(shell sed -e 's://.*::' -e '/^\s*$$/d' -e '/^[-+]/d' $(FILELIST))
+	@for file in $$(sed -e 's://.*::' -e '/^\s*$$/d' -e '/^[-+]/d' $(FILELIST)); do \
+	  verible-verilog-format --flagfile .verible-format --verify $$file > /dev/null 2>&1 \
+	    || { echo "not formatted: $$file"; exit 1; }; \
+	done
 
 # Self-checking unit and top-level tests
 test:
@@ -36,6 +40,11 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	yosys -q -l $(BUILD)/elab/yosys_small.log -s syn/elab_small.ys
+
+# Bounded proofs at reduced size, outside CI (each takes several minutes)
+formal:
+	cd dv/formal && sby -f -d ../../$(BUILD)/formal/scheduler_order sbr_scheduler_order.sby
+	cd dv/formal && sby -f -d ../../$(BUILD)/formal/buffer_segments sbr_sample_buffer_segments.sby
 
 clean:
 	rm -rf $(BUILD)

@@ -115,23 +115,23 @@ package sbr_pkg;
   localparam int STATUS_DEPTH = 8;
 
   typedef enum logic [1:0] {
-    MODE_ONE = 2'd0,
-    MODE_TWO = 2'd1,
+    MODE_ONE   = 2'd0,
+    MODE_TWO   = 2'd1,
     MODE_THREE = 2'd2
   } mode_e;
 
   typedef enum logic [1:0] {
     PASS_FIRST = 2'd0,
-    PASS_ITER = 2'd1,
+    PASS_ITER  = 2'd1,
     PASS_RETRY = 2'd2
   } pass_e;
 
   // Trellis run by one window
   typedef enum logic [1:0] {
     SUB_SINGLE = 2'd0,
-    SUB_PAIR = 2'd1,
-    SUB_LOWER = 2'd2,
-    SUB_UPPER = 2'd3
+    SUB_PAIR   = 2'd1,
+    SUB_LOWER  = 2'd2,
+    SUB_UPPER  = 2'd3
   } sub_e;
 
   // Source of the ITI subtracted from the lower trellis track
@@ -143,24 +143,24 @@ package sbr_pkg;
 
   // Sector command, as pushed by firmware
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic [ZONE_W-1:0] zone;
-    mode_e mode;
-    logic [STEP_W-1:0] data_len;
-    logic nbr_enable;
+    logic [TAG_W-1:0]      tag;
+    logic [ZONE_W-1:0]     zone;
+    mode_e                 mode;
+    logic [STEP_W-1:0]     data_len;
+    logic                  nbr_enable;
     logic [AXI_ADDR_W-1:0] nbr_addr;
-    logic [1:0] iterations;
-    logic hold;
-    logic [3:0] llr_scale;
-    logic capture;
+    logic [1:0]            iterations;
+    logic                  hold;
+    logic [3:0]            llr_scale;
+    logic                  capture;
   } cmd_t;
 
   // Retry of a sector held after its last pass
   typedef struct packed {
     logic [TAG_W-1:0] tag;
-    mode_e mode;
-    logic [3:0] llr_scale;
-    logic release_hold;
+    mode_e            mode;
+    logic [3:0]       llr_scale;
+    logic             release_hold;
   } retry_t;
 
   // Zone table entry as loaded for one sector
@@ -195,191 +195,191 @@ package sbr_pkg;
 
   // Block-wide control from the register file
   typedef struct packed {
-    logic enable;
-    logic [EPOCH_W-1:0] epoch;
+    logic                   enable;
+    logic [EPOCH_W-1:0]     epoch;
     logic [NUM_READERS-1:0] reader_fail_clear;
-    logic [3:0] axi_cache;
-    logic [2:0] axi_prot;
-    logic [3:0] nbr_outstanding;
-    logic capture_enable;
-    logic [AXI_ADDR_W-1:0] capture_addr;
-    logic [15:0] capture_beats;
+    logic [3:0]             axi_cache;
+    logic [2:0]             axi_prot;
+    logic [3:0]             nbr_outstanding;
+    logic                   capture_enable;
+    logic [AXI_ADDR_W-1:0]  capture_addr;
+    logic [15:0]            capture_beats;
   } ctrl_t;
 
   // Per-sector statistics and outcome
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic [EPOCH_W-1:0] epoch;
-    pass_e pass;
-    logic [1:0] iteration;
-    logic sync_fail;
-    logic abort_lock;
-    logic abort_servo;
-    logic abort_overflow;
-    logic abort_read_gate;
-    logic nbr_in_time;
-    logic [NUM_TRACKS-1:0] sync_miss;
-    logic [NUM_READERS-1:0] reader_failed;
-    logic [STEP_W-1:0] end_step;
-    logic [11:0] sync_offset;
-    logic [STEP_W-1:0] erased_steps;
-    logic [7:0] defect_events;
-    logic [STEP_W-1:0] nbr_error_bits;
+    logic [TAG_W-1:0]                 tag;
+    logic [EPOCH_W-1:0]               epoch;
+    pass_e                            pass;
+    logic [1:0]                       iteration;
+    logic                             sync_fail;
+    logic                             abort_lock;
+    logic                             abort_servo;
+    logic                             abort_overflow;
+    logic                             abort_read_gate;
+    logic                             nbr_in_time;
+    logic [NUM_TRACKS-1:0]            sync_miss;
+    logic [NUM_READERS-1:0]           reader_failed;
+    logic [STEP_W-1:0]                end_step;
+    logic [11:0]                      sync_offset;
+    logic [STEP_W-1:0]                erased_steps;
+    logic [7:0]                       defect_events;
+    logic [STEP_W-1:0]                nbr_error_bits;
     logic [NUM_TRACKS-1:0][MSE_W-1:0] mse;
-    logic [15:0] quality;
+    logic [15:0]                      quality;
   } status_t;
 
   // Known bits of every track around the data, from the sector format
   typedef struct packed {
     logic [NBR_EDGE_PRE-1:0] pre;
-    logic [EDGE_STEPS-1:0] post;
+    logic [EDGE_STEPS-1:0]   post;
   } edge_bits_t;
 
   // Sector as the sequencer hands it to the detection path
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    cmd_t cmd;
-    logic [EPOCH_W-1:0] epoch;
+    logic [SLOT_W-1:0]                              slot;
+    cmd_t                                           cmd;
+    logic [EPOCH_W-1:0]                             epoch;
     logic [NUM_TRACKS-1:0][OWN_TAPS-1:0][TAP_W-1:0] target_own;
     logic [NUM_TRACKS-1:0][ITI_TAPS-1:0][TAP_W-1:0] target_iti;
-    logic [NUM_TRACKS-1:0][VAR_W-1:0] var_sync;
-    logic nbr_in_time;
-    edge_bits_t edge_bits;
+    logic [NUM_TRACKS-1:0][VAR_W-1:0]               var_sync;
+    logic                                           nbr_in_time;
+    edge_bits_t                                     edge_bits;
   } sector_start_t;
 
   // End of a sector's sample phase
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic [STEP_W-1:0] end_step;
-    logic sync_fail;
-    logic abort_lock;
-    logic abort_servo;
-    logic abort_overflow;
-    logic abort_read_gate;
+    logic [SLOT_W-1:0]                slot;
+    logic [STEP_W-1:0]                end_step;
+    logic                             sync_fail;
+    logic                             abort_lock;
+    logic                             abort_servo;
+    logic                             abort_overflow;
+    logic                             abort_read_gate;
     logic [NUM_TRACKS-1:0][VAR_W-1:0] var_end;
-    logic [NUM_TRACKS-1:0] sync_miss;
-    logic [NUM_READERS-1:0] reader_failed;
-    logic [11:0] sync_offset;
-    logic [STEP_W-1:0] erased_steps;
-    logic [7:0] defect_events;
+    logic [NUM_TRACKS-1:0]            sync_miss;
+    logic [NUM_READERS-1:0]           reader_failed;
+    logic [11:0]                      sync_offset;
+    logic [STEP_W-1:0]                erased_steps;
+    logic [7:0]                       defect_events;
     logic [NUM_TRACKS-1:0][MSE_W-1:0] mse;
   } sector_end_t;
 
   // Window descriptor
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    pass_e pass;
-    logic [1:0] iteration;
-    sub_e sub;
-    logic [1:0] track_low;
+    logic [SLOT_W-1:0]     slot;
+    pass_e                 pass;
+    logic [1:0]            iteration;
+    sub_e                  sub;
+    logic [1:0]            track_low;
     logic [NUM_TRACKS-1:0] out_tracks;
-    iti_e iti;
-    logic apriori;
-    logic [STEP_W-1:0] first_step;
-    logic [STEP_W-1:0] core_first;
-    logic [STEP_W-1:0] core_last;
-    logic [STEP_W-1:0] last_step;
-    logic [RSLOT_W-1:0] rslot;
-    logic last_window;
+    iti_e                  iti;
+    logic                  apriori;
+    logic [STEP_W-1:0]     first_step;
+    logic [STEP_W-1:0]     core_first;
+    logic [STEP_W-1:0]     core_last;
+    logic [STEP_W-1:0]     last_step;
+    logic [RSLOT_W-1:0]    rslot;
+    logic                  last_window;
   } win_desc_t;
 
   // One step into an engine context: bm[to-state][dropped symbol]
   typedef struct packed {
-    logic valid;
-    logic ctx;
-    logic pair;
-    logic start;
-    logic core;
-    logic last;
+    logic                                              valid;
+    logic                                              ctx;
+    logic                                              pair;
+    logic                                              start;
+    logic                                              core;
+    logic                                              last;
     logic [NUM_STATES-1:0][MAX_BRANCHES-1:0][BM_W-1:0] bm;
   } eng_in_t;
 
   // One decided core step out of an engine context
   typedef struct packed {
-    logic valid;
-    logic ctx;
-    logic last;
-    logic [SYM_W-1:0] symbol;
+    logic                              valid;
+    logic                              ctx;
+    logic                              last;
+    logic [SYM_W-1:0]                  symbol;
     logic [NUM_SYMBOLS-1:0][REL_W-1:0] rel;
   } eng_out_t;
 
   // Sample buffer write, LANES steps of every track
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic [STEP_W-1:0] step;
-    logic [LANES-1:0] erase;
+    logic [SLOT_W-1:0]                                  slot;
+    logic [STEP_W-1:0]                                  step;
+    logic [LANES-1:0]                                   erase;
     logic [NUM_TRACKS-1:0][LANES-1:0][EQ_W-1:0] sample;
   } buf_write_t;
 
   // One buffer word as read by a lane
   typedef struct packed {
-    logic [WORD_STEPS-1:0] erase;
+    logic [WORD_STEPS-1:0]                                   erase;
     logic [NUM_TRACKS-1:0][WORD_STEPS-1:0][EQ_W-1:0] sample;
   } buf_word_t;
 
   // LLR stream sideband
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
+    logic [TAG_W-1:0]   tag;
     logic [EPOCH_W-1:0] epoch;
-    logic [1:0] track;
-    pass_e pass;
-    logic [1:0] iteration;
-    logic [STEP_W-1:0] step;
-    logic first;
-    logic abort;
-    logic final_packet;
+    logic [1:0]         track;
+    pass_e              pass;
+    logic [1:0]         iteration;
+    logic [STEP_W-1:0]  step;
+    logic               first;
+    logic               abort;
+    logic               final_packet;
   } llr_user_t;
 
   // A-priori stream sideband
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
+    logic [TAG_W-1:0]   tag;
     logic [EPOCH_W-1:0] epoch;
-    logic [1:0] track;
-    logic [STEP_W-1:0] step;
+    logic [1:0]         track;
+    logic [STEP_W-1:0]  step;
   } apr_user_t;
 
 
   // Sector as the detection path sees it, one entry a slot
   typedef struct packed {
-    logic valid;
-    logic [TAG_W-1:0] tag;
-    logic [EPOCH_W-1:0] epoch;
-    mode_e mode;
-    logic [STEP_W-1:0] data_len;
-    logic [3:0] llr_scale;
+    logic                                           valid;
+    logic [TAG_W-1:0]                               tag;
+    logic [EPOCH_W-1:0]                             epoch;
+    mode_e                                          mode;
+    logic [STEP_W-1:0]                              data_len;
+    logic [3:0]                                     llr_scale;
     logic [NUM_TRACKS-1:0][OWN_TAPS-1:0][TAP_W-1:0] target_own;
     logic [NUM_TRACKS-1:0][ITI_TAPS-1:0][TAP_W-1:0] target_iti;
-    logic [NUM_TRACKS-1:0][VAR_W-1:0] var_sync;
-    logic [NUM_TRACKS-1:0][VAR_W-1:0] var_end;
-    logic ended;
-    logic aborted;
-    logic [STEP_W-1:0] end_step;
-    logic [1:0] iterations;
-    logic [1:0] iterations_done;
-    logic apr_pending;
-    logic nbr_enable;
+    logic [NUM_TRACKS-1:0][VAR_W-1:0]               var_sync;
+    logic [NUM_TRACKS-1:0][VAR_W-1:0]               var_end;
+    logic                                           ended;
+    logic                                           aborted;
+    logic [STEP_W-1:0]                              end_step;
+    logic [1:0]                                     iterations;
+    logic [1:0]                                     iterations_done;
+    logic                                           apr_pending;
+    logic                                           nbr_enable;
   } sector_cfg_t;
 
 
   // Sequencer state seen by the sample-path loops
   typedef struct packed {
-    logic active;
-    mode_e mode;
+    logic              active;
+    mode_e             mode;
     logic [SLOT_W-1:0] slot;
-    logic preamble;
-    logic data;
-    logic sync_pulse;
-    logic end_pulse;
-    logic nbr_use;
-    logic [1:0] seed_set;
+    logic              preamble;
+    logic              data;
+    logic              sync_pulse;
+    logic              end_pulse;
+    logic              nbr_use;
+    logic [1:0]        seed_set;
     logic [STEP_W-1:0] step;
   } seq_t;
 
   // Per-step sideband from a BMU lane to its LLR lane
   typedef struct packed {
-    logic valid;
-    logic ctx;
-    logic erase;
+    logic                valid;
+    logic                ctx;
+    logic                erase;
     logic [1:0][APR_W:0] apriori;
   } side_t;
 
