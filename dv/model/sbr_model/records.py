@@ -1,0 +1,157 @@
+"""Port recordings of a top-level run and the register writes decoded from them."""
+
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+ZONE_BASE = 0x2000
+ZONE_WORDS = 256
+CTRL = 0x0000
+CMD_WORD0 = 0x0040
+CMD_PUSH = 0x0050
+STATUS_WORD0 = 0x0080
+STATUS_POP = 0x0098
+MAX_FIR_TAPS = 7
+
+
+def rows(path):
+    path = Path(path)
+    if not path.exists():
+        return []
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip() and not line.startswith("#")]
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def field_of(word, low, width):
+    return (word >> low) & ((1 << width) - 1)
+
+
+def decode_zone(words):
+    """zone_cfg_t fields from the 160 words of one zone."""
+    zone = {
+        "preamble_len": field_of(words[0], 0, 12),
+        "sync_pattern": words[1],
+        "sync_len": field_of(words[2], 0, 6),
+        "sync_tolerance": field_of(words[2], 8, 4),
+        "sync_window": field_of(words[2], 16, 12),
+        "postamble_len": field_of(words[3], 0, 8),
+        "dc_shift": field_of(words[3], 8, 4),
+        "agc_shift": field_of(words[3], 12, 4),
+        "agc_target": field_of(words[3], 16, 10),
+        "delay_int": [field_of(words[4], 4 * r, 4) for r in range(3)],
+        "delay_frac": [field_of(words[4], 4 * r + 16, 4) for r in range(3)],
+        "kp": field_of(words[5], 0, 4),
+        "ki": field_of(words[5], 4, 4),
+        "lms_shift": field_of(words[5], 8, 4),
+        "var_shift": field_of(words[5], 12, 4),
+        "lol_threshold": field_of(words[6], 0, 12),
+        "lol_count": field_of(words[6], 16, 8),
+        "ta_threshold": field_of(words[7], 0, 12),
+        "dropout_threshold": field_of(words[7], 16, 10),
+        "dropout_len": field_of(words[8], 0, 8),
+        "erase_pre": field_of(words[8], 8, 8),
+        "erase_post": field_of(words[8], 16, 8),
+        "fail_len": field_of(words[9], 0, 16),
+    }
+    zone["own"] = [[signed(field_of(words[10 + t], 8 * j, 8), 8) for j in range(4)]
+                   for t in range(3)]
+    zone["iti"] = [[signed(field_of(words[13 + t], 8 * j, 8), 8) for j in range(3)]
+                   for t in range(3)]
+    seed = np.zeros((4, 3, 3, MAX_FIR_TAPS), dtype=np.int64)
+    for s in range(4):
+        for t in range(3):
+            for r in range(3):
+                n = 9 * s + 3 * t + r
+                for k in range(MAX_FIR_TAPS):
+                    word = words[16 + 4 * n + k // 2]
+                    seed[s, t, r, k] = signed(field_of(word, 16 if k % 2 else 0, 12), 12)
+    zone["seed"] = seed
+    return zone
+
+
+def empty_zone():
+    return decode_zone([0] * 160)
+
+
+@dataclass
+class Command:
+    cycle: int                # CMD_PUSH write
+    tag: int
+    zone_index: int
+    mode: int
+    iterations: int
+    hold: int
+    nbr_enable: int
+    capture: int
+    llr_scale: int
+    data_len: int
+    nbr_addr: int
+    zone: dict = field(default_factory=dict)
+
+
+def _merge(old, data, strb):
+    mask = sum(0xFF << (8 * byte) for byte in range(4) if (strb >> byte) & 1)
+    return (old & ~mask) | (data & mask)
+
+
+def decode_apb(lines):
+    """Commands with their zone snapshots, the CTRL writes and the status reads.
+
+    A command's zone is taken as the table at its push. The tests write every
+    zone before pushing, so this equals the snapshot of the later zone load.
+    """
+    table = {}
+    staged = [0, 0, 0, 0]
+    commands = []
+    ctrl = []
+    status_reads = []
+    for cycle, kind, addr, data, strb, slverr in lines:
+        cycle, addr, data, strb = int(cycle), int(addr, 16) & ~3, int(data, 16), int(strb, 16)
+        if kind == "R":
+            if STATUS_WORD0 <= addr < STATUS_WORD0 + 24:
+                status_reads.append((cycle, (addr - STATUS_WORD0) // 4, data))
+            continue
+        if int(slverr):
+            continue
+        if ZONE_BASE <= addr < ZONE_BASE + 8 * ZONE_WORDS * 4:
+            index = (addr - ZONE_BASE) // 4
+            table[index] = _merge(table.get(index, 0), data, strb)
+        elif CMD_WORD0 <= addr < CMD_WORD0 + 16:
+            slot = (addr - CMD_WORD0) // 4
+            staged[slot] = _merge(staged[slot], data, strb)
+        elif addr == CMD_PUSH:
+            word0 = staged[0]
+            zone_index = field_of(word0, 8, 3)
+            base = zone_index * ZONE_WORDS
+            words = [table.get(base + w, 0) for w in range(160)]
+            commands.append(Command(
+                cycle, field_of(word0, 0, 8), zone_index, field_of(word0, 12, 2),
+                field_of(word0, 16, 2), field_of(word0, 20, 1), field_of(word0, 21, 1),
+                field_of(word0, 22, 1), field_of(word0, 24, 4), field_of(staged[1], 0, 16),
+                staged[2] | (field_of(staged[3], 0, 8) << 32), decode_zone(words)))
+        elif addr == CTRL:
+            ctrl.append((cycle, _merge(ctrl[-1][1] if ctrl else 0, data, strb)))
+    return commands, ctrl, status_reads
+
+
+@dataclass
+class Recording:
+    adc: np.ndarray           # cycle rst_n read_gate servo_gate s0..s11
+    apb: list
+    axi_ar: list
+    axi_r: list
+    apr: list
+
+
+def load(folder):
+    folder = Path(folder)
+    adc = np.array([[int(value) for value in row] for row in rows(folder / "adc.txt")],
+                   dtype=np.int64)
+    return Recording(adc, rows(folder / "apb.txt"), rows(folder / "axi_ar.txt"),
+                     rows(folder / "axi_r.txt"), rows(folder / "apr.txt"))

@@ -1,0 +1,234 @@
+"""Sample path of the whole block from the ADC words: front end, defect
+monitor, equalizer, timing loop and sync, run cycle by cycle.
+
+The units feed each other back (the sequencer drives the loops that produce
+the decisions it searches), and the sync and defect models work on a whole
+run. We therefore iterate: every round replays the run with the sequencer and
+defect outputs of the round before, and stops when they no longer change.
+Every round fixes at least the next sequencer event, so few rounds are needed.
+"""
+
+import copy
+
+import numpy as np
+
+from . import defect, records, sync
+from .equalizer import Equalizer
+from .frontend import Frontend
+from .params import FULL
+from .timing import Timing
+
+MAX_ROUNDS = 40
+FETCH_VISIBLE = 2
+BEAT_BITS = 128
+
+
+def neighbor_fetches(commands, axi_r, package=FULL):
+    """K bits, error flags and completion cycle of every fetched command.
+
+    Fetches are served in push order with ARID 0, so R beats are handed out to
+    them in that order.
+    """
+    beats = [(int(row[0]), int(row[2], 16), int(row[3])) for row in axi_r]
+    fetches = {}
+    position = 0
+    for index, command in enumerate(commands):
+        if not command.nbr_enable:
+            continue
+        count = -(-command.data_len // BEAT_BITS)
+        taken = beats[position:position + count]
+        position += count
+        bits = np.zeros(command.data_len, dtype=np.int64)
+        errors = np.zeros(command.data_len, bool)
+        for number, (_, data, resp) in enumerate(taken):
+            first = number * BEAT_BITS
+            span = min(BEAT_BITS, command.data_len - first)
+            bits[first:first + span] = [(data >> i) & 1 for i in range(span)]
+            errors[first:first + span] = resp != 0
+        complete = taken[-1][0] + FETCH_VISIBLE if len(taken) == count else None
+        fetches[index] = {"bits": bits, "errors": errors, "complete": complete,
+                          "error_bits": int(errors.sum())}
+    return fetches
+
+
+def neighbor_store(command, fetch, package=FULL):
+    """K by internal step with the edge bits in place, as the buffer holds it."""
+    bias, length = package.STEP_BIAS, command.data_len
+    zone = command.zone
+    steps = bias + length + 256
+    kbit = np.zeros(steps, dtype=np.int64)
+    kerr = np.zeros(steps, bool)
+    for step in list(range(30, bias)) + list(range(bias + length, bias + length + 32)):
+        kbit[step] = sync.known_bit(step, zone["preamble_len"], zone["sync_len"],
+                                    zone["sync_pattern"])
+    if fetch is not None:
+        kbit[bias:bias + length] = fetch["bits"]
+        kerr[bias:bias + length] = fetch["errors"]
+    return kbit, kerr
+
+
+def _sectors(commands):
+    sectors = []
+    for index, command in enumerate(commands):
+        zone = command.zone
+        sector = sync.Sector(index % 4, command.tag, command.mode, command.data_len,
+                             command.nbr_enable, zone["preamble_len"], zone["sync_len"],
+                             zone["sync_pattern"], zone["sync_tolerance"], zone["sync_window"])
+        sector.index = index
+        sectors.append(sector)
+    return sectors
+
+
+def _nbr_complete(total, commands, fetches):
+    """o_nbr_complete per cycle, slots handed out in turn."""
+    mask = np.zeros(total, dtype=np.int64)
+    for index, command in enumerate(commands):
+        fetch = fetches.get(index)
+        if fetch is None or fetch["complete"] is None:
+            continue
+        later = [c.cycle for c in commands[index + 1:] if c.nbr_enable][3:4]
+        stop = later[0] if later else total
+        mask[fetch["complete"]:stop] |= 1 << (index % 4)
+    return mask
+
+
+def _enable(total, ctrl):
+    enable = np.zeros(total, dtype=np.int64)
+    for cycle, value in ctrl:
+        enable[cycle + 1:] = value & 1
+    return enable
+
+
+CHECKPOINT = 4096
+
+
+class _Replay:
+    """Unit states along the run, kept every CHECKPOINT cycles so that a later
+    round restarts at the first cycle whose sequencer or defect input changed."""
+
+    def __init__(self, adc, commands, fetches, enable, nbr_complete, package):
+        self.adc, self.commands, self.fetches = adc, commands, fetches
+        self.enable, self.nbr_complete, self.package = enable, nbr_complete, package
+        self.zero_zone = records.empty_zone()
+        self.checkpoints = {}
+        self.fe_cycles, self.eq_cycles, self.afe = [], [], []
+
+    def run(self, seq, defect_out, first_change=0):
+        start = max([c for c in self.checkpoints if c <= first_change], default=None)
+        if start is None:
+            state = {"frontend": Frontend(), "timing": Timing(),
+                     "equalizer": Equalizer(self.package), "zone": self.zero_zone, "popped": 0}
+            start = 0
+        else:
+            state = copy.deepcopy(self.checkpoints[start])
+        self.checkpoints = {c: v for c, v in self.checkpoints.items() if c <= start}
+        del self.fe_cycles[start:], self.eq_cycles[start:], self.afe[start:]
+        for cycle in range(start, len(self.adc)):
+            if cycle % CHECKPOINT == 0 and cycle not in self.checkpoints:
+                self.checkpoints[cycle] = copy.deepcopy(state)
+            self._cycle(cycle, state, seq, defect_out)
+
+    def _cycle(self, cycle, state, seq, defect_out):
+        frontend, timing, equalizer = state["frontend"], state["timing"], state["equalizer"]
+        row = self.adc[cycle]
+        rst_n, read_gate, servo_gate = int(row[1]), int(row[2]), int(row[3])
+        if not rst_n:
+            state["zone"] = self.zero_zone
+        popped = state["popped"]
+        if cycle and seq[cycle - 1]["pop"] and popped < len(self.commands):
+            command = self.commands[popped]
+            state["zone"] = command.zone
+            kbit, _ = neighbor_store(command, self.fetches.get(popped), self.package)
+            equalizer.neighbor = kbit
+            state["popped"] = popped + 1
+        zone = state["zone"]
+        here = seq[cycle]
+        hold, erase, failed, fallback, event, _ = defect_out[cycle]
+
+        samples = [[int(value) for value in row[4 + 4 * r:8 + 4 * r]] for r in range(3)]
+        fe = frontend.step({"rst_n": rst_n, "clear": 0, "servo_gate": servo_gate,
+                            "active": here["active"], "data": here["data"], "hold": hold,
+                            "failed": failed, "adc": samples}, zone)
+        fe_samples = fe["samples"] if fe["known"] else [[0] * 4 for _ in range(3)]
+        fe_valid = int(fe["known"] and fe["valid"])
+        self.fe_cycles.append({"rst_n": rst_n, "clear": 0, "active": here["active"],
+                               "fe_valid": fe_valid, "fail_clear": 0,
+                               "clip": fe.get("clip", 0), "samples": fe_samples})
+
+        eq = equalizer.step({"rst_n": rst_n, "clear": 0, "fe_valid": fe_valid, "hold": hold,
+                             "fallback": fallback, "reader_failed": failed, "seq": here,
+                             "fe": fe_samples, "zone": zone})
+        decisions = 0
+        for track in range(3):
+            for lane in range(4):
+                decisions |= int(eq["decision"][track][lane]) << (4 * track + lane)
+        timing_zone = {"kp": zone["kp"], "ki": zone["ki"], "lol_threshold": zone["lol_threshold"],
+                       "lol_count": zone["lol_count"], "own": zone["own"][0]}
+        loop = timing.step(cycle, {"rst_n": rst_n, "clear": 0, "active": here["active"],
+                                   "preamble": here["preamble"], "hold": hold,
+                                   "servo_gate": servo_gate, "fe_valid": fe_valid,
+                                   "fe": fe_samples, "eq_valid": int(eq["valid"]),
+                                   "z": [int(v) for v in eq["sample"][0]],
+                                   "decisions": decisions & 0xF, "zone": timing_zone})
+        self.afe.append((cycle, loop["phase"] % 64, loop["freq"]))
+        self.eq_cycles.append({
+            "rst_n": rst_n, "clear": 0, "drain": 0, "enable": int(self.enable[cycle]),
+            "epoch": 0, "read_gate": read_gate, "servo_gate": servo_gate,
+            "lock_lost": loop["lock_lost"], "nbr_complete": int(self.nbr_complete[cycle]),
+            "buf_overflow": 0, "reader_failed": failed, "defect_event": event, "erase": erase,
+            "decisions": decisions, "var": [int(v) for v in eq["var"]],
+            "mse": [int(v) for v in eq["mse"]],
+            "samples": [[int(v) for v in track] for track in eq["sample"]]})
+
+
+def _first_change(old, new):
+    return next((cycle for cycle, (a, b) in enumerate(zip(old, new)) if a != b), None)
+
+
+def run(adc, commands, ctrl, axi_r, package=FULL):
+    """Converged sample path: AFE codes, sync lines and the per-cycle inputs."""
+    total = len(adc)
+    fetches = neighbor_fetches(commands, axi_r, package)
+    replay = _Replay(adc, commands, fetches, _enable(total, ctrl),
+                     _nbr_complete(total, commands, fetches), package)
+    seq = [dict(pop=0, active=0, mode=0, slot=0, preamble=0, data=0, sync_pulse=0,
+                end_pulse=0, nbr_use=0, seed_set=0, step=0) for _ in range(total)]
+    defect_out = [(0, 0, 0, 0, 0, 0)] * total
+
+    change = 0
+    for _ in range(MAX_ROUNDS):
+        replay.run(seq, defect_out, change)
+        lines = sync.run_sync(replay.eq_cycles, _sectors(commands), package)
+        new_seq = [{key: entry[key] for key in seq[0]} for entry in lines["seq"]]
+        new_defect = _defect(replay.fe_cycles, _zone_per_cycle(new_seq, commands, total))
+        changes = [c for c in (_first_change(seq, new_seq), _first_change(defect_out, new_defect))
+                   if c is not None]
+        if not changes:
+            break
+        change = min(changes)
+        seq, defect_out = new_seq, new_defect
+    else:
+        raise RuntimeError("sample path did not converge")
+    return {"afe": replay.afe, "sync": lines, "cycles": replay.eq_cycles, "fetches": fetches}
+
+
+def _zone_per_cycle(seq, commands, total):
+    zones = []
+    zone = records.empty_zone()
+    popped = 0
+    for cycle in range(total):
+        if cycle and seq[cycle - 1]["pop"] and popped < len(commands):
+            zone = commands[popped].zone
+            popped += 1
+        zones.append(zone)
+    return zones
+
+
+def _defect(fe_cycles, zones):
+    """Defect monitor over the run, with the zone of the first sector.
+
+    The defect model takes one zone for a whole run.
+    """
+    zone = next((z for z in zones if z["fail_len"] or z["ta_threshold"]), zones[-1])
+    out = defect.run_defect(fe_cycles, zone)
+    return [tuple(int(v) for v in entry) for entry in out]
