@@ -213,7 +213,7 @@ module sbr_axi
   assign fetch_load = !issue_active_r && !fetch_empty;
   assign page_left = PAGE_BEATS_W - BURST_W'(issue_addr_r[11:BEAT_SHIFT]);
   assign burst_beats = (issue_left_r < page_left) ? issue_left_r : page_left;
-  assign ar_done = arvalid_r && i_axi_arready;
+  assign ar_done = o_axi_arvalid && i_axi_arready;
   assign issue_stale = issue_gen_r != gen_r[issue_slot_r];
   assign outstanding_limit = (i_ctrl.nbr_outstanding == '0) ?
       OUTSTANDING_W'(1) : OUTSTANDING_W'(i_ctrl.nbr_outstanding);
@@ -439,8 +439,8 @@ module sbr_axi
   assign o_axi_arlock   = 1'b0;
   assign o_axi_arcache  = arcache_r;
   assign o_axi_arprot   = arprot_r;
-  assign o_axi_arvalid  = arvalid_r;
-  assign o_axi_rready   = live_r;
+  assign o_axi_arvalid  = arvalid_r && i_rst_n;
+  assign o_axi_rready   = live_r && i_rst_n;
   assign o_ev_nbr_error = ev_nbr_error_r;
 
   // Write channels, idle until capture is built
@@ -457,7 +457,7 @@ module sbr_axi
   assign o_axi_wstrb    = '0;
   assign o_axi_wlast    = 1'b0;
   assign o_axi_wvalid   = 1'b0;
-  assign o_axi_bready   = live_r;
+  assign o_axi_bready   = live_r && i_rst_n;
 
   // Inputs that only capture or other units use
   logic unused_inputs;
