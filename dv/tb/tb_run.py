@@ -222,7 +222,7 @@ EVENT_SYNC_FAIL = 1
 
 @dataclass
 class Format:
-    preamble_len: int = 160
+    preamble_len: int = 320
     sync_pattern: int = 0xA3B5
     sync_len: int = 16
     sync_tolerance: int = 1
@@ -233,7 +233,7 @@ class Format:
 @dataclass
 class Loops:
     dc_shift: int = 12
-    agc_shift: int = 10
+    agc_shift: int = 4
     agc_target: int = 160
     timing_kp_shift: int = 1
     timing_ki_shift: int = 7

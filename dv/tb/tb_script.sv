@@ -64,7 +64,7 @@ module tb_script
       "reader_offset2": tb_top.media.reader_offset[2] = value.atoreal();
       "offset_ppm":     tb_top.u_afe.offset_ppm = value.atoreal();
       "afe_latency":    tb_top.u_afe.latency = value.atoi();
-      "nbr_addr":       nbr_addr = (value == "-1") ? -1 : longint'(value.atohex());
+      "nbr_addr":       set_nbr_addr(value);
       "ta_reader":      ta_reader_mask = value.atoi();
       "ta_at":          ta_at = value.atoreal();
       "ta_len":         ta_len = value.atoreal();
@@ -86,6 +86,12 @@ module tb_script
       "apb_gap":        tb_top.u_apb.gap = value.atoi();
       default:          fail($sformatf("unknown setting %s", key));
     endcase
+  endfunction
+
+  // A 40-bit address does not fit atohex, which returns 32 bits
+  function automatic void set_nbr_addr(string value);
+    if (value == "-1") nbr_addr = -1;
+    else void'($sscanf(value, "%h", nbr_addr));
   endfunction
 
   // Lay the next sector on the media, place its defects and put K's data
