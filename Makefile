@@ -8,8 +8,8 @@ JOBS      ?= $(shell nproc)
 
 include syn/unit.mk
 
-.PHONY: all lint lint-verilator lint-slang format-check test test-quick elab \
-        formal clean
+.PHONY: all lint lint-verilator lint-slang format-check test test-long elab \
+        formal mutants clean
 
 all: lint test elab
 
@@ -31,9 +31,13 @@ format-check:
 	    || { echo "not formatted: $$file"; exit 1; }; \
 	done
 
-# Self-checking unit and top-level tests
+# Self-checking unit and top-level tests; the long top-level runs are a
+# separate tier outside CI
 test:
-	$(PYTHON) -m pytest dv/tests -q -p no:cacheprovider
+	$(PYTHON) -m pytest dv/tests -q -p no:cacheprovider -m "not long" --durations=20
+
+test-long:
+	$(PYTHON) -m pytest dv/tests -q -p no:cacheprovider -m long --durations=20
 
 # Elaboration: no latch, combinational loop, undriven or multiply driven net
 elab:
@@ -45,6 +49,10 @@ elab:
 formal:
 	cd dv/formal && sby -f -d ../../$(BUILD)/formal/scheduler_order sbr_scheduler_order.sby
 	cd dv/formal && sby -f -d ../../$(BUILD)/formal/buffer_segments sbr_sample_buffer_segments.sby
+
+# Mutants of dv/mutants/mutants.tsv, each on a copy of rtl/ (outside CI)
+mutants:
+	$(PYTHON) dv/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)

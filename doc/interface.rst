@@ -93,9 +93,10 @@ already buffered is never overwritten.
 * ``i_llr_tready`` never waits on ``o_apr_tready``.
 
 The 7,000-cycle bound follows from the sample buffer's two spare segments. A
-two-track sector with an iteration releases its first segment only after
-iteration windows 0 to 6 have run, and those need the a-priori data of their
-whole range. The derivation is in :doc:`sample_buffer`.
+two-track sector with an iteration releases its first segment only after the
+iteration windows that read it have run, and those need the a-priori data of
+their whole range. The derivation, with the conditions under which it holds,
+is in :doc:`sample_buffer`.
 
 Reset
 -----

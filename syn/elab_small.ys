@@ -1,4 +1,4 @@
-# Reduced-size elaboration, with the macro models read as black boxes
-read_slang -DSBR_SMALL -f rtl/sbr_top.f -f dv/macros/macros.f --top sbr_top
+# Reduced-size elaboration, macro models as black boxes, hierarchy kept
+read_slang --keep-hierarchy -DSBR_SMALL -f rtl/sbr_top.f -f dv/macros/macros.f --top sbr_top
 blackbox fakeram7_* fakeregfile_*
 script syn/elab_checks.ys
