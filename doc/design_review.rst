@@ -26,7 +26,7 @@ README.
      - K is used in the sample path only when the whole fetch was in before
        sync. The flag is latched at sync, reported in the status record and
        derived by the model from the recorded response cycles.
-     - ``test_top_onetrack.py::test_top_onetrack_neighbor_timing`` (early and late K, flag in status), ``test_equalizer.py::test_one_track_with_neighbor``
+     - ``test_equalizer.py::test_one_track_with_neighbor``. The top-level case ``test_top_onetrack.py::test_top_onetrack_neighbor_timing`` (early and late K, flag in status) exists and is a known failure
    * - R2
      - serious
      - Upper windows offset by 32 need the last core steps of lower window
@@ -54,7 +54,7 @@ README.
      - A soft reset with every port busy leaves late read data, short write
        bursts, a dropped TVALID or a packet without TLAST.
      - Drain before clearing, as described in :doc:`interface`.
-     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack.py::test_top_onetrack_soft_reset_mid_traffic``
+     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_top_regs.py::test_top_regs_soft_reset``. The top-level case with every port busy (``test_top_onetrack_soft_reset_mid_traffic``) is a known failure
    * - R6
      - serious
      - A saturated wrong-sign a-priori added before one clip makes both
@@ -131,7 +131,7 @@ README.
        the sample path.
      - The fetch starts when the command reaches the head of the queue, before
        its read gate, and the neighbor buffer has room for every sector slot.
-     - ``test_regs.py`` (fetch requested at preparation), ``test_top_onetrack.py::test_top_onetrack_neighbor_timing``
+     - ``test_regs.py`` (fetch requested at preparation), ``test_axi.py``
    * - S3
      - serious
      - Read gate falling mid-data leaves a window stalled forever.
