@@ -6,7 +6,7 @@ package tb_pkg;
   localparam int SINC_HALF = 8;
   localparam real PI = 3.14159265358979;
 
-  // Read sensitivity of the shingled-recording study, section III-C. The 3x3
+  // Read sensitivity of the shingled-recording study, section II-C. The 3x3
   // matrix is separable, so one 3-tap profile serves both directions.
   localparam real H_SIDE = 0.4026;
   localparam real V_PEAK = (1.0 + 2.0 * H_SIDE) * (1.0 + 2.0 * H_SIDE);
