@@ -89,6 +89,12 @@ watch every port. A cycle watchdog fails a run that hangs.
    * - ``test_top_latency.py``
      - The latency target on a 4 KB sector.
 
+Most one-track tests and the latency test do not pass yet at full size. They
+stay in the suite, marked expected-to-fail, and the README lists them among
+the known issues. The noisy sector at 14 dB passes with every LLR beat, AFE
+code and status word equal to the model's. Runs of many cycles carry the
+``long`` mark and run with ``make test-long`` instead of ``make test``.
+
 Mutants
 -------
 
