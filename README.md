@@ -121,7 +121,11 @@ placement (gate delays, no wires), worst setup slack at the slow corner.
 | Scheduler issue and retirement order | `make formal` | bounded to 14 cycles, passes |
 | Buffer segment ownership | `make formal` | bounded to 9 cycles, passes |
 | Mutants, 29 rows | `make mutants` | 27 killed, 2 equivalent (waived with reasons in `doc/verification.rst`) |
-| Unit tests | `make test` (unit files only) | 144 passed in 474 s |
+| Unit and top-level tests | `make test` | 156 passed, 13 expected failures (known issues), 5 long runs deselected |
+
+One run of `bash .ci/run` on an 8-core machine took 131 s for `make lint`,
+323 s for `make elab` and 1,693 s for `make test`, of which about 7 minutes
+build the full-size top level. That is well over the ten-minute aim.
 
 ## Known issues
 
