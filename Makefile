@@ -7,6 +7,7 @@ PYTHON    ?= python3
 JOBS      ?= $(shell nproc)
 
 include syn/unit.mk
+-include syn/synth.mk
 
 .PHONY: all lint lint-verilator lint-slang format-check test test-long elab \
         formal mutants clean
