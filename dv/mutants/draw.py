@@ -111,12 +111,14 @@ def main():
                 continue
             taken.add(key)
             rows.append((unit_of(path), key[0], number, kind, old, new))
+    # Ids continue after the highest one in the table, so a removed row's id is never reused
+    last_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0)
     with TABLE.open("w") as handle:
         handle.write(NOTE)
         handle.write(HEADER)
         for row in existing:
             handle.write(row + "\n")
-        for index, (unit, name, number, kind, old, new) in enumerate(rows, len(existing) + 1):
+        for index, (unit, name, number, kind, old, new) in enumerate(rows, last_id + 1):
             handle.write(f"M{index:02d}\t{unit}\t{name}\t{number}\t{kind}\t{old}\t{new}\t\n")
 
 
