@@ -294,6 +294,73 @@ is ``{0, 3, 17, 5}`` with ``sym[5][1] = sym[10][0] = 0``, and its own entry
 (``mu = 0``) is zero as it must be. Had the candidates of states 10 and 11 been
 equal, ``m = 0`` would still have survived.
 
+Implementation
+--------------
+
+The hardware computes exactly the recursion above, but it does not hold the
+path memory in that form. The differences below save storage and logic and
+change no output.
+
+Own-symbol slots
+~~~~~~~~~~~~~~~~
+
+An entry holds its symbol and three reliabilities. Slot ``k`` (1 to 3) holds
+``rel[sym ^ k]``, and the own entry ``rel[sym]`` is not stored because it is
+zero. In one-track mode only slot 1 carries a value that is ever read. Entry 0
+of the worked example below (``sym = 0``, ``rel = {0, 3, 17, 127}``) is stored
+as slots ``{3, 17, 127}``.
+
+Equation 13 is evaluated on the slots. For a new entry with own symbol ``o``
+and a predecessor entry with own symbol ``p``, slot ``k`` of the new entry reads
+slot ``k ^ o ^ p`` of the predecessor, or zero when that index is 0. The sum
+with ``delta[m]`` is kept at 8 bits and saturated once after the minimum, which
+gives the same value because saturation is monotonic.
+
+One-track predecessors
+~~~~~~~~~~~~~~~~~~~~~~
+
+The one-track predecessor of ``s'`` for ``m`` is also a two-track predecessor,
+``pred_single(s', m) = pred_pair(s', {s'[1], m})``. The path memory therefore
+always reads the four two-track predecessors. For a to-state with ``s'[1] = 1``
+in one-track mode, the deltas of branches 0 and 1 are moved to branches 2 and 3
+and the survivor index gets bit 1 set, so branches 0 and 1 carry ``REL_MAX``
+and drop out of the minimum.
+
+Frozen entries
+~~~~~~~~~~~~~~
+
+A frozen entry only moves along the survivor. Entry ``D`` of the best state
+``b`` at step ``k`` is therefore entry ``REL_DEPTH - 1`` of state ``a`` at step
+``k - j``, where ``j = D - REL_DEPTH + 1`` and ``a`` is the state that ``b``
+traces back to over the survivors of the last ``j`` steps. The engine uses this
+as follows:
+
+* every state holds entries 0 to ``REL_DEPTH - 2`` of its path,
+* entry ``REL_DEPTH - 1`` of all 16 states (the column that freezes) is pushed
+  into a delay line of the context,
+* every state holds pointers to its ancestors 1 to ``j - 1`` steps back, which
+  move along the survivor like a path (``anc[s'][1] = ps``, and
+  ``anc[s'][i] = anc[ps][i-1]`` from the previous step),
+* the output step reads the column of step ``k - j`` from the delay line, and
+  the best state picks its entry through its ancestor pointer.
+
+At full size ``j`` is 15 in two-track mode and 13 in one-track mode, and with
+``SBR_SMALL`` it is 7 and 5. The storage of one context is given below.
+
+======================  =======================  ==========================
+Array                   Full size (bits)         ``SBR_SMALL`` (bits)
+======================  =======================  ==========================
+path entries            16 x 15 x 23 = 5,520     16 x 7 x 23 = 2,576
+ancestor pointers       16 x 14 x 4 = 896        16 x 6 x 4 = 384
+frozen column delay     15 x 16 x 23 = 5,520     7 x 16 x 23 = 2,576
+path metrics            16 x 11 = 176            16 x 11 = 176
+======================  =======================  ==========================
+
+A register-exchange memory of all ``E`` entries with four reliabilities would
+hold 16 x 30 x 30 = 14,400 bits a context at full size, besides the entry that
+is output. The delay line needs no predecessor select, only the shift enable of
+its context.
+
 Synthesis
 ---------
 

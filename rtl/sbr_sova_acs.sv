@@ -84,34 +84,28 @@ module sbr_sova_acs
   end
 
   // Stage two: select and metric differences
-  // Every pairwise difference is formed straight from the candidate registers,
-  // so the cross compare and the deltas are one subtract deep.
   for (genvar state = 0; state < NUM_STATES; state++) begin : g_select
-    metric_t [MAX_BRANCHES-1:0][MAX_BRANCHES-1:0] difference;
+    logic [1:0] low_index;
     logic [1:0] high_index;
-    logic cross_less;
+    metric_t low_metric;
+    metric_t high_metric;
+    metric_t cross_difference;
+    logic take_high;
 
-    always_comb begin
-      for (int m = 0; m < MAX_BRANCHES; m++) begin
-        for (int j = 0; j < MAX_BRANCHES; j++) begin
-          difference[m][j] = cand_r[state][m] - cand_r[state][j];
-        end
-      end
-    end
+    assign low_index              = {1'b0, low_r[state]};
+    assign high_index             = {1'b1, high_r[state]};
+    assign low_metric             = cand_r[state][low_index];
+    assign high_metric            = cand_r[state][high_index];
+    assign cross_difference       = high_metric - low_metric;
+    assign take_high              = stage1_pair_r && cross_difference[PM_W-1];
 
-    assign high_index = {1'b1, high_r[state]};
-    assign cross_less = difference[high_index][{1'b0, low_r[state]}][PM_W-1];
-
-    always_comb begin
-      if (stage1_pair_r && cross_less) survivor[state] = high_index;
-      else survivor[state] = {1'b0, low_r[state]};
-      survivor_metric[state] = cand_r[state][survivor[state]];
-    end
+    assign survivor[state]        = take_high ? high_index : low_index;
+    assign survivor_metric[state] = take_high ? high_metric : low_metric;
 
     for (genvar m = 0; m < MAX_BRANCHES; m++) begin : g_delta
       metric_t raw;
 
-      assign raw = difference[m][survivor[state]];
+      assign raw = cand_r[state][m] - survivor_metric[state];
 
       always_comb begin
         if (!stage1_pair_r && m >= 2) delta[state][m] = rel_t'(REL_MAX);

@@ -1,8 +1,9 @@
 // One 16-state SOVA engine with two interleaved contexts. A registered step
 // goes through the two-stage ACS, then the path memory and reliability update
 // one cycle later while the best-state tree starts on the new metrics. The
-// best state then picks the output column, so a core step's decision leaves
-// PATH_DEPTH steps of its context later, 5 cycles after the emitting step came in.
+// best state then picks its frozen ancestor entry for the output, so a core
+// step's decision leaves PATH_DEPTH steps of its context later, 5 cycles after
+// the emitting step came in.
 module sbr_sova_engine
   import sbr_pkg::*;
   import sbr_sova_pkg::*;
@@ -43,9 +44,11 @@ module sbr_sova_engine
   logic column_valid;
   logic column_ctx;
   logic column_pair;
-  entry_t [NUM_STATES-1:0] column;
+  column_t column;
+  state_t [NUM_STATES-1:0] ancestor;
   state_t best;
   entry_t best_entry;
+  rel_vec_t best_relative;
 
   assign accept      = i_step.valid && !i_clear;
 
@@ -112,7 +115,8 @@ module sbr_sova_engine
       .o_valid   (column_valid),
       .o_ctx     (column_ctx),
       .o_pair    (column_pair),
-      .o_column  (column)
+      .o_column  (column),
+      .o_ancestor(ancestor)
   );
 
   sbr_sova_best u_best (
@@ -128,7 +132,8 @@ module sbr_sova_engine
   end
 
   // Output
-  assign best_entry = column[best];
+  assign best_entry    = column[ancestor[best]];
+  assign best_relative = {best_entry.rel, rel_t'(0)};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) o_step.valid <= 1'b0;
@@ -142,7 +147,7 @@ module sbr_sova_engine
       o_step.symbol <= best_entry.symbol;
       for (int mu = 0; mu < NUM_SYMBOLS; mu++) begin
         if (!column_pair && mu >= 2) o_step.rel[mu] <= rel_t'(REL_MAX);
-        else o_step.rel[mu] <= best_entry.rel[mu];
+        else o_step.rel[mu] <= best_relative[symbol_t'(mu)^best_entry.symbol];
       end
     end
   end

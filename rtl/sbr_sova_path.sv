@@ -1,9 +1,10 @@
-// Register-exchange path memory with the nonbinary reliability update.
-// Each state of each context holds NUM_ENTRIES dropped symbols with a 4-entry
-// reliability vector. A step writes entry 0 from the survivor and the metric
-// differences, updates the younger entries from all four predecessors and moves
-// the frozen older entries along the survivor. It also registers the output
-// column, the entry that is PATH_DEPTH steps old in the step's mode.
+// Register-exchange path memory with the nonbinary reliability update. Each
+// state of each context holds the UPDATE_ENTRIES newest entries, and a step
+// writes entry 0 from the survivor and the metric differences and updates the
+// others from all four predecessors. The entry that freezes goes into a
+// per-context column delay line instead of moving along the survivor, and
+// every state keeps pointers to its ancestors, so the output reads the frozen
+// column at the ancestor of the best state.
 module sbr_sova_path
   import sbr_pkg::*;
   import sbr_sova_pkg::*;
@@ -19,78 +20,105 @@ module sbr_sova_path
     output logic                                 o_valid,
     output logic                                 o_ctx,
     output logic                                 o_pair,
-    output entry_t   [NUM_STATES-1:0]            o_column
+    output column_t                              o_column,
+    output state_t   [NUM_STATES-1:0]            o_ancestor
 );
 
-  stored_path_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0] path_r;
-  stored_path_t [NUM_STATES-1:0] path_old;
+  path_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0] path_r;
+  path_t [NUM_STATES-1:0] path_old;
   path_t [NUM_STATES-1:0] path_nxt;
-  entry_t [NUM_STATES-1:0] column_nxt;
+
+  state_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0][ANCESTORS-1:0] ancestor_r;
+  state_t [NUM_STATES-1:0][ANCESTORS-1:0] ancestor_old;
+  state_t [NUM_STATES-1:0][ANCESTORS-1:0] ancestor_nxt;
+  state_t [NUM_STATES-1:0] oldest_ancestor;
+
+  column_t [NUM_CONTEXTS-1:0][FROZEN_STEPS_PAIR-1:0] frozen_r;
+  column_t frozen_in;
+  column_t frozen_out;
 
   logic valid_r;
   logic ctx_r;
   logic pair_r;
-  entry_t [NUM_STATES-1:0] column_r;
+  column_t column_r;
+  state_t [NUM_STATES-1:0] ancestor_out_r;
 
-  assign path_old = path_r[i_ctx];
+  assign path_old     = path_r[i_ctx];
+  assign ancestor_old = ancestor_r[i_ctx];
 
   for (genvar state = 0; state < NUM_STATES; state++) begin : g_state
-    stored_path_t [MAX_BRANCHES-1:0] pred_path;
-    stored_path_t survivor_path;
+    // A one-track predecessor is also a two-track one, reached by branch
+    // {state[1], m}. We always address the two-track predecessors and, for
+    // states with bit 1 set, move the one-track deltas to branches 2 and 3.
+    localparam logic FLIP_SINGLE = 1'((state >> 1) & 1);
+    localparam logic STATE_HIGH = 1'((state >> 2) & 1);
+    localparam logic STATE_LOW = 1'(state & 1);
 
-    // Predecessor paths in the step's mode
-    for (genvar m = 0; m < MAX_BRANCHES; m++) begin : g_pred
-      localparam state_t PRED_PAIR = pred_pair(state, m);
-      localparam state_t PRED_SINGLE = pred_single(state, m);
+    logic flip;
+    symbol_t branch;
+    state_t survivor_pred;
+    rel_vec_t branch_delta;
+    entry_t [UPDATE_ENTRIES:0] fresh;
+    entry_t [MAX_BRANCHES-1:0][UPDATE_ENTRIES-1:0] pred_path;
 
-      if (m >= 2) begin : g_pair_only
-        assign pred_path[m] = path_old[PRED_PAIR];
-      end else begin : g_both
-        assign pred_path[m] = i_pair ? path_old[PRED_PAIR] : path_old[PRED_SINGLE];
-      end
+    assign flip          = FLIP_SINGLE && !i_pair;
+    assign branch        = i_survivor[state] ^ {flip, 1'b0};
+    assign survivor_pred = {STATE_HIGH, branch[1], STATE_LOW, branch[0]};
+
+    for (genvar m = 0; m < MAX_BRANCHES; m++) begin : g_branch
+      assign branch_delta[m] = flip ? i_delta[state][m^2] : i_delta[state][m];
+      assign pred_path[m]    = path_old[pred_pair(state, m)];
     end
 
-    assign survivor_path             = pred_path[i_survivor[state]];
-
     // Newest entry
-    assign path_nxt[state][0].symbol = i_survivor[state];
-    assign path_nxt[state][0].rel    = i_delta[state];
+    assign fresh[0].symbol = i_survivor[state];
+    for (genvar k = 1; k < NUM_SYMBOLS; k++) begin : g_fresh_rel
+      assign fresh[0].rel[k] = i_delta[state][i_survivor[state]^symbol_t'(k)];
+    end
 
-    // Entries under update
-    for (genvar entry = 1; entry < REL_DEPTH; entry++) begin : g_update
-      rel_vec_t [MAX_BRANCHES-1:0] pred_rel;
+    // Entries under update, the last of which freezes
+    for (genvar entry = 1; entry <= UPDATE_ENTRIES; entry++) begin : g_update
+      entry_t [MAX_BRANCHES-1:0] pred_entry;
 
-      for (genvar m = 0; m < MAX_BRANCHES; m++) begin : g_pred_rel
-        assign pred_rel[m] = pred_path[m][entry-1].rel;
+      for (genvar m = 0; m < MAX_BRANCHES; m++) begin : g_pred_entry
+        assign pred_entry[m] = pred_path[m][entry-1];
       end
 
-      assign path_nxt[state][entry].symbol = survivor_path[entry-1].symbol;
+      assign fresh[entry].symbol = pred_entry[branch].symbol;
 
       sbr_sova_rel_update u_rel_update (
-          .i_pred_rel(pred_rel),
-          .i_delta   (i_delta[state]),
-          .o_rel     (path_nxt[state][entry].rel)
+          .i_pred  (pred_entry),
+          .i_symbol(fresh[entry].symbol),
+          .i_delta (branch_delta),
+          .o_rel   (fresh[entry].rel)
       );
     end
 
-    // Frozen entries
-    for (genvar entry = REL_DEPTH; entry < NUM_ENTRIES; entry++) begin : g_frozen
-      assign path_nxt[state][entry] = survivor_path[entry-1];
+    assign path_nxt[state]        = fresh[UPDATE_ENTRIES-1:0];
+    assign frozen_in[state]       = fresh[UPDATE_ENTRIES];
+
+    // Ancestor pointers move along the survivor like the path
+    assign ancestor_nxt[state][0] = survivor_pred;
+    for (genvar depth = 1; depth < ANCESTORS; depth++) begin : g_ancestor
+      assign ancestor_nxt[state][depth] = ancestor_old[survivor_pred][depth-1];
     end
 
-    assign column_nxt[state] = i_pair ? path_nxt[state][OUT_ENTRY_PAIR]
-                                      : path_nxt[state][OUT_ENTRY_SINGLE];
+    assign oldest_ancestor[state] = i_pair ? ancestor_old[survivor_pred][FROZEN_STEPS_PAIR-2]
+                                           : ancestor_old[survivor_pred][FROZEN_STEPS_SINGLE-2];
   end
+
+  assign frozen_out = i_pair ? frozen_r[i_ctx][FROZEN_STEPS_PAIR-1]
+                             : frozen_r[i_ctx][FROZEN_STEPS_SINGLE-1];
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      for (int state = 0; state < NUM_STATES; state++) begin
-        path_r[i_ctx][state] <= path_nxt[state][STORED_ENTRIES-1:0];
-      end
+      path_r[i_ctx]     <= path_nxt;
+      ancestor_r[i_ctx] <= ancestor_nxt;
+      frozen_r[i_ctx]   <= {frozen_r[i_ctx][FROZEN_STEPS_PAIR-2:0], frozen_in};
     end
   end
 
-  // Output column
+  // Output column and pointers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= 1'b0;
     else valid_r <= i_valid && !i_clear;
@@ -98,15 +126,17 @@ module sbr_sova_path
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      ctx_r    <= i_ctx;
-      pair_r   <= i_pair;
-      column_r <= column_nxt;
+      ctx_r          <= i_ctx;
+      pair_r         <= i_pair;
+      column_r       <= frozen_out;
+      ancestor_out_r <= oldest_ancestor;
     end
   end
 
-  assign o_valid  = valid_r;
-  assign o_ctx    = ctx_r;
-  assign o_pair   = pair_r;
-  assign o_column = column_r;
+  assign o_valid    = valid_r;
+  assign o_ctx      = ctx_r;
+  assign o_pair     = pair_r;
+  assign o_column   = column_r;
+  assign o_ancestor = ancestor_out_r;
 
 endmodule

@@ -3,26 +3,36 @@ package sbr_sova_pkg;
 
   import sbr_pkg::*;
 
-  // Path memory entries a state, and the entry that is output in each mode
-  localparam int NUM_ENTRIES = PATH_DEPTH - 1;
-  localparam int STORED_ENTRIES = NUM_ENTRIES - 1;
+  // Path memory split
+  // Entries 0 to UPDATE_ENTRIES-1 are held per state and run through the
+  // reliability update. The newest frozen entry is pushed into a column delay
+  // line, and the output reads it back FROZEN_STEPS later at the state that the
+  // ancestor pointers give.
+  localparam int UPDATE_ENTRIES = REL_DEPTH - 1;
   localparam int OUT_ENTRY_PAIR = PATH_DEPTH - 2;
   localparam int OUT_ENTRY_SINGLE = PATH_DEPTH - 4;
+  localparam int FROZEN_STEPS_PAIR = OUT_ENTRY_PAIR - UPDATE_ENTRIES;
+  localparam int FROZEN_STEPS_SINGLE = OUT_ENTRY_SINGLE - UPDATE_ENTRIES;
+  localparam int ANCESTORS = FROZEN_STEPS_PAIR - 1;
 
   typedef logic [PM_W-1:0] metric_t;
   typedef logic [REL_W-1:0] rel_t;
+  typedef logic [REL_W:0] rel_sum_t;
   typedef rel_t [NUM_SYMBOLS-1:0] rel_vec_t;
   typedef logic [SYM_W-1:0] symbol_t;
   typedef logic [STATE_W-1:0] state_t;
 
+  // The entry of the own symbol is always zero and is not stored. Slot k holds
+  // the reliability of symbol (symbol ^ k), so one-track mode only fills slot 1.
+  typedef rel_t [NUM_SYMBOLS-1:1] other_rel_t;
+
   typedef struct packed {
-    symbol_t  symbol;
-    rel_vec_t rel;
+    symbol_t    symbol;
+    other_rel_t rel;
   } entry_t;
 
-  // The oldest entry goes straight to the output column and is not stored
-  typedef entry_t [NUM_ENTRIES-1:0] path_t;
-  typedef entry_t [STORED_ENTRIES-1:0] stored_path_t;
+  typedef entry_t [UPDATE_ENTRIES-1:0] path_t;
+  typedef entry_t [NUM_STATES-1:0] column_t;
 
   // Predecessor of a to-state for dropped symbol m
   function automatic state_t pred_pair(input int unsigned state, input int unsigned m);
@@ -41,13 +51,11 @@ package sbr_sova_pkg;
     return difference[PM_W-1];
   endfunction
 
-  function automatic rel_t rel_sat_add(input rel_t a, input rel_t b);
-    logic [REL_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
+  function automatic rel_t rel_sat(input rel_sum_t sum);
     return sum[REL_W] ? rel_t'(REL_MAX) : sum[REL_W-1:0];
   endfunction
 
-  function automatic rel_t rel_min(input rel_t a, input rel_t b);
+  function automatic rel_sum_t rel_sum_min(input rel_sum_t a, input rel_sum_t b);
     return (b < a) ? b : a;
   endfunction
 

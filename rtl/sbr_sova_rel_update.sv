@@ -1,21 +1,51 @@
-// One path memory entry of one state: minimum over the four predecessors
+// One path memory entry of one state: minimum over the four predecessors.
+// Every vector is held relative to its own symbol, so slot k of the new entry
+// reads slot (k ^ offset) of a predecessor, with offset the XOR of the two own
+// symbols, and reads the predecessor's zero own entry when that is slot 0.
 module sbr_sova_rel_update
   import sbr_pkg::*;
   import sbr_sova_pkg::*;
 (
-    input  rel_vec_t [MAX_BRANCHES-1:0] i_pred_rel,
-    input  rel_vec_t                    i_delta,
-    output rel_vec_t                    o_rel
+    input  entry_t     [MAX_BRANCHES-1:0] i_pred,
+    input  symbol_t                       i_symbol,
+    input  rel_vec_t                      i_delta,
+    output other_rel_t                    o_rel
 );
 
-  for (genvar mu = 0; mu < NUM_SYMBOLS; mu++) begin : g_symbol
-    rel_t [MAX_BRANCHES-1:0] term;
-
-    for (genvar m = 0; m < MAX_BRANCHES; m++) begin : g_term
-      assign term[m] = rel_sat_add(i_pred_rel[m][mu], i_delta[m]);
+  // An AND-OR select on the decoded offset maps smaller than an indexed part
+  // select, because the zero own entry drops out of the OR.
+  function automatic rel_t moved_rel(input other_rel_t rel, input symbol_t offset,
+                                     input symbol_t slot);
+    rel_t moved;
+    moved = '0;
+    for (int source = 1; source < NUM_SYMBOLS; source++) begin
+      if ((slot ^ symbol_t'(source)) == offset) moved |= rel[source];
     end
+    return moved;
+  endfunction
 
-    assign o_rel[mu] = rel_min(rel_min(term[0], term[1]), rel_min(term[2], term[3]));
+  rel_sum_t [MAX_BRANCHES-1:0][NUM_SYMBOLS-1:1] term;
+
+  for (genvar m = 0; m < MAX_BRANCHES; m++) begin : g_pred
+    symbol_t offset;
+
+    assign offset = i_symbol ^ i_pred[m].symbol;
+
+    for (genvar k = 1; k < NUM_SYMBOLS; k++) begin : g_slot
+      assign term[m][k] = {1'b0, moved_rel(
+          i_pred[m].rel, offset, symbol_t'(k)
+      )} + {1'b0, i_delta[m]};
+    end
+  end
+
+  // Saturation commutes with the minimum, so it is applied once at the end
+  for (genvar k = 1; k < NUM_SYMBOLS; k++) begin : g_slot
+    rel_sum_t low;
+    rel_sum_t high;
+
+    assign low      = rel_sum_min(term[0][k], term[1][k]);
+    assign high     = rel_sum_min(term[2][k], term[3][k]);
+    assign o_rel[k] = rel_sat(rel_sum_min(low, high));
   end
 
 endmodule

@@ -59,7 +59,7 @@ def channel_bm(rng, steps, pair, sigma, package=FULL):
         return series[4 - delay:4 - delay + steps]
 
     variance = max(int(sigma ** 2 * 65536), 1)
-    weight = bmu.weight(variance)
+    scale = bmu.scale(variance)
     noise = sigma * 64 * rng.standard_normal((2, steps))
 
     def residual(ideal, track):
@@ -69,7 +69,7 @@ def channel_bm(rng, steps, pair, sigma, package=FULL):
     if not pair:
         ideal = 64 * window(levels[0], 0) + sum(own_one[j - 1] * window(levels[0], j)
                                                 for j in range(1, 5))
-        bm, _ = bmu.branch_metrics(False, residual(ideal, 0), own_one, weight, package=package)
+        bm, _ = bmu.branch_metrics(False, residual(ideal, 0), own_one, scale, package=package)
         truth = window(bits[0], 0)
     else:
         low = (64 * window(levels[0], 0) + own_pair[0, 0] * window(levels[0], 1)
@@ -77,8 +77,8 @@ def channel_bm(rng, steps, pair, sigma, package=FULL):
         high = (64 * window(levels[1], 0) + own_pair[1, 0] * window(levels[1], 1)
                 + own_pair[1, 1] * window(levels[1], 2)
                 + sum(cross[j] * window(levels[0], j) for j in range(3)))
-        bm, _ = bmu.branch_metrics(True, residual(low, 0), own_pair[0], weight,
-                                   residual(high, 1), own_pair[1], cross, weight,
+        bm, _ = bmu.branch_metrics(True, residual(low, 0), own_pair[0], scale,
+                                   residual(high, 1), own_pair[1], cross, scale,
                                    package=package)
         truth = window(bits[0], 0) + 2 * window(bits[1], 0)
     return bm, truth
