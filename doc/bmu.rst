@@ -18,9 +18,8 @@ Windows and contexts
 The scheduler starts a window with ``i_issue_valid[lane]``, ``i_issue_ctx`` and
 ``i_issue_desc``. The context must be idle. The lane latches the descriptor,
 and from ``i_sector_cfg[desc.slot]`` the taps and the variances of the tracks
-it detects. Four cycles of setup follow (tap and weight preparation), then
-the context runs steps ``first_step`` to ``last_step`` in order, one step at
-a time. ``first_step`` and ``last_step + 1`` must be multiples of 16, which
+it detects. Setup follows (see below), then the context runs steps
+``first_step`` to ``last_step`` in order, one step at a time. ``first_step`` and ``last_step + 1`` must be multiples of 16, which
 holds for every window the tiling produces. ``i_clear`` returns both contexts
 to idle in the next cycle and drops every outstanding fetch count.
 
@@ -181,48 +180,113 @@ on ``v = {b1[k], b1[k-1], b1[k-2], b0[k], b0[k-1], b0[k-2]}``:
 
 with ``h = h[track_low]``, ``h' = h[track_low + 1]`` and
 ``g' = g[track_low + 1]``, so 8 plus 64 values. Every ideal value fits 11
-bits signed. The tables are formed from the context's taps in the pipeline
-and are not stored.
+bits signed. The lane never forms these sums per step. It multiplies them by
+the track's scale once per window and keeps the result in small tables, as
+described next.
 
-Distance and weight
-^^^^^^^^^^^^^^^^^^^
+Scale
+^^^^^
 
-For every table entry the lane forms
-
-.. math::
-
-   e = r - I, \qquad q = \lfloor e^2 / 64 \rfloor, \qquad
-   p = q \cdot w, \qquad c = \min(\lfloor p / 1024 \rfloor, C_{MAX})
-
-where ``r`` is ``r0`` for the one-track table and for ``I_B`` and ``r1`` for
-the two-track ``I_A``, ``|e|`` fits 11 bits, ``q`` 16 bits and ``p`` 28
-bits. The square and the weight product each have a pipeline stage of their
-own. The channel term of a transition is ``c_A(v)`` in a one-track window and
-``min(c_A(v) + c_B(u), C_MAX)`` in a two-track window. An erased step has a
-channel term of zero on every branch.
-
-The weight ``w`` (12 bits unsigned) of track ``t`` is computed once at setup
-from its variance ``V``, which is ``var_sync[t]`` for a ``PASS_FIRST`` window
-and ``var_end[t]`` for any later pass. ``V`` is taken as the noise variance
-in units of 2^-16 of a squared level (64 times the variance in squared sample
-LSBs). Let ``n`` be the position of the leading one of ``max(V, 1)`` and
-``i`` the six bits below it, zero-filled when ``n < 6``. The constant table
-is
+The noise variance of a track enters as a scale that multiplies both the
+residual and the ideal values, so the square of their difference is already
+the weighted distance and no branch needs a multiplier of its own. The scale
+``S`` (10 bits unsigned, 8 of them fraction) of track ``t`` is looked up once
+at setup from its variance ``V``, which is ``var_sync[t]`` for a
+``PASS_FIRST`` window and ``var_end[t]`` for any later pass. ``V`` is the
+noise variance in units of 2^-16 of a squared level (64 times the variance in
+squared sample LSBs). Let ``Vc = max(V, 512)``, ``n`` the position of the
+leading one of ``Vc`` and ``k = floor(n/2)`` (4 to 7). The index
+``j = floor(Vc / 2^(2k-5))`` then lies in 32 to 127, and
 
 .. math::
 
-   R(i) = \lfloor 8192 / (64 + i) + 1/2 \rfloor, \quad i = 0 \ldots 63
+   R(j) = \lfloor 2^{15} / \sqrt{j + 1/2} + 1/2 \rfloor, \qquad
+   S = \lfloor (R(j) + 2^{k-3}) / 2^{k-2} \rfloor
 
-(values 128 down to 65), and
+``R`` is a constant table of 96 entries (5748 down to 2902). ``S / 256`` is
+close to ``sqrt(8192 / V)``, so a scaled difference squared and divided by
+256 gives ``32 e^2 / V`` for a residual error ``e`` in tap units, or 4 metric
+units per nat. For example ``V = 6000`` gives ``n = 12``, ``k = 6``,
+``j = 46``, ``R(46) = 4805`` and ``S = 300``. ``S`` is 1020 for ``V`` of 512
+or less and falls to 91 for ``V = 65535``. The floor at 512 (a noise standard
+deviation of 0.088 of a level) only compresses the metric scale of very clean
+sectors.
+
+Scaled tables
+^^^^^^^^^^^^^
+
+Each context holds three tables of eight entries. A table is built from
+three taps ``(a0, a1, a2)`` and one scale. For ``i = {i2, i1, i0}``
 
 .. math::
 
-   w = \min(R(i) \cdot 2^{14-n},\ 4095) \ \text{for}\ n \le 14, \qquad
-   w = \lfloor (R(i) + 1) / 2 \rfloor \ \text{for}\ n = 15 .
+   U(i) = a_0\,x(i_2) + a_1\,x(i_1) + a_2\,x(i_0)
 
-This gives ``c`` close to ``32 e^2 / V``, or 4 metric units per nat. The
-weight saturates for ``V`` of 512 or less (a noise standard deviation of 0.088
-of a level), which only compresses the metric scale of very clean sectors.
+   T(i) = \lfloor U(i)\,S / 256 \rfloor \ \text{for}\ i_2 = 1, \qquad
+   T(i) = -1 - T(i \oplus 7) \ \text{for}\ i_2 = 0
+
+An entry stands for ``T(i) + 1/2``, the middle of the LSB that the truncated
+product falls in. That makes the table odd-symmetric, so only the four
+entries with ``i2 = 1`` are stored and the others are their bitwise
+complements. Every entry fits 12 bits signed.
+
+.. list-table:: Taps and scale of each table
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Table
+     - One track
+     - Two tracks
+   * - ``P``
+     - ``(64, h1, h2)``, ``S_low``
+     - ``(64, h'1, h'2)``, ``S_up``
+   * - ``Q``
+     - ``(0, h3, h4)``, ``S_low``
+     - ``(g'0, g'1, g'2)``, ``S_up``
+   * - ``L``
+     - not used
+     - ``(64, h1, h2)``, ``S_low``
+
+``S_low`` is the scale of ``track_low`` and ``S_up`` that of the upper track.
+Up to the truncation, ``I_A(v) * S / 256`` is ``P(v_h) + Q(v_l) + 1`` and
+``I_B(u) * S_low / 256`` is ``L(u) + 1/2``, with the indices of the next
+section, so the three tables hold every ideal value of the window.
+
+Distance
+^^^^^^^^
+
+The residuals are scaled once per step, ``r0' = floor(r0 * S_low / 256)`` and
+``r1' = floor(r1 * S_up / 256)`` (13 bits signed), each standing for its
+value plus one half like a table entry. With every term carrying its half,
+the scaled errors (in units of 1/16 of the square root of a metric unit) are
+
+.. math::
+
+   e_A(v) = r' - P(v_h) - Q(v_l) - 1/2, \qquad
+   e_B(u) = r_0' - L(u)
+
+where ``r'`` is ``r1'`` in a two-track window and ``r0'`` in a one-track
+window. In a two-track window ``v_h = v[5:3]`` and ``v_l = v[2:0]``. In a
+one-track window ``v_h = v[4:2]`` and ``v_l = {1, v[1:0]}``. There is no
+rounding between the scale products and the square. The channel term of a
+table entry is
+
+.. math::
+
+   c = \min(\lfloor e^2 / 256 \rfloor, 255)
+
+The hardware gets there without fractions. For ``e_A`` it forms
+``d = r' - P - Q - 1``, so that ``e_A = d + 1/2``. It takes ``m = d``, or
+``m = -1 - d`` (the one's complement of ``d``) when ``d`` is negative, and
+computes ``floor(m (m + 1) / 256)``. For ``e_B`` it squares ``m = |e_B|``
+directly. In both cases ``m`` above 255 gives 255. For example ``d = 40``
+stands for 40.5 and gives ``floor(40 * 41 / 256) = 6``.
+
+The channel term of a transition is ``min(c_A(v), C_MAX)`` in a one-track
+window and ``min(c_A(v) + c_B(u), C_MAX)`` in a two-track window. Because
+each ``c`` stops at 255, above every ``C_MAX``, this equals the sum of terms
+that were clipped one by one. An erased step has a channel term of zero on
+every branch.
 
 .. list-table:: Channel term clip ``C_MAX`` and a-priori clip ``A_MAX``
    :header-rows: 1
@@ -300,20 +364,36 @@ Pipeline
    * - Stage
      - Work
    * - 0
-     - Phase and readiness, step selection from the head words, pops
+     - Phase and readiness, step or build slot selection, pops
    * - 1
-     - ITI sum and residuals, ideal-value tables from the context's taps,
-       a-priori clip
+     - ITI sum and residuals (or the sums ``U`` of a build slot), a-priori
+       clip
    * - 2
-     - Errors ``e`` and magnitudes
+     - Scale products ``r0'`` and ``r'``
    * - 3
-     - Squares
+     - Differences from the context's tables, magnitudes and saturation, table
+       writes of a build slot
    * - 4
-     - Weight products
+     - Squares, channel clip, two-track sum and clip, erasure
    * - 5
-     - Shift, channel clip, two-track sum and clip, erasure
-   * - 6
      - A-priori costs added, ``eng_in_t`` and ``side_t`` registered
 
 A step issued in stage 0 in cycle ``n`` reaches the engine port in cycle
-``n + 7``.
+``n + 6``.
+
+Setup
+^^^^^
+
+In the cycle after issue the lane reads the context's sector through one slot
+multiplexer that both contexts share, because only one context can be in that
+cycle. The two variances go to the two scale units and the table taps are
+latched into the context. Four cycles after issue the scales are in the
+context. The context then sends six build slots down the pipeline, one in
+each of its own phase cycles. A build slot carries no step (``valid`` stays
+low). In stage 1 it forms ``U`` of two entries of one table, stage 2
+multiplies them on the residual multipliers by the table's scale, and stage 3
+writes the two entries. After the last build slot the context primes its
+neighbor or decision word, or runs, so its first step leaves stage 0 17 or 18
+cycles after issue, depending on the phase. The tables of the two contexts
+are separate, and a context's last table write lands before its first step
+reaches stage 3.

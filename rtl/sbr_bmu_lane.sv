@@ -56,7 +56,7 @@ module sbr_bmu_lane
 );
 
   localparam int LANE_W = $clog2(WORD_STEPS);
-  localparam int SETUP_W = $clog2(SETUP_CYCLES);
+  localparam int SETUP_W = $clog2(SETUP_CYCLES + 1);
   localparam logic [WORD_W-1:0] DATA_FIRST_WORD = unsigned'(WORD_W'(STEP_BIAS / WORD_STEPS));
 
   typedef enum logic [1:0] {
@@ -69,6 +69,7 @@ module sbr_bmu_lane
   // Context registers
   ctx_state_e [NUM_CONTEXTS-1:0] state_r;
   logic [NUM_CONTEXTS-1:0][SETUP_W-1:0] setup_r;
+  logic [NUM_CONTEXTS-1:0][BUILD_W-1:0] build_count_r;
   logic [NUM_CONTEXTS-1:0][SLOT_W-1:0] slot_r;
   logic [NUM_CONTEXTS-1:0][1:0] track_low_r;
   logic [NUM_CONTEXTS-1:0] first_pass_r;
@@ -244,6 +245,7 @@ module sbr_bmu_lane
   logic [NUM_CONTEXTS-1:0] prime_ready;
   logic [NUM_CONTEXTS-1:0] go;
   logic [NUM_CONTEXTS-1:0] prime;
+  logic [NUM_CONTEXTS-1:0] build;
   logic [NUM_CONTEXTS-1:0] word_end;
   logic [NUM_CONTEXTS-1:0] buf_have;
   logic [NUM_CONTEXTS-1:0] iti_have;
@@ -300,6 +302,8 @@ module sbr_bmu_lane
 
     assign go[ctx] = phase_r == CTX_BIT && state_r[ctx] == CTX_RUN && step_ready[ctx];
     assign prime[ctx] = phase_r == CTX_BIT && state_r[ctx] == CTX_PRIME && prime_ready[ctx];
+    assign build[ctx] = phase_r == CTX_BIT && state_r[ctx] == CTX_SETUP
+        && setup_r[ctx] == unsigned'(SETUP_W'(SETUP_CYCLES));
 
     assign o_buf_rdata_pop[ctx] = go[ctx] && word_end[ctx] && buf_have[ctx];
     assign iti_pop[ctx] = (go[ctx] && word_end[ctx] && iti_on[ctx] && iti_have[ctx])
@@ -317,18 +321,20 @@ module sbr_bmu_lane
     logic ctx;
     logic [LANE_W-1:0] lane;
     logic [1:0] upper_track;
-    ctx                = phase_r;
-    lane               = step_r[ctx][LANE_W-1:0];
-    upper_track        = (track_low_r[ctx] == 2'd0) ? 2'd1 : 2'd2;
+    ctx                  = phase_r;
+    lane                 = step_r[ctx][LANE_W-1:0];
+    upper_track          = (track_low_r[ctx] == 2'd0) ? 2'd1 : 2'd2;
 
-    step_nxt.valid     = go[ctx];
-    step_nxt.ctx       = ctx;
-    step_nxt.start     = step_r[ctx] == first_step_r[ctx];
-    step_nxt.core      = step_r[ctx] >= core_first_r[ctx] && step_r[ctx] <= core_last_r[ctx];
-    step_nxt.last      = step_r[ctx] == last_step_r[ctx];
-    step_nxt.erase     = past_end[ctx] || !buf_have[ctx] || i_buf_rdata[ctx].erase[lane];
-    step_nxt.sample[0] = i_buf_rdata[ctx].sample[track_low_r[ctx]][lane];
-    step_nxt.sample[1] = i_buf_rdata[ctx].sample[upper_track][lane];
+    step_nxt.valid       = go[ctx];
+    step_nxt.build       = build[ctx];
+    step_nxt.build_index = build_count_r[ctx];
+    step_nxt.ctx         = ctx;
+    step_nxt.start       = step_r[ctx] == first_step_r[ctx];
+    step_nxt.core        = step_r[ctx] >= core_first_r[ctx] && step_r[ctx] <= core_last_r[ctx];
+    step_nxt.last        = step_r[ctx] == last_step_r[ctx];
+    step_nxt.erase       = past_end[ctx] || !buf_have[ctx] || i_buf_rdata[ctx].erase[lane];
+    step_nxt.sample[0]   = i_buf_rdata[ctx].sample[track_low_r[ctx]][lane];
+    step_nxt.sample[1]   = i_buf_rdata[ctx].sample[upper_track][lane];
 
     // Bits of steps k, k-1 and k-2, the older ones from the previous word
     for (int j = 0; j < ITI_TAPS; j++) begin
@@ -348,26 +354,47 @@ module sbr_bmu_lane
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) step_r0.valid <= 1'b0;
-    else step_r0.valid <= step_nxt.valid;
+    if (!i_rst_n || i_clear) begin
+      step_r0.valid <= 1'b0;
+      step_r0.build <= 1'b0;
+    end else begin
+      step_r0.valid <= step_nxt.valid;
+      step_r0.build <= step_nxt.build;
+    end
   end
 
-  always_ff @(posedge i_clk) step_r0[$bits(step_t)-2:0] <= step_nxt[$bits(step_t)-2:0];
+  always_ff @(posedge i_clk) step_r0[$bits(step_t)-3:0] <= step_nxt[$bits(step_t)-3:0];
 
-  // Setup: variances into the shared weight units, taps into the context
+  // Setup reads the sector through one shared slot multiplexer, because only
+  // one context can be in its first setup cycle.
+  logic [NUM_CONTEXTS-1:0] setup_first;
+  logic setup_ctx;
+  logic [1:0] setup_low;
+  logic [1:0] setup_up;
+  logic [NUM_TRACKS-1:0][OWN_TAPS-1:0][TAP_W-1:0] setup_own;
+  logic [NUM_TRACKS-1:0][ITI_TAPS-1:0][TAP_W-1:0] setup_iti;
+  logic [NUM_TRACKS-1:0][VAR_W-1:0] setup_var_sync;
+  logic [NUM_TRACKS-1:0][VAR_W-1:0] setup_var_end;
   logic [1:0][VAR_W-1:0] variance_r;
-  logic [1:0][WEIGHT_W-1:0] weight;
+  logic [1:0][SCALE_W-1:0] scale;
+
+  for (genvar ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin : g_setup
+    assign setup_first[ctx] = state_r[ctx] == CTX_SETUP && setup_r[ctx] == '0;
+  end
+
+  assign setup_ctx      = setup_first[1];
+  assign setup_low      = track_low_r[setup_ctx];
+  assign setup_up       = (setup_low == 2'd0) ? 2'd1 : 2'd2;
+  assign setup_own      = i_sector_cfg[slot_r[setup_ctx]].target_own;
+  assign setup_iti      = i_sector_cfg[slot_r[setup_ctx]].target_iti;
+  assign setup_var_sync = i_sector_cfg[slot_r[setup_ctx]].var_sync;
+  assign setup_var_end  = i_sector_cfg[slot_r[setup_ctx]].var_end;
 
   always_ff @(posedge i_clk) begin
-    for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
-      if (state_r[ctx] == CTX_SETUP && setup_r[ctx] == '0) begin
-        for (int j = 0; j < 2; j++) begin
-          logic [1:0] track;
-          track = (j == 0) ? track_low_r[ctx] : ((track_low_r[ctx] == 2'd0) ? 2'd1 : 2'd2);
-          variance_r[j] <= first_pass_r[ctx] ? i_sector_cfg[slot_r[ctx]].var_sync[track]
-              : i_sector_cfg[slot_r[ctx]].var_end[track];
-        end
-      end
+    if (setup_first != '0) begin
+      variance_r[0] <= first_pass_r[setup_ctx] ? setup_var_sync[setup_low]
+          : setup_var_end[setup_low];
+      variance_r[1] <= first_pass_r[setup_ctx] ? setup_var_sync[setup_up] : setup_var_end[setup_up];
     end
   end
 
@@ -375,33 +402,43 @@ module sbr_bmu_lane
     sbr_bmu_weight u_weight (
         .i_clk     (i_clk),
         .i_variance(variance_r[j]),
-        .o_weight  (weight[j])
+        .o_scale   (scale[j])
     );
   end
 
+  // Table taps: P on the trellis' upper track, Q its ITI (or the one-track
+  // delays 3 and 4), L on the lower track
   always_ff @(posedge i_clk) begin
     for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
       if (issue[ctx]) begin
         param_r[ctx].pair   <= i_issue_desc.sub != SUB_SINGLE;
         param_r[ctx].iti_on <= i_issue_desc.iti != ITI_NONE;
       end
-      if (state_r[ctx] == CTX_SETUP && setup_r[ctx] == '0) begin
-        logic [1:0] upper_track;
-        upper_track = (track_low_r[ctx] == 2'd0) ? 2'd1 : 2'd2;
-        for (int j = 0; j < OWN_TAPS; j++) begin
-          param_r[ctx].own_low[j] <= tap_t'(i_sector_cfg[slot_r[ctx]].target_own[track_low_r[ctx]][j]);
-        end
-        for (int j = 0; j < 2; j++) begin
-          param_r[ctx].own_up[j] <= tap_t'(i_sector_cfg[slot_r[ctx]].target_own[upper_track][j]);
-        end
+      if (setup_first[ctx]) begin
+        logic [1:0] track_a;
+        track_a = param_r[ctx].pair ? setup_up : setup_low;
         for (int j = 0; j < ITI_TAPS; j++) begin
-          param_r[ctx].iti_low[j] <= tap_t'(i_sector_cfg[slot_r[ctx]].target_iti[track_low_r[ctx]][j]);
-          param_r[ctx].iti_up[j] <= tap_t'(i_sector_cfg[slot_r[ctx]].target_iti[upper_track][j]);
+          param_r[ctx].iti_low[j] <= tap_t'(setup_iti[setup_low][j]);
         end
+        param_r[ctx].table_tap[TABLE_P][0] <= tap_t'(1 << TAP_FRAC);
+        param_r[ctx].table_tap[TABLE_P][1] <= tap_t'(setup_own[track_a][0]);
+        param_r[ctx].table_tap[TABLE_P][2] <= tap_t'(setup_own[track_a][1]);
+        if (param_r[ctx].pair) begin
+          for (int j = 0; j < ITI_TAPS; j++) begin
+            param_r[ctx].table_tap[TABLE_Q][j] <= tap_t'(setup_iti[setup_up][j]);
+          end
+        end else begin
+          param_r[ctx].table_tap[TABLE_Q][0] <= '0;
+          param_r[ctx].table_tap[TABLE_Q][1] <= tap_t'(setup_own[setup_low][2]);
+          param_r[ctx].table_tap[TABLE_Q][2] <= tap_t'(setup_own[setup_low][3]);
+        end
+        param_r[ctx].table_tap[TABLE_L][0] <= tap_t'(1 << TAP_FRAC);
+        param_r[ctx].table_tap[TABLE_L][1] <= tap_t'(setup_own[setup_low][0]);
+        param_r[ctx].table_tap[TABLE_L][2] <= tap_t'(setup_own[setup_low][1]);
       end
       if (state_r[ctx] == CTX_SETUP && setup_r[ctx] == unsigned'(SETUP_W'(SETUP_CYCLES - 1))) begin
-        param_r[ctx].weight_low <= weight[0];
-        param_r[ctx].weight_up  <= weight[1];
+        param_r[ctx].scale_low <= scale[0];
+        param_r[ctx].scale_a   <= param_r[ctx].pair ? scale[1] : scale[0];
       end
     end
   end
@@ -417,7 +454,7 @@ module sbr_bmu_lane
         case (state_r[ctx])
           CTX_IDLE:  if (issue[ctx]) state_r[ctx] <= CTX_SETUP;
           CTX_SETUP: begin
-            if (setup_r[ctx] == unsigned'(SETUP_W'(SETUP_CYCLES - 1))) begin
+            if (build[ctx] && build_count_r[ctx] == unsigned'(BUILD_W'(BUILD_SLOTS - 1))) begin
               state_r[ctx] <= iti_on[ctx] ? CTX_PRIME : CTX_RUN;
             end
           end
@@ -432,23 +469,27 @@ module sbr_bmu_lane
   always_ff @(posedge i_clk) begin
     for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
       if (issue[ctx]) begin
-        slot_r[ctx]       <= i_issue_desc.slot;
-        track_low_r[ctx]  <= i_issue_desc.track_low;
-        first_pass_r[ctx] <= i_issue_desc.pass == PASS_FIRST;
-        known_r[ctx]      <= i_issue_desc.iti == ITI_KNOWN;
-        decided_r[ctx]    <= i_issue_desc.iti == ITI_DECIDED;
-        apriori_r[ctx]    <= i_issue_desc.apriori;
-        step_r[ctx]       <= i_issue_desc.first_step;
-        first_step_r[ctx] <= i_issue_desc.first_step;
-        core_first_r[ctx] <= i_issue_desc.core_first;
-        core_last_r[ctx]  <= i_issue_desc.core_last;
-        last_step_r[ctx]  <= i_issue_desc.last_step;
-        data_end_r[ctx]   <= issue_data_end;
-        setup_r[ctx]      <= '0;
-        prev_bit_r[ctx]   <= '0;
-        prev_use_r[ctx]   <= '0;
+        slot_r[ctx]        <= i_issue_desc.slot;
+        track_low_r[ctx]   <= i_issue_desc.track_low;
+        first_pass_r[ctx]  <= i_issue_desc.pass == PASS_FIRST;
+        known_r[ctx]       <= i_issue_desc.iti == ITI_KNOWN;
+        decided_r[ctx]     <= i_issue_desc.iti == ITI_DECIDED;
+        apriori_r[ctx]     <= i_issue_desc.apriori;
+        step_r[ctx]        <= i_issue_desc.first_step;
+        first_step_r[ctx]  <= i_issue_desc.first_step;
+        core_first_r[ctx]  <= i_issue_desc.core_first;
+        core_last_r[ctx]   <= i_issue_desc.core_last;
+        last_step_r[ctx]   <= i_issue_desc.last_step;
+        data_end_r[ctx]    <= issue_data_end;
+        setup_r[ctx]       <= '0;
+        build_count_r[ctx] <= '0;
+        prev_bit_r[ctx]    <= '0;
+        prev_use_r[ctx]    <= '0;
       end else begin
-        if (state_r[ctx] == CTX_SETUP) setup_r[ctx] <= setup_r[ctx] + 1'b1;
+        if (state_r[ctx] == CTX_SETUP && setup_r[ctx] != unsigned'(SETUP_W'(SETUP_CYCLES))) begin
+          setup_r[ctx] <= setup_r[ctx] + 1'b1;
+        end
+        if (build[ctx]) build_count_r[ctx] <= build_count_r[ctx] + 1'b1;
         if (go[ctx]) step_r[ctx] <= step_r[ctx] + 1'b1;
         if ((prime[ctx] && iti_head_valid[ctx]) || (go[ctx] && word_end[ctx] && iti_have[ctx])) begin
           prev_bit_r[ctx] <= iti_bits[ctx][WORD_STEPS-1-:2];
@@ -507,6 +548,10 @@ module sbr_bmu_lane
     ) |-> buf_empty[ctx] && nbr_empty[ctx] && dec_empty[ctx] && apr_empty[ctx])
     else $error("context %0d finished with words outstanding", ctx);
   end
+
+  a_setup_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(setup_first))
+  else $error("both contexts in their first setup cycle");
 
   a_alternate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -1,7 +1,8 @@
-// Branch-metric pipeline of one lane. A selected step has its causal ITI
-// removed, is compared with every ideal value of the context's target, and
-// the weighted squared distances are clipped, combined per transition and
-// charged with the a-priori cost of the new bits. Six stages, no stall.
+// Branch-metric pipeline of one lane. A step has its causal ITI removed and
+// both residuals multiplied by their track's scale, then is compared with the
+// context's scaled ideal-value tables, so the square of a difference is
+// already the weighted distance. During setup, build slots run the table sums
+// through the same two multipliers to fill those tables. Five stages, no stall.
 module sbr_bmu_metric
   import sbr_pkg::*;
   import sbr_bmu_pkg::*;
@@ -17,74 +18,70 @@ module sbr_bmu_metric
 
   typedef logic signed [ITI_W-1:0] iti_t;
   typedef logic signed [RES_W-1:0] res_t;
-  typedef logic signed [IDEAL_W-1:0] ideal_t;
-  typedef logic signed [ERR_W-1:0] err_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [APR_CLIP_W-1:0] apr_t;
+  typedef table_t [HIGH_VALUES-1:0] full_table_t;
 
   // Step flags carried down the pipeline
   typedef struct packed {
-    logic       ctx;
-    logic       pair;
-    logic       start;
-    logic       core;
-    logic       last;
-    logic       erase;
-    apr_t [1:0] apriori;
+    logic               ctx;
+    logic [BUILD_W-1:0] build_index;
+    logic               pair;
+    logic               start;
+    logic               core;
+    logic               last;
+    logic               erase;
+    apr_t [1:0]         apriori;
   } flags_t;
 
-  localparam int DEPTH = 5;
+  localparam int DEPTH = 4;
 
   logic [DEPTH-1:0] valid_r;
+  logic [1:0] build_r;
   flags_t [DEPTH-1:0] flags_r;
   flags_t flags_in;
   ctx_param_t param;
 
   assign param = i_param[i_step.ctx];
 
-  // A tap times the written level of a bit
-  function automatic ideal_t level_tap(input tap_t tap, input logic bit_value);
-    return bit_value ? ideal_t'(tap) : -ideal_t'(tap);
-  endfunction
-
-  function automatic ideal_t unit_level(input logic bit_value);
-    return bit_value ? ideal_t'(64) : -ideal_t'(64);
-  endfunction
-
-  // Stage 1: ITI, residuals, ideal values, a-priori clip
-  iti_t iti;
-  res_t [1:0] residual_nxt;
-  ideal_t [UPPER_VALUES-1:0] upper_nxt;
-  ideal_t [LOWER_VALUES-1:0] lower_nxt;
+  // Stage 1: ITI and residuals, or the unscaled sums of two table entries
+  res_t [1:0] operand_nxt;
+  logic [1:0][SCALE_W-1:0] scale_nxt;
   apr_t [1:0] apriori_nxt;
 
   always_comb begin
+    iti_t iti;
+    tap_t [2:0] tap;
+    res_t partial;
+    logic lower_table;
     iti = '0;
     for (int j = 0; j < ITI_TAPS; j++) begin
       if (param.iti_on && i_step.iti_use[j]) begin
         iti = iti + (i_step.iti_bit[j] ? iti_t'(param.iti_low[j]) : -iti_t'(param.iti_low[j]));
       end
     end
-    residual_nxt[0] = 2 * res_t'($signed(i_step.sample[0])) - res_t'(iti);
-    residual_nxt[1] = 2 * res_t'($signed(i_step.sample[1]));
-  end
 
-  // One track: v = {a[k], a[k-1], a[k-2], a[k-3], a[k-4]}. Two tracks:
-  // v = {b1[k], b1[k-1], b1[k-2], b0[k], b0[k-1], b0[k-2]}, u = {b0[k], b0[k-1], b0[k-2]}.
-  always_comb begin
-    for (int v = 0; v < UPPER_VALUES; v++) begin
-      if (param.pair) begin
-        upper_nxt[v] = unit_level(v[5]) + level_tap(param.own_up[0], v[4]) +
-            level_tap(param.own_up[1], v[3]) + level_tap(param.iti_up[0], v[2]) +
-            level_tap(param.iti_up[1], v[1]) + level_tap(param.iti_up[2], v[0]);
-      end else begin
-        upper_nxt[v] = unit_level(v[4]) + level_tap(param.own_low[0], v[3]) +
-            level_tap(param.own_low[1], v[2]) + level_tap(param.own_low[2], v[1]) +
-            level_tap(param.own_low[3], v[0]);
-      end
-    end
-    for (int u = 0; u < LOWER_VALUES; u++) begin
-      lower_nxt[u] = unit_level(u[2]) + level_tap(param.own_low[0], u[1]) +
-          level_tap(param.own_low[1], u[0]);
+    // Slot k fills entries {k[0], 0} and {k[0], 1} of table k / 2.
+    case (i_step.build_index[BUILD_W-1:1])
+      2'd0:    tap = param.table_tap[TABLE_P];
+      2'd1:    tap = param.table_tap[TABLE_Q];
+      default: tap = param.table_tap[TABLE_L];
+    endcase
+    lower_table = i_step.build_index[BUILD_W-1:1] == 2'(TABLE_L);
+    partial     = res_t'(tap[0]) + (i_step.build_index[0] ? res_t'(tap[1]) : -res_t'(tap[1]));
+
+    if (i_step.build) begin
+      operand_nxt[0] = partial - res_t'(tap[2]);
+      operand_nxt[1] = partial + res_t'(tap[2]);
+      scale_nxt[0]   = lower_table ? param.scale_low : param.scale_a;
+      scale_nxt[1]   = scale_nxt[0];
+    end else begin
+      operand_nxt[0] = 2 * res_t'($signed(i_step.sample[0])) - res_t'(iti);
+      operand_nxt[1] = param.pair ? 2 * res_t'($signed(i_step.sample[1])) : operand_nxt[0];
+      scale_nxt[0]   = param.scale_low;
+      scale_nxt[1]   = param.scale_a;
     end
   end
 
@@ -104,6 +101,7 @@ module sbr_bmu_metric
 
   assign flags_in = '{
           ctx: i_step.ctx,
+          build_index: i_step.build_index,
           pair: param.pair,
           start: i_step.start,
           core: i_step.core,
@@ -112,158 +110,174 @@ module sbr_bmu_metric
           apriori: apriori_nxt
       };
 
-  res_t [1:0] residual_r;
-  ideal_t [UPPER_VALUES-1:0] upper_r;
-  ideal_t [LOWER_VALUES-1:0] lower_r;
-  logic [WEIGHT_W-1:0] weight_upper_s1_r;
-  logic [WEIGHT_W-1:0] weight_lower_s1_r;
+  res_t [1:0] operand_r;
+  logic [1:0][SCALE_W-1:0] scale_r;
 
   always_ff @(posedge i_clk) begin
-    residual_r        <= residual_nxt;
-    upper_r           <= upper_nxt;
-    lower_r           <= lower_nxt;
-    weight_upper_s1_r <= param.pair ? param.weight_up : param.weight_low;
-    weight_lower_s1_r <= param.weight_low;
+    operand_r <= operand_nxt;
+    scale_r   <= scale_nxt;
   end
 
-  // Stage 2: distances
+  // Stage 2: scale products
+  scaled_t [1:0] scaled_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < 2; j++) begin
+      prod_t product;
+      product = prod_t'(operand_r[j]) * prod_t'($signed({1'b0, scale_r[j]}));
+      scaled_r[j] <= scaled_t'(product >>> SCALE_SHIFT);
+    end
+  end
+
+  // Tables of both contexts, filled by build slots
+  table_t [NUM_CONTEXTS-1:0][NUM_TABLES-1:0][TABLE_ENTRIES-1:0] entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (build_r[1]) begin
+      for (int j = 0; j < 2; j++) begin
+        entry_r[flags_r[1].ctx][flags_r[1].build_index[BUILD_W-1:1]][{
+          flags_r[1].build_index[0], j[0]
+        }] <= table_t'(scaled_r[j]);
+      end
+    end
+  end
+
+  // The four unstored entries of a table are the complements of the stored ones.
+  function automatic full_table_t unfold(input table_t [TABLE_ENTRIES-1:0] stored);
+    full_table_t values;
+    for (int i = 0; i < TABLE_ENTRIES; i++) begin
+      values[TABLE_ENTRIES+i]   = stored[i];
+      values[TABLE_ENTRIES-1-i] = ~stored[i];
+    end
+    return values;
+  endfunction
+
+  // Stage 3: differences, magnitudes and saturation
   logic [UPPER_VALUES-1:0][MAG_W-1:0] upper_mag_r;
+  logic [UPPER_VALUES-1:0] upper_sat_r;
   logic [LOWER_VALUES-1:0][MAG_W-1:0] lower_mag_r;
-  logic [WEIGHT_W-1:0] weight_upper_s2_r;
-  logic [WEIGHT_W-1:0] weight_lower_s2_r;
-
-  function automatic logic [MAG_W-1:0] magnitude(input err_t value);
-    return unsigned'(value[ERR_W-1] ? MAG_W'(-value) : MAG_W'(value));
-  endfunction
+  logic [LOWER_VALUES-1:0] lower_sat_r;
 
   always_ff @(posedge i_clk) begin
+    full_table_t first;
+    full_table_t second;
+    full_table_t lower;
+    diff_t [HIGH_VALUES-1:0] high;
+    first  = unfold(entry_r[flags_r[1].ctx][TABLE_P]);
+    second = unfold(entry_r[flags_r[1].ctx][TABLE_Q]);
+    lower  = unfold(entry_r[flags_r[1].ctx][TABLE_L]);
+    for (int i = 0; i < HIGH_VALUES; i++) high[i] = diff_t'(scaled_r[1]) - diff_t'(first[i]);
+
+    // r', P and Q each stand for their value plus one half, so d = r' - P - Q - 1
+    // stands for d + 1/2, whose magnitude is the one's complement when d < 0.
     for (int v = 0; v < UPPER_VALUES; v++) begin
-      upper_mag_r[v] <= magnitude(
-          (flags_r[0].pair ? err_t'(residual_r[1]) : err_t'(residual_r[0])) - err_t'(upper_r[v]));
+      diff_t difference;
+      diff_t magnitude;
+      difference = high[v/HIGH_VALUES] + ~diff_t'(second[v%HIGH_VALUES]);
+      magnitude  = difference[DIFF_W-1] ? ~difference : difference;
+      upper_mag_r[v] <= magnitude[MAG_W-1:0];
+      upper_sat_r[v] <= |magnitude[DIFF_W-1:MAG_W];
     end
+
     for (int u = 0; u < LOWER_VALUES; u++) begin
-      lower_mag_r[u] <= magnitude(err_t'(residual_r[0]) - err_t'(lower_r[u]));
-    end
-    weight_upper_s2_r <= weight_upper_s1_r;
-    weight_lower_s2_r <= weight_lower_s1_r;
-  end
-
-  // Stage 3: squares
-  logic [UPPER_VALUES-1:0][SQ_W-1:0] upper_sq_r;
-  logic [LOWER_VALUES-1:0][SQ_W-1:0] lower_sq_r;
-  logic [WEIGHT_W-1:0] weight_upper_s3_r;
-  logic [WEIGHT_W-1:0] weight_lower_s3_r;
-
-  function automatic logic [SQ_W-1:0] square(input logic [MAG_W-1:0] value);
-    logic [2*MAG_W-1:0] full;
-    full = value * value;
-    return SQ_W'(full >> SQ_SHIFT);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    for (int v = 0; v < UPPER_VALUES; v++) upper_sq_r[v] <= square(upper_mag_r[v]);
-    for (int u = 0; u < LOWER_VALUES; u++) lower_sq_r[u] <= square(lower_mag_r[u]);
-    weight_upper_s3_r <= weight_upper_s2_r;
-    weight_lower_s3_r <= weight_lower_s2_r;
-  end
-
-  // Stage 4: weight products
-  logic [UPPER_VALUES-1:0][PROD_W-1:0] upper_prod_r;
-  logic [LOWER_VALUES-1:0][PROD_W-1:0] lower_prod_r;
-
-  function automatic logic [PROD_W-1:0] weigh(input logic [SQ_W-1:0] value,
-                                              input logic [WEIGHT_W-1:0] weight);
-    logic [SQ_W+WEIGHT_W-1:0] full;
-    full = (SQ_W + WEIGHT_W)'(value) * (SQ_W + WEIGHT_W)'(weight);
-    return PROD_W'(full >> WEIGHT_SHIFT);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    for (int v = 0; v < UPPER_VALUES; v++) begin
-      upper_prod_r[v] <= weigh(upper_sq_r[v], weight_upper_s3_r);
-    end
-    for (int u = 0; u < LOWER_VALUES; u++) begin
-      lower_prod_r[u] <= weigh(lower_sq_r[u], weight_lower_s3_r);
+      diff_t difference;
+      diff_t magnitude;
+      difference = diff_t'(scaled_r[0]) - diff_t'(lower[u]);
+      magnitude  = difference[DIFF_W-1] ? -difference : difference;
+      lower_mag_r[u] <= magnitude[MAG_W-1:0];
+      lower_sat_r[u] <= |magnitude[DIFF_W-1:MAG_W];
     end
   end
 
-  // Stage 5: channel terms per transition
+  // Stage 4: squares, 255 once the magnitude passes 255, and the channel term
+  // of every transition
+  logic [UPPER_VALUES-1:0][CHAN_W-1:0] upper_sq;
+  logic [LOWER_VALUES-1:0][CHAN_W-1:0] lower_sq;
   logic [NUM_STATES-1:0][MAX_BRANCHES-1:0][CHAN_W-1:0] channel_nxt;
   logic [NUM_STATES-1:0][MAX_BRANCHES-1:0][CHAN_W-1:0] channel_r;
 
-  function automatic logic [CHAN_W:0] clip(input logic [PROD_W-1:0] value, input logic pair);
-    logic [PROD_W-1:0] limit;
-    limit = pair ? unsigned'(PROD_W'(C_MAX_2T)) : unsigned'(PROD_W'(C_MAX_1T));
-    return (value > limit) ? (CHAN_W + 1)'(limit) : (CHAN_W + 1)'(value);
-  endfunction
-
   always_comb begin
-    logic pair;
-    logic [CHAN_W:0] sum;
-    logic [CHAN_W:0] limit;
-    pair  = flags_r[3].pair;
-    limit = pair ? unsigned'((CHAN_W + 1)'(C_MAX_2T)) : unsigned'((CHAN_W + 1)'(C_MAX_1T));
+    for (int v = 0; v < UPPER_VALUES; v++) begin
+      logic [2*MAG_W-1:0] full;
+      full        = upper_mag_r[v] * upper_mag_r[v] + (2 * MAG_W)'(upper_mag_r[v]);
+      upper_sq[v] = upper_sat_r[v] ? '1 : CHAN_W'(full >> MAG_W);
+    end
+    for (int u = 0; u < LOWER_VALUES; u++) begin
+      logic [2*MAG_W-1:0] full;
+      full        = lower_mag_r[u] * lower_mag_r[u];
+      lower_sq[u] = lower_sat_r[u] ? '1 : CHAN_W'(full >> MAG_W);
+    end
+  end
+
+  // One track: v = {s'[3:0], m[0]} reads P at v[4:2] and Q at {1, v[1:0]}. The
+  // two clips are compared separately because one comparator against a
+  // selected limit maps much larger.
+  always_comb begin
     for (int s = 0; s < NUM_STATES; s++) begin
       for (int m = 0; m < MAX_BRANCHES; m++) begin
-        if (pair) begin
-          sum = clip(upper_prod_r[{s[3], s[2], m[1], s[1], s[0], m[0]}], 1'b1) +
-              clip(lower_prod_r[{s[1], s[0], m[0]}], 1'b1);
-        end else if (m < 2) begin
-          sum = clip(upper_prod_r[{1'b0, s[3:0], m[0]}], 1'b0);
+        logic [CHAN_W-1:0] single;
+        logic [  CHAN_W:0] sum;
+        single = upper_sq[{s[3], s[2], s[1], 1'b1, s[0], m[0]}];
+        sum = (CHAN_W + 1)'(upper_sq[{s[3], s[2], m[1], s[1], s[0], m[0]}]) +
+            (CHAN_W + 1)'(lower_sq[{s[1], s[0], m[0]}]);
+        if (flags_r[2].erase) channel_nxt[s][m] = '0;
+        else if (flags_r[2].pair) begin
+          channel_nxt[s][m] = (sum >= (CHAN_W + 1)'(C_MAX_2T)) ? CHAN_W'(C_MAX_2T) : CHAN_W'(sum);
         end else begin
-          sum = '0;
+          channel_nxt[s][m] = (single >= CHAN_W'(C_MAX_1T)) ? CHAN_W'(C_MAX_1T) : single;
         end
-        if (flags_r[3].erase) sum = '0;
-        channel_nxt[s][m] = (sum > limit) ? CHAN_W'(limit) : CHAN_W'(sum);
       end
     end
   end
 
   always_ff @(posedge i_clk) channel_r <= channel_nxt;
 
-  // Stage 6: a-priori costs
+  // Stage 5: a-priori costs, summed per pair of new bits {s'[3], s'[1]}
   logic [1:0][1:0][CHAN_W-1:0] cost;
+  logic [3:0][CHAN_W-1:0] cost_sum;
 
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       apr_t value;
-      value      = flags_r[4].apriori[j];
+      value      = flags_r[3].apriori[j];
       cost[j][0] = value[APR_CLIP_W-1] ? unsigned'(CHAN_W'(-value)) : '0;
       cost[j][1] = value[APR_CLIP_W-1] ? '0 : unsigned'(CHAN_W'(value));
+    end
+    for (int bits = 0; bits < 4; bits++) begin
+      if (flags_r[3].pair) cost_sum[bits] = cost[0][bits[0]] + cost[1][bits[1]];
+      else cost_sum[bits] = cost[0][bits[1]];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_STATES; s++) begin
       for (int m = 0; m < MAX_BRANCHES; m++) begin
-        if (!flags_r[4].pair && m >= 2) o_engine.bm[s][m] <= '0;
-        else if (flags_r[4].pair) begin
-          o_engine.bm[s][m] <= BM_W'(channel_r[s][m]) + BM_W'(cost[0][s[1]]) + BM_W'(cost[1][s[3]]);
-        end else begin
-          o_engine.bm[s][m] <= BM_W'(channel_r[s][m]) + BM_W'(cost[0][s[3]]);
-        end
+        if (!flags_r[3].pair && m >= 2) o_engine.bm[s][m] <= '0;
+        else o_engine.bm[s][m] <= BM_W'(channel_r[s][m]) + BM_W'(cost_sum[{s[3], s[1]}]);
       end
     end
-    o_engine.ctx   <= flags_r[4].ctx;
-    o_engine.pair  <= flags_r[4].pair;
-    o_engine.start <= flags_r[4].start;
-    o_engine.core  <= flags_r[4].core;
-    o_engine.last  <= flags_r[4].last;
-    o_side.ctx     <= flags_r[4].ctx;
-    o_side.erase   <= flags_r[4].erase;
-    for (int j = 0; j < 2; j++) o_side.apriori[j] <= unsigned'(flags_r[4].apriori[j]);
+    o_engine.ctx   <= flags_r[3].ctx;
+    o_engine.pair  <= flags_r[3].pair;
+    o_engine.start <= flags_r[3].start;
+    o_engine.core  <= flags_r[3].core;
+    o_engine.last  <= flags_r[3].last;
+    o_side.ctx     <= flags_r[3].ctx;
+    o_side.erase   <= flags_r[3].erase;
+    for (int j = 0; j < 2; j++) o_side.apriori[j] <= unsigned'(flags_r[3].apriori[j]);
   end
 
   // Flag pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       valid_r        <= '0;
+      build_r        <= '0;
       o_engine.valid <= 1'b0;
       o_side.valid   <= 1'b0;
     end else begin
       valid_r        <= {valid_r[DEPTH-2:0], i_step.valid};
-      o_engine.valid <= valid_r[4];
-      o_side.valid   <= valid_r[4];
+      build_r        <= {build_r[0], i_step.build};
+      o_engine.valid <= valid_r[DEPTH-1];
+      o_side.valid   <= valid_r[DEPTH-1];
     end
   end
 
@@ -292,8 +306,12 @@ module sbr_bmu_metric
 
   a_erase_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    valid_r[4] && flags_r[4].erase |-> channel_r == '0)
+    valid_r[DEPTH-1] && flags_r[DEPTH-1].erase |-> channel_r == '0)
   else $error("erased step with a nonzero channel term");
+
+  a_build_step_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !(i_step.valid && i_step.build))
+  else $error("build slot and step in the same cycle");
 `endif
 
 endmodule

@@ -2,54 +2,65 @@
 package sbr_bmu_pkg;
   import sbr_pkg::*;
 
-  // Arithmetic widths, all in tap units of 1/64
+  // Arithmetic widths. Residuals and taps are in units of 1/64, scaled values
+  // in units of 1/16 of the square root of one metric unit.
   localparam int ITI_W = TAP_W + 2;
   localparam int RES_W = EQ_W + 2;
-  localparam int IDEAL_W = TAP_W + 3;
-  localparam int ERR_W = RES_W + 1;
-  localparam int MAG_W = ERR_W - 1;
-  localparam int SQ_SHIFT = 6;
-  localparam int SQ_W = 2 * MAG_W - SQ_SHIFT;
-  localparam int WEIGHT_W = 12;
-  localparam int WEIGHT_SHIFT = 10;
-  localparam int PROD_W = SQ_W + WEIGHT_W - WEIGHT_SHIFT;
+  localparam int SCALE_W = 10;
+  localparam int SCALE_SHIFT = 8;
+  localparam int PROD_W = RES_W + SCALE_W;
+  localparam int SCALED_W = PROD_W - SCALE_SHIFT;
+  localparam int TABLE_W = 12;
+  localparam int DIFF_W = SCALED_W + 1;
+  localparam int MAG_W = 8;
   localparam int CHAN_W = 8;
   localparam int APR_CLIP_W = APR_W + 1;
 
-  // Reciprocal table, R(i) = round(8192 / (64 + i))
-  localparam int RECIP_BITS = 6;
-  localparam int RECIP_ENTRIES = 1 << RECIP_BITS;
-  localparam int RECIP_W = 8;
-  localparam int WEIGHT_EXP = 14;
+  // Scale lookup, T(j) = round(2^15 / sqrt(j + 1/2)) for j = 32 to 127
+  localparam int VAR_FLOOR = 512;
+  localparam int SCALE_INDEX_W = 7;
+  localparam int SCALE_INDEX_LOW = 32;
+  localparam int SCALE_ENTRY_W = 13;
 
-  // Table sizes
+  // Scaled ideal-value tables, four stored entries each
+  localparam int NUM_TABLES = 3;
+  localparam int TABLE_ENTRIES = 4;
+  localparam int TABLE_P = 0;
+  localparam int TABLE_Q = 1;
+  localparam int TABLE_L = 2;
+  localparam int BUILD_SLOTS = NUM_TABLES * TABLE_ENTRIES / 2;
+  localparam int BUILD_W = $clog2(BUILD_SLOTS + 1);
+
+  // Distances per step, 64 from the A tables and 8 from L
   localparam int UPPER_VALUES = 64;
   localparam int LOWER_VALUES = 8;
+  localparam int HIGH_VALUES = 8;
 
   // Credits a context holds on each read port
   localparam int FETCH_CREDITS = 4;
   localparam int CREDIT_W = $clog2(FETCH_CREDITS + 1);
 
-  // Setup cycles between issue and the first step
+  // Cycles from issue until the scales are in the context and builds may start
   localparam int SETUP_CYCLES = 4;
 
   typedef logic signed [TAP_W-1:0] tap_t;
+  typedef logic signed [TABLE_W-1:0] table_t;
 
-  // Per-context constants of the metric pipeline
+  // Per-context constants. The taps of each table are kept for the build slots.
   typedef struct packed {
-    logic                pair;
-    logic                iti_on;
-    tap_t [OWN_TAPS-1:0] own_low;
-    tap_t [1:0]          own_up;
-    tap_t [ITI_TAPS-1:0] iti_low;
-    tap_t [ITI_TAPS-1:0] iti_up;
-    logic [WEIGHT_W-1:0] weight_low;
-    logic [WEIGHT_W-1:0] weight_up;
+    logic                       pair;
+    logic                       iti_on;
+    tap_t [ITI_TAPS-1:0]        iti_low;
+    tap_t [NUM_TABLES-1:0][2:0] table_tap;
+    logic [SCALE_W-1:0]         scale_low;
+    logic [SCALE_W-1:0]         scale_a;
   } ctx_param_t;
 
   // One step as selected from the fetched words
   typedef struct packed {
     logic                         valid;
+    logic                         build;
+    logic [BUILD_W-1:0]           build_index;
     logic                         ctx;
     logic                         start;
     logic                         core;

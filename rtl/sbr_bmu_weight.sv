@@ -1,61 +1,77 @@
-// Variance weight from the constant reciprocal table, two pipeline stages
+// Variance weight of one track as a scale near 256 sqrt(8192 / V), two stages
 module sbr_bmu_weight
   import sbr_pkg::*;
   import sbr_bmu_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic [   VAR_W-1:0] i_variance,
-    output logic [WEIGHT_W-1:0] o_weight
+    input  logic               i_clk,
+    input  logic [  VAR_W-1:0] i_variance,
+    output logic [SCALE_W-1:0] o_scale
 );
 
   localparam int EXP_W = $clog2(VAR_W);
+  localparam int HALF_W = EXP_W - 1;
+  localparam int ENTRIES = (1 << SCALE_INDEX_W) - SCALE_INDEX_LOW;
 
-  // The table is folded to constants at elaboration.
-  function automatic logic [RECIP_W-1:0] recip(input int index);
-    return RECIP_W'($unsigned((16384 + 64 + index) / (2 * (64 + index))));
+  typedef logic [SCALE_ENTRY_W-1:0] entry_t;
+
+  // round(2^15 / sqrt(index + 1/2)) is the largest t with (2t - 1)^2 (2 index + 1) <= 2^33.
+  function automatic entry_t scale_entry(input int index);
+    longint low;
+    longint high;
+    longint middle;
+    low  = 0;
+    high = 1 << SCALE_ENTRY_W;
+    while (low < high) begin
+      middle = (low + high + 1) / 2;
+      if ((2 * middle - 1) * (2 * middle - 1) * longint'(2 * index + 1) <= (longint'(1) << 33)) begin
+        low = middle;
+      end else begin
+        high = middle - 1;
+      end
+    end
+    return entry_t'(low);
   endfunction
 
-  logic [EXP_W-1:0] lead_nxt;
-  logic [RECIP_BITS-1:0] index_nxt;
-  logic [EXP_W-1:0] lead_r;
-  logic [RECIP_BITS-1:0] index_r;
+  function automatic entry_t [ENTRIES-1:0] scale_table();
+    entry_t [ENTRIES-1:0] values;
+    for (int index = 0; index < ENTRIES; index++) begin
+      values[index] = scale_entry(index + SCALE_INDEX_LOW);
+    end
+    return values;
+  endfunction
 
-  // Leading one and the six bits below it
+  localparam entry_t [ENTRIES-1:0] SCALE_TABLE = scale_table();
+
+  // Exponent k = floor(n / 2) of the leading one n, and the index j
+  logic [HALF_W-1:0] half_nxt;
+  logic [SCALE_INDEX_W-1:0] index_nxt;
+  logic [HALF_W-1:0] half_r;
+  logic [SCALE_INDEX_W-1:0] index_r;
+
   always_comb begin
     logic [VAR_W-1:0] value;
-    logic [VAR_W-1:0] normal;
-    value    = (i_variance == '0) ? unsigned'(VAR_W'(1)) : i_variance;
-    lead_nxt = '0;
-    for (int bit_index = 0; bit_index < VAR_W; bit_index++) begin
-      if (value[bit_index]) lead_nxt = unsigned'(EXP_W'(bit_index));
+    value = (i_variance < unsigned'(VAR_W'(VAR_FLOOR))) ? unsigned'(VAR_W'(VAR_FLOOR)) : i_variance;
+    half_nxt = '0;
+    for (int pair = 0; pair < VAR_W / 2; pair++) begin
+      if (value[2*pair+:2] != '0) half_nxt = unsigned'(HALF_W'(pair));
     end
-    normal    = value << (unsigned'(EXP_W'(VAR_W - 1)) - lead_nxt);
-    index_nxt = RECIP_BITS'(normal >> (VAR_W - 1 - RECIP_BITS));
+    index_nxt = SCALE_INDEX_W'(value >> ({half_nxt, 1'b0} - EXP_W'(5)));
   end
 
   always_ff @(posedge i_clk) begin
-    lead_r  <= lead_nxt;
+    half_r  <= half_nxt;
     index_r <= index_nxt;
   end
 
-  // Table and shift
-  logic [RECIP_W-1:0] table_value;
-  logic [RECIP_W+WEIGHT_EXP-1:0] shifted;
-  logic [WEIGHT_W-1:0] weight_nxt;
-  logic [RECIP_W:0] halved;
+  // Table and rounding shift
+  logic [SCALE_ENTRY_W:0] rounded;
 
   always_comb begin
-    table_value = '0;
-    for (int index = 0; index < RECIP_ENTRIES; index++) begin
-      if (index_r == unsigned'(RECIP_BITS'(index))) table_value = recip(index);
-    end
-    halved  = ({1'b0, table_value} + 1'b1) >> 1;
-    shifted = (RECIP_W + WEIGHT_EXP)'(table_value) << (unsigned'(EXP_W'(WEIGHT_EXP)) - lead_r);
-    if (lead_r > unsigned'(EXP_W'(WEIGHT_EXP))) weight_nxt = WEIGHT_W'(halved);
-    else if (shifted > unsigned'((RECIP_W + WEIGHT_EXP)'((1 << WEIGHT_W) - 1))) weight_nxt = '1;
-    else weight_nxt = WEIGHT_W'(shifted);
+    entry_t entry;
+    entry   = SCALE_TABLE[index_r-SCALE_INDEX_W'(SCALE_INDEX_LOW)];
+    rounded = {1'b0, entry} + ((SCALE_ENTRY_W + 1)'(1) << (half_r - HALF_W'(3)));
   end
 
-  always_ff @(posedge i_clk) o_weight <= weight_nxt;
+  always_ff @(posedge i_clk) o_scale <= SCALE_W'(rounded >> (half_r - HALF_W'(2)));
 
 endmodule

@@ -1,5 +1,6 @@
 """BMU lane against an independent implementation of doc/bmu.rst."""
 
+import math
 import random
 
 import pytest
@@ -35,17 +36,27 @@ def level(bit):
     return 1 if bit else -1
 
 
-def recip(index):
-    return int(8192 / (64 + index) + 0.5)
+def scale(variance):
+    value = max(variance, 512)
+    half = (value.bit_length() - 1) // 2
+    index = value >> (2 * half - 5)
+    entry = math.floor(2 ** 15 / math.sqrt(index + 0.5) + 0.5)
+    return (entry + 2 ** (half - 3)) >> (half - 2)
 
 
-def weight(variance):
-    value = max(variance, 1)
-    lead = value.bit_length() - 1
-    index = ((value << (15 - lead)) >> 9) & 63
-    if lead == 15:
-        return (recip(index) + 1) // 2
-    return min(recip(index) << (14 - lead), 4095)
+def table(taps, s):
+    """Eight entries, each standing for its value plus one half."""
+    values = [0] * 8
+    for i in range(4, 8):
+        ideal = taps[0] + taps[1] * level((i >> 1) & 1) + taps[2] * level(i & 1)
+        values[i] = (ideal * s) // 256
+        values[7 - i] = -1 - values[i]
+    return values
+
+
+def term(twice_error):
+    """min(floor(e^2 / 256), 255) for e = twice_error / 2."""
+    return min(twice_error * twice_error // 1024, 255)
 
 
 def clip_apriori(value, pair):
@@ -105,16 +116,18 @@ class Window:
         pair = self.sub != SUB_SINGLE
         low, up = self.track_low, self.track_low + 1
         variances = sec.var_sync if self.pass_ == PASS_FIRST else sec.var_end
-        w_low = weight(variances[low])
-        w_up = weight(variances[up]) if pair else w_low
+        s_low = scale(variances[low])
+        s_up = scale(variances[up]) if pair else s_low
         h = sec.own[low]
-        h_up = sec.own[up] if pair else None
+        if pair:
+            first = table([64, sec.own[up][0], sec.own[up][1]], s_up)
+            second = table(sec.iti[up], s_up)
+        else:
+            first = table([64, h[0], h[1]], s_low)
+            second = table([0, h[2], h[3]], s_low)
+        lower = table([64, h[0], h[1]], s_low)
         g = sec.iti[low]
-        g_up = sec.iti[up] if pair else None
         cmax = C_MAX[pair]
-
-        def channel(error, w):
-            return min((((error * error) >> 6) * w) >> 10, cmax)
 
         steps, sides = [], []
         for k in range(self.first, self.last + 1):
@@ -126,8 +139,9 @@ class Window:
                 iti = sum(g[j] * level(sec.dec[k - j]) for j in range(3))
             else:
                 iti = 0
-            r0 = 2 * sec.sample[low][k] - iti
-            r1 = 2 * sec.sample[up][k] if pair else 0
+            # Doubled values, so every half LSB is a whole one
+            r0 = 2 * ((2 * sec.sample[low][k] - iti) * s_low // 256) + 1
+            r1 = 2 * ((2 * sec.sample[up][k]) * s_up // 256) + 1 if pair else r0
             data = STEP_BIAS <= k < STEP_BIAS + sec.data_len and not past
             apr = [0, 0]
             if self.apriori and data:
@@ -146,18 +160,15 @@ class Window:
                         if m >= 2:
                             bm.append(0)
                             continue
-                        bits = [b[3], b[2], b[1], b[0], m & 1]  # a[k] .. a[k-4]
-                        ideal = 64 * level(bits[0]) + sum(h[j - 1] * level(bits[j]) for j in range(1, 5))
-                        c = 0 if erased else channel(r0 - ideal, w_low)
+                        v = (s << 1) | (m & 1)  # a[k] .. a[k-4]
+                        ideal = 2 * first[v >> 2] + 1 + 2 * second[4 | (v & 3)] + 1
+                        c = 0 if erased else min(term(r0 - ideal), cmax)
                         bm.append(c + cost(0, b[3]))
                     else:
-                        b1 = [b[3], b[2], (m >> 1) & 1]
-                        b0 = [b[1], b[0], m & 1]
-                        ideal_up = (64 * level(b1[0]) + h_up[0] * level(b1[1]) + h_up[1] * level(b1[2])
-                                    + sum(g_up[j] * level(b0[j]) for j in range(3)))
-                        ideal_low = 64 * level(b0[0]) + h[0] * level(b0[1]) + h[1] * level(b0[2])
-                        c = 0 if erased else min(channel(r1 - ideal_up, w_up)
-                                                 + channel(r0 - ideal_low, w_low), cmax)
+                        v = (b[3] << 5) | (b[2] << 4) | ((m >> 1) << 3) | (b[1] << 2) | (b[0] << 1) | (m & 1)
+                        ideal_up = 2 * first[v >> 3] + 1 + 2 * second[v & 7] + 1
+                        ideal_low = 2 * lower[v & 7] + 1
+                        c = 0 if erased else min(term(r1 - ideal_up) + term(r0 - ideal_low), cmax)
                         bm.append(c + cost(0, b[1]) + cost(1, b[3]))
             core = self.core_first <= k <= self.core_last
             steps.append([int(pair), int(k == self.first), int(core), int(k == self.last)] + bm)

@@ -79,15 +79,25 @@ def test_apriori_clip_example():
         assert (bm[0, state] == (48 if (state >> 1) & 1 == 0 else 0)).all()
 
 
-def test_weight_table():
-    assert bmu.RECIPROCAL[0] == 128 and bmu.RECIPROCAL[63] == 65
-    assert bmu.weight(0) == 4095 and bmu.weight(1024) == 2048
-    assert bmu.weight(65535) == (bmu.RECIPROCAL[63] + 1) // 2
+def test_scale_table():
+    # Worked values of the scale section in doc/bmu.rst
+    assert bmu.ROOT_TABLE[0] == 5748 and bmu.ROOT_TABLE[-1] == 2902
+    assert bmu.ROOT_TABLE[46 - 32] == 4805 and bmu.scale(6000) == 300
+    assert bmu.scale(0) == bmu.scale(512) == 1020 and bmu.scale(65535) == 91
+    for index in range(32, 128):
+        assert bmu.ROOT_TABLE[index - 32] == int(2 ** 15 / np.sqrt(index + 0.5) + 0.5)
+
+    # d = 40 stands for 40.5, and the table is odd about -1/2
+    assert bmu.square_half(np.array([40, -41]))[:].tolist() == [6, 6]
+    table = bmu.scaled_table([64, 9, -5], 300)
+    assert all(table[index] == -1 - table[index ^ 7] for index in range(8))
+
     # Four metric units a nat: c close to 32 e^2 / V
     variance = 6554
-    error = 64 * 0.5
-    term = bmu.channel_term([int(error)], [0], bmu.weight(variance), 10 ** 6)[0, 0]
-    assert term == pytest.approx(32 * error ** 2 / variance, rel=0.02)
+    error = 128
+    low, _ = bmu.channel_terms_two([64 + error], [0, 0], bmu.scale(variance), [0], [0, 0],
+                                   [0, 0, 0], bmu.scale(variance))
+    assert low[0, 7] == pytest.approx(32 * error ** 2 / variance, rel=0.03)
 
 
 def test_window_tiling():

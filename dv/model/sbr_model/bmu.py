@@ -1,26 +1,62 @@
-"""Branch-metric lane arithmetic: ITI removal, ideal values, weights, a-priori."""
+"""Branch-metric lane arithmetic: ITI removal, scaled tables and distances, a-priori."""
+
+import math
 
 import numpy as np
 
-from . import trellis
 from .params import FULL
 
-# R(i) = round(8192 / (64 + i))
-RECIPROCAL = np.floor(8192.0 / (64 + np.arange(64)) + 0.5).astype(np.int64)
+SCALE_FLOOR = 512
+SQUARE_MAX = 255
 
 
 def level(bits):
     return 2 * np.asarray(bits, dtype=np.int64) - 1
 
 
-def weight(variance):
-    """12-bit weight of a track from its 16-bit variance."""
-    value = max(int(variance), 1)
+def root_entry(index):
+    """T(j) = floor(2^15 / sqrt(j + 1/2) + 1/2) in integers.
+
+    T(j) is the largest t with (2t - 1)^2 (2j + 1) <= 2^33.
+    """
+    odd = math.isqrt((1 << 33) // (2 * index + 1))
+    return (odd + 1) // 2
+
+
+ROOT_TABLE = np.array([root_entry(index) for index in range(32, 128)], dtype=np.int64)
+
+
+def scale(variance):
+    """10-bit scale S of a track, close to 256 sqrt(8192 / V)."""
+    value = max(int(variance), SCALE_FLOOR)
     lead = value.bit_length() - 1
-    index = (value << 6 >> lead) & 63 if lead < 6 else (value >> (lead - 6)) & 63
-    if lead <= 14:
-        return min(int(RECIPROCAL[index]) << (14 - lead), 4095)
-    return (int(RECIPROCAL[index]) + 1) >> 1
+    half = lead // 2
+    index = value >> (2 * half - 5)
+    root = int(ROOT_TABLE[index - 32])
+    return (root + (1 << (half - 3))) >> (half - 2)
+
+
+def scaled_table(taps, scale_value):
+    """T(i) over i = {i2, i1, i0}: floor(U(i) S / 256) for i2 = 1, -1 - T(i ^ 7) for i2 = 0."""
+    table = np.zeros(8, dtype=np.int64)
+    for index in range(4, 8):
+        total = (int(taps[0]) + int(taps[1]) * (2 * ((index >> 1) & 1) - 1)
+                 + int(taps[2]) * (2 * (index & 1) - 1))
+        table[index] = (total * int(scale_value)) >> 8
+        table[index ^ 7] = -1 - table[index]
+    return table
+
+
+def square_half(difference):
+    """Channel term of e = d + 1/2: min(floor(m (m + 1) / 256), 255), m = d or -1 - d."""
+    magnitude = np.where(difference >= 0, difference, -1 - difference)
+    return np.minimum((magnitude * (magnitude + 1)) >> 8, SQUARE_MAX)
+
+
+def square_whole(difference):
+    """Channel term of a whole e: min(floor(e^2 / 256), 255)."""
+    magnitude = np.abs(difference)
+    return np.minimum((magnitude * magnitude) >> 8, SQUARE_MAX)
 
 
 def iti(bits, errors, taps):
@@ -33,40 +69,6 @@ def iti(bits, errors, taps):
         window = slice(2 - delay, 2 - delay + steps)
         total += np.where(keep[window], int(taps[delay]) * level(bits[window]), 0)
     return total
-
-
-def channel_term(residual, ideal, weight_value, c_max):
-    """min(floor(floor(e^2 / 64) * w / 1024), C_MAX) elementwise."""
-    error = np.asarray(residual, dtype=np.int64)[..., None] - np.asarray(ideal, dtype=np.int64)
-    square = (error * error) >> 6
-    return np.minimum((square * int(weight_value)) >> 10, c_max)
-
-
-def one_track_ideal(own):
-    """I_A over v = {a[k], a[k-1], .., a[k-4]} as a 32-entry table (index v)."""
-    table = np.zeros(32, dtype=np.int64)
-    for v in range(32):
-        bits = [(v >> (4 - delay)) & 1 for delay in range(5)]       # a[k-delay]
-        table[v] = 64 * (2 * bits[0] - 1) + sum(int(own[delay - 1]) * (2 * bits[delay] - 1)
-                                                for delay in range(1, 5))
-    return table
-
-
-def two_track_ideals(own_low, own_high, cross):
-    """I_B over u = {b0[k], b0[k-1], b0[k-2]} and I_A over v = {b1[k..k-2], b0[k..k-2]}."""
-    lower = np.zeros(8, dtype=np.int64)
-    for u in range(8):
-        bits = [(u >> (2 - delay)) & 1 for delay in range(3)]
-        lower[u] = (64 * (2 * bits[0] - 1) + int(own_low[0]) * (2 * bits[1] - 1)
-                    + int(own_low[1]) * (2 * bits[2] - 1))
-    upper = np.zeros(64, dtype=np.int64)
-    for v in range(64):
-        high = [(v >> (5 - delay)) & 1 for delay in range(3)]
-        low = [(v >> (2 - delay)) & 1 for delay in range(3)]
-        upper[v] = (64 * (2 * high[0] - 1) + int(own_high[0]) * (2 * high[1] - 1)
-                    + int(own_high[1]) * (2 * high[2] - 1)
-                    + sum(int(cross[delay]) * (2 * low[delay] - 1) for delay in range(3)))
-    return lower, upper
 
 
 def clip_apriori(llrs, a_max):
@@ -101,15 +103,40 @@ def apriori_costs(clipped, new_bits):
     return np.where(new_bits[None, :] == 1, np.maximum(clipped, 0), np.maximum(-clipped, 0))
 
 
-def branch_metrics(pair, residual_low, own_low, weight_low, residual_high=None,
-                   own_high=None, cross=None, weight_high=None, apriori=None, erase=None,
+def channel_terms_one(residual, own, scale_value):
+    """c_A(v) over v = {a[k], .., a[k-4]}, (n, 32), from r0 in tap units."""
+    scaled = (np.asarray(residual, dtype=np.int64) * int(scale_value)) >> 8
+    high = scaled_table([64, own[0], own[1]], scale_value)
+    low = scaled_table([0, own[2], own[3]], scale_value)
+    index = np.arange(32)
+    offset = high[index >> 2] + low[4 | (index & 3)] + 1
+    return square_half(scaled[:, None] - offset[None, :])
+
+
+def channel_terms_two(residual_low, own_low, scale_low, residual_high, own_high, cross,
+                      scale_high):
+    """c_B(u), (n, 8), and c_A(v), (n, 64), of a two-track window."""
+    scaled_low = (np.asarray(residual_low, dtype=np.int64) * int(scale_low)) >> 8
+    scaled_high = (np.asarray(residual_high, dtype=np.int64) * int(scale_high)) >> 8
+    lower = scaled_table([64, own_low[0], own_low[1]], scale_low)
+    high = scaled_table([64, own_high[0], own_high[1]], scale_high)
+    low = scaled_table(cross, scale_high)
+    index = np.arange(64)
+    offset = high[index >> 3] + low[index & 7] + 1
+    return (square_whole(scaled_low[:, None] - lower[None, :]),
+            square_half(scaled_high[:, None] - offset[None, :]))
+
+
+def branch_metrics(pair, residual_low, own_low, scale_low, residual_high=None,
+                   own_high=None, cross=None, scale_high=None, apriori=None, erase=None,
                    package=FULL):
     """bm[k, s', m] of a window, (n, 16, 4), from residuals in tap units.
 
     residual_low is r0 = 2 * sample - iti of the lower trellis track and
-    residual_high r1 = 2 * sample of the upper one. apriori (n, tracks) holds
-    the raw 8-bit LLRs (zero where none apply) and erase (n,) the erasure flags.
-    Returns bm and the clipped a-priori values for the sideband.
+    residual_high r1 = 2 * sample of the upper one, and the scales are the
+    tracks' S. apriori (n, tracks) holds the raw 8-bit LLRs (zero where none
+    apply) and erase (n,) the erasure flags. Returns bm and the clipped
+    a-priori values for the sideband.
     """
     residual_low = np.asarray(residual_low, dtype=np.int64)
     steps = residual_low.size
@@ -121,14 +148,12 @@ def branch_metrics(pair, residual_low, own_low, weight_low, residual_high=None,
     clipped = clip_apriori(apriori[:, :tracks], a_max)
 
     if not pair:
-        table = one_track_ideal(own_low)
-        term = channel_term(residual_low, table, weight_low, package.C_MAX_1T)
+        term = np.minimum(channel_terms_one(residual_low, own_low, scale_low), package.C_MAX_1T)
         term = np.where(erase[:, None], 0, term)
         bm[:, :, :2] = term[:, ONE_INDEX] + apriori_costs(clipped[:, 0], NEW_BIT_ONE)[:, :, None]
     else:
-        lower, upper = two_track_ideals(own_low, own_high, cross)
-        term_low = channel_term(residual_low, lower, weight_low, package.C_MAX_2T)
-        term_high = channel_term(residual_high, upper, weight_high, package.C_MAX_2T)
+        term_low, term_high = channel_terms_two(residual_low, own_low, scale_low, residual_high,
+                                                own_high, cross, scale_high)
         term = np.minimum(term_high[:, UPPER_INDEX] + term_low[:, LOWER_INDEX], package.C_MAX_2T)
         term = np.where(erase[:, None, None], 0, term)
         bm[:] = (term + apriori_costs(clipped[:, 0], NEW_BIT_LOW)[:, :, None]
@@ -138,15 +163,12 @@ def branch_metrics(pair, residual_low, own_low, weight_low, residual_high=None,
     return bm, side
 
 
-def lane_window(desc, cfg, store, package=FULL):
-    """Engine steps and sideband of one window of a BMU lane.
+def lane_metrics(desc, cfg, store, package=FULL):
+    """Branch metrics (n, 16, 4) and sideband (n, 3) of steps first_step to last_step.
 
-    desc: dict with pass, sub, track_low, iti, apriori, first_step, core_first,
-    core_last, last_step. cfg: dict with data_len, var_sync[3], var_end[3],
-    own[3][4], iti[3][3] (signed), and aborted/end_step. store: dict of arrays
-    indexed by internal step: sample (3, steps), erase, kbit, kerr, dec,
-    apr (3, steps). Returns (steps, sides): steps as (pair, start, core, last,
-    bm (16, 4)) and sides as (erase, apr0, apr1), one for every step.
+    A step's metrics depend on the step and on the window's pass, sub, track_low,
+    iti and apriori fields only, so one call can serve every window of a kind.
+    The sideband columns are erase, apr0 and apr1.
     """
     pair = desc["sub"] != 0
     low = desc["track_low"]
@@ -184,16 +206,30 @@ def lane_window(desc, cfg, store, package=FULL):
 
     if pair:
         bm, side = branch_metrics(True, residual_low, cfg["own"][low][:2],
-                                  weight(variances[low]), residual_high,
+                                  scale(variances[low]), residual_high,
                                   cfg["own"][low + 1][:2], cfg["iti"][low + 1],
-                                  weight(variances[low + 1]), apriori, erase, package)
+                                  scale(variances[low + 1]), apriori, erase, package)
     else:
-        bm, side = branch_metrics(False, residual_low, cfg["own"][low], weight(variances[low]),
+        bm, side = branch_metrics(False, residual_low, cfg["own"][low], scale(variances[low]),
                                   apriori=apriori, erase=erase, package=package)
+    return bm, np.column_stack([erase.astype(np.int64), side])
 
+
+def lane_window(desc, cfg, store, package=FULL):
+    """Engine steps and sideband of one window of a BMU lane.
+
+    desc: dict with pass, sub, track_low, iti, apriori, first_step, core_first,
+    core_last, last_step. cfg: dict with data_len, var_sync[3], var_end[3],
+    own[3][4], iti[3][3] (signed), and aborted/end_step. store: dict of arrays
+    indexed by internal step: sample (3, steps), erase, kbit, kerr, dec,
+    apr (3, steps). Returns (steps, sides): steps as (pair, start, core, last,
+    bm (16, 4)) and sides as (erase, apr0, apr1), one for every step.
+    """
+    pair = desc["sub"] != 0
+    first, last = desc["first_step"], desc["last_step"]
+    steps = np.arange(first, last + 1)
+    bm, side = lane_metrics(desc, cfg, store, package)
     core = (steps >= desc["core_first"]) & (steps <= desc["core_last"])
     out_steps = [(int(pair), int(step == first), int(core[index]), int(step == last), bm[index])
                  for index, step in enumerate(steps)]
-    sides = [(int(erase[index]), int(side[index, 0]), int(side[index, 1]))
-             for index in range(steps.size)]
-    return out_steps, sides
+    return out_steps, [tuple(int(value) for value in row) for row in side]
