@@ -258,31 +258,70 @@ Iterations
 
 An iteration pass starts after the previous pass of the sector has completed
 and its record has been accepted. Like every pass, it also waits until no
-decision word of its slot is still being assembled or queued, and its windows
-are held back for 4 cycles after it starts. The LLR unit must bring ``i_apr_avail[slot]`` to ``STEP_BIAS`` or
-below within 2 cycles of a change of ``iterations_done``, so the ring's
-pointer of the previous iteration is never taken for the new one.
+decision word of its slot is still being assembled, queued or counted, and its
+windows are held back for 4 cycles after it starts. The LLR unit must bring
+``i_apr_avail[slot]`` to ``STEP_BIAS`` or below within 2 cycles of a change of
+``iterations_done``, so the ring's pointer of the previous iteration is never
+taken for the new one.
 
 Decision store
 --------------
 
 The decision store holds one bit per step of T0 for every slot, in 16-bit
-words of sector words 0 to 2,309 (steps 0 to 36,959). It is one
-``sbr_ram_sp`` of 4 x 2,310 words with a completion flag per word in flops.
+words of sector words 0 to 2,309 (steps 0 to 36,959). The bits are in one
+``sbr_ram_sp`` of 4 x 2,310 words.
 
-Every three-track pass starts by clearing the flags of its slot and writing the
-known words. Bit ``i`` of ``edge_bits.pre`` is step ``30 + i`` (sector words 1
-to 3, steps 16 to 29 read as 0), and bit ``i`` of ``edge_bits.post`` is step
-``64 + L + i`` (two words).
+Every three-track pass starts by clearing the completion state of its slot and
+writing the known words. Bit ``i`` of ``edge_bits.pre`` is step ``30 + i``
+(sector words 1 to 3, steps 16 to 29 read as 0), and bit ``i`` of
+``edge_bits.post`` is step ``64 + L + i`` (two words).
 
 The LLR lanes write the final T0 decision of every core step of every lower
 window on ``i_dec_write_*``, one bit a lane and cycle, in step order within a
 window. A lane keeps one word being filled per context and writes it when its
-step 15 arrives. A word's flag is set when it is written to the RAM.
+step 15 arrives. Lower cores start on word boundaries, so every core word
+belongs to exactly one lower window, and a window's words reach the RAM in
+order.
+
+Completion is therefore kept per window rather than per word. Each lower
+window w of a slot has a fill count, the number of its core words written so
+far, and the five edge words have a flag each. A core word is complete when its
+offset in its window is below the window's fill count. For example, sector word
+40 at full size is offset 6 of window 1 (words 34 to 63), and it is complete
+once window 1 has written 7 words. The counts and flags are updated two cycles
+after the RAM write, which keeps the word-to-window step off the write path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - State
+     - Full size
+     - ``SBR_SMALL``
+     - Flops
+   * - Fill count per slot and window
+     - 77 windows, 5 bits
+     - 384 windows, 3 bits
+     - 1,540 (full), 4,608 (small)
+   * - Edge word flags per slot
+     - 5
+     - 5
+     - 20
+
+The window of a word ``n`` is ``(n - 4) / 30`` at full size (``/ 6`` at
+``SBR_SMALL``). The hardware takes it as ``(n - 4) * 2185 >> 16`` (``10923`` at
+``SBR_SMALL``), which is exact for every 12-bit word index. Each read request
+has its window and offset worked out in the cycle after it is accepted, before
+it can be probed, so the completion test is a lookup of one count and a compare.
+
+The check for the next upper window w uses the window index from its window
+generator. Its words ``first_step - 2`` and ``first_step`` are offsets 0 and 1
+of lower window w, so it needs a fill count of 2, and for w = 0 they are the
+edge words 1 and 2.
 
 A lane reads the store through the ``dec_rd`` ports, which work like the
 buffer's read ports with a two-entry response FIFO per requester. A request
-for a word whose flag is not set waits until the word is written, without
+for a word that is not complete waits until the word is written, without
 blocking the other requesters. Writes have priority over reads. Once an
 aborted sector has ended, a request for a word whose first step is at or
 above ``end_step`` is answered without waiting, and its bits are undefined.

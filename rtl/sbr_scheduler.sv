@@ -63,7 +63,6 @@ module sbr_scheduler
 
   localparam int COUNT_W = 10;
   localparam int NUM_GEN = 2 * NUM_SLOTS;
-  localparam int WORD_SHIFT = $clog2(WORD_STEPS);
 
   // Passes
   logic        [NUM_SLOTS-1:0]              pass_start;
@@ -86,8 +85,7 @@ module sbr_scheduler
   logic        [  NUM_GEN-1:0]              gen_issue;
 
   // Decision store and status
-  logic        [NUM_SLOTS-1:0][ WORD_W-1:0] query_low;
-  logic        [NUM_SLOTS-1:0][ WORD_W-1:0] query_high;
+  logic        [NUM_SLOTS-1:0][COUNT_W-1:0] query_window;
   logic        [NUM_SLOTS-1:0]              query_clear;
   logic        [NUM_SLOTS-1:0]              dec_ok;
   logic        [NUM_SLOTS-1:0]              dec_busy;
@@ -178,16 +176,15 @@ module sbr_scheduler
       );
     end
 
-    // Decision words an upper window needs before it can go
-    assign query_low[slot]   = WORD_W'((gen_first_step[2*slot+1] - STEP_W'(2)) >> WORD_SHIFT);
-    assign query_high[slot]  = WORD_W'(gen_first_step[2*slot+1] >> WORD_SHIFT);
-    assign query_clear[slot] = gen_issue[2*slot+1];
-    assign mode[slot]        = cfg[slot].mode;
-    assign mode_three[slot]  = cfg[slot].mode == MODE_THREE;
-    assign nbr_enable[slot]  = cfg[slot].nbr_enable;
-    assign data_len[slot]    = cfg[slot].data_len;
-    assign abort_known[slot] = cfg[slot].ended && cfg[slot].aborted;
-    assign end_step[slot]    = cfg[slot].end_step;
+    // Next upper window, whose first decision words must be complete
+    assign query_window[slot] = gen_issued[2*slot+1];
+    assign query_clear[slot]  = gen_issue[2*slot+1];
+    assign mode[slot]         = cfg[slot].mode;
+    assign mode_three[slot]   = cfg[slot].mode == MODE_THREE;
+    assign nbr_enable[slot]   = cfg[slot].nbr_enable;
+    assign data_len[slot]     = cfg[slot].data_len;
+    assign abort_known[slot]  = cfg[slot].ended && cfg[slot].aborted;
+    assign end_step[slot]     = cfg[slot].end_step;
   end
 
   sbr_scheduler_issue #(
@@ -227,7 +224,9 @@ module sbr_scheduler
       .o_busy            (issue_busy)
   );
 
-  sbr_scheduler_decisions u_decisions (
+  sbr_scheduler_decisions #(
+      .COUNT_W(COUNT_W)
+  ) u_decisions (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_clear             (i_clear),
@@ -247,8 +246,7 @@ module sbr_scheduler
       .o_rdata_valid       (o_dec_rdata_valid),
       .o_rdata             (o_dec_rdata),
       .i_rdata_pop         (i_dec_rdata_pop),
-      .i_query_low         (query_low),
-      .i_query_high        (query_high),
+      .i_query_window      (query_window),
       .i_query_clear       (query_clear),
       .o_query_ok          (dec_ok),
       .o_slot_busy         (dec_busy),

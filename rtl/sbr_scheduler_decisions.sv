@@ -1,11 +1,15 @@
 // Decision store of T0 final decisions for the upper sub-detector. Lanes
 // write one bit a cycle, which is assembled into 16-bit words per context and
-// written to one single-port RAM, with a completion flag per word in flops.
-// Reads wait per requester until their word is complete, and the known edge
-// words are written at the start of every pass.
+// written to one single-port RAM. A lower window writes its core words in
+// order, so completion is kept as a count of written words per window (a
+// watermark) rather than a flag per word. Reads wait per requester until
+// their word is below its window's watermark, and the known edge words are
+// written at the start of every pass.
 module sbr_scheduler_decisions
   import sbr_pkg::*;
-(
+#(
+    parameter int COUNT_W = 10
+) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
     input  logic                                          i_clear,
@@ -30,9 +34,8 @@ module sbr_scheduler_decisions
     output logic          [  NUM_REQ-1:0]                 o_rdata_valid,
     output logic          [  NUM_REQ-1:0][WORD_STEPS-1:0] o_rdata,
     input  logic          [  NUM_REQ-1:0]                 i_rdata_pop,
-    // Completion of the words an upper window starts with
-    input  logic          [NUM_SLOTS-1:0][    WORD_W-1:0] i_query_low,
-    input  logic          [NUM_SLOTS-1:0][    WORD_W-1:0] i_query_high,
+    // Completion of the words the next upper window starts with
+    input  logic          [NUM_SLOTS-1:0][   COUNT_W-1:0] i_query_window,
     input  logic          [NUM_SLOTS-1:0]                 i_query_clear,
     output logic          [NUM_SLOTS-1:0]                 o_query_ok,
     output logic          [NUM_SLOTS-1:0]                 o_slot_busy,
@@ -50,64 +53,144 @@ module sbr_scheduler_decisions
   localparam int RESP_DEPTH = 2;
   localparam int CREDIT_W = $clog2(RESP_DEPTH + 1);
 
+  // Lower window cores start on word boundaries and hold WIN_WORDS words each
+  localparam int WIN_WORDS = WIN_CORE / WORD_STEPS;
+  localparam int CORE_WORD = STEP_BIAS / WORD_STEPS;
+  localparam int MAX_WINDOWS = (MAX_DATA_STEPS + WIN_CORE - 1) / WIN_CORE;
+  localparam int WIN_W = $clog2(MAX_WINDOWS);
+  localparam int FILL_W = $clog2(WIN_WORDS + 1);
+  localparam int PRE_WORD = (STEP_BIAS - NBR_EDGE_PRE) / WORD_STEPS;
+
+  // Word to window by a multiply with the rounded-up reciprocal. It is exact
+  // while every word index times RECIP_ERROR stays below 2^RECIP_SHIFT.
+  localparam int RECIP_SHIFT = 16;
+  localparam int RECIP = ((1 << RECIP_SHIFT) + WIN_WORDS - 1) / WIN_WORDS;
+  localparam int RECIP_ERROR = RECIP * WIN_WORDS - (1 << RECIP_SHIFT);
+  localparam int RECIP_W = $clog2(RECIP + 1);
+
+  // Words that the next upper window needs: first_step - 2 and first_step,
+  // as offsets in lower window w for w > 0 and as edge words for w = 0
+  localparam int QUERY_FILL = (UPPER_OFFSET - WIN_WARM) / WORD_STEPS + 1;
+  localparam int QUERY_EDGE_LOW = (STEP_BIAS - WIN_WARM - 2) / WORD_STEPS - PRE_WORD;
+  localparam int QUERY_EDGE_HIGH = (STEP_BIAS - WIN_WARM) / WORD_STEPS - PRE_WORD;
+
+  if (RECIP_ERROR * ((1 << WORD_W) - 1) >= (1 << RECIP_SHIFT)) begin : g_recip_check
+    $error("sbr_scheduler_decisions: reciprocal of %0d words is not exact", WIN_WORDS);
+  end
+
+  typedef enum logic [1:0] {
+    LOC_NONE,
+    LOC_CORE,
+    LOC_EDGE
+  } loc_kind_e;
+
+  // Where a word sits: a core word of a lower window, or one of the edge words
+  typedef struct packed {
+    loc_kind_e         kind;
+    logic [WIN_W-1:0]  window;
+    logic [FILL_W-1:0] offset;
+  } word_loc_t;
+
   typedef struct packed {
     logic [SLOT_W-1:0]     slot;
     logic [WORD_W-1:0]     word;
     logic [WORD_STEPS-1:0] bits;
   } dec_word_t;
 
-  logic                                             active_r;
+  logic                                                           active_r;
 
   // Write side
-  logic       [       NUM_LANES-1:0][          1:0] asm_valid_r;
-  dec_word_t  [       NUM_LANES-1:0][          1:0] asm_r;
-  logic       [       NUM_LANES-1:0][          1:0] queue_valid_r;
-  dec_word_t  [       NUM_LANES-1:0][          1:0] queue_r;
-  logic       [       NUM_LANES-1:0]                queue_pop;
-  logic       [       NUM_LANES-1:0]                word_done;
-  dec_word_t  [       NUM_LANES-1:0]                word_out;
-  edge_bits_t [       NUM_SLOTS-1:0]                edge_r;
-  logic       [       NUM_SLOTS-1:0][   STEP_W-1:0] len_r;
-  logic       [       NUM_SLOTS-1:0][ NUM_EDGE-1:0] edge_pend_r;
-  logic       [          LANE_W-1:0]                lane_rr_r;
-  logic                                             write_valid;
-  dec_word_t                                        write_word;
-  logic                                             write_from_lane;
-  logic       [          LANE_W-1:0]                write_lane;
-  logic                                             edge_found;
-  logic       [          SLOT_W-1:0]                edge_slot;
-  logic       [$clog2(NUM_EDGE)-1:0]                edge_index;
+  logic       [       NUM_LANES-1:0][            1:0]             asm_valid_r;
+  dec_word_t  [       NUM_LANES-1:0][            1:0]             asm_r;
+  logic       [       NUM_LANES-1:0][            1:0]             queue_valid_r;
+  dec_word_t  [       NUM_LANES-1:0][            1:0]             queue_r;
+  logic       [       NUM_LANES-1:0]                              queue_pop;
+  logic       [       NUM_LANES-1:0]                              word_done;
+  dec_word_t  [       NUM_LANES-1:0]                              word_out;
+  edge_bits_t [       NUM_SLOTS-1:0]                              edge_r;
+  logic       [       NUM_SLOTS-1:0][     STEP_W-1:0]             len_r;
+  logic       [       NUM_SLOTS-1:0][   NUM_EDGE-1:0]             edge_pend_r;
+  logic       [          LANE_W-1:0]                              lane_rr_r;
+  logic                                                           write_valid;
+  dec_word_t                                                      write_word;
+  logic                                                           write_from_lane;
+  logic       [          LANE_W-1:0]                              write_lane;
+  logic                                                           edge_found;
+  logic       [          SLOT_W-1:0]                              edge_slot;
+  logic       [$clog2(NUM_EDGE)-1:0]                              edge_index;
 
-  // Completion flags
-  logic       [       NUM_SLOTS-1:0][DEC_WORDS-1:0] present_r;
-  logic       [          SLOT_W-1:0]                query_slot_r;
-  logic       [       NUM_SLOTS-1:0]                query_ok_r;
+  // Completion
+  logic       [       NUM_SLOTS-1:0][MAX_WINDOWS-1:0][FILL_W-1:0] fill_r;
+  logic       [       NUM_SLOTS-1:0][   NUM_EDGE-1:0]             edge_done_r;
+  logic       [       NUM_SLOTS-1:0][     WORD_W-1:0]             post_word;
+  logic                                                           written_valid_r;
+  logic       [          SLOT_W-1:0]                              written_slot_r;
+  logic       [          WORD_W-1:0]                              written_word_r;
+  logic                                                           done_valid_r;
+  logic       [          SLOT_W-1:0]                              done_slot_r;
+  logic       [          WORD_W-1:0]                              done_word_r;
+  word_loc_t                                                      done_loc_r;
+  logic       [          SLOT_W-1:0]                              query_slot_r;
+  logic       [       NUM_SLOTS-1:0]                              query_ok_r;
 
   // Read side
-  logic       [         NUM_REQ-1:0]                req_valid_r;
-  logic       [         NUM_REQ-1:0][   SLOT_W-1:0] req_slot_r;
-  logic       [         NUM_REQ-1:0][   WORD_W-1:0] req_word_r;
-  logic       [         NUM_REQ-1:0]                blocked_r;
-  logic       [         NUM_REQ-1:0][ CREDIT_W-1:0] credit_used_r;
-  logic       [         NUM_REQ-1:0]                rd_accept;
-  logic       [         NUM_REQ-1:0]                resp_full;
-  logic       [           REQ_W-1:0]                rr_next_r;
-  logic                                             pick_found;
-  logic       [           REQ_W-1:0]                pick;
-  logic                                             probe_valid_r;
-  logic       [           REQ_W-1:0]                probe_id_r;
-  logic                                             probe_present;
-  logic       [         NUM_REQ-1:0]                req_past_end;
-  logic                                             read_now;
-  logic                                             data_valid_r;
-  logic       [           REQ_W-1:0]                data_id_r;
-  logic       [      WORD_STEPS-1:0]                ram_rdata;
-  logic                                             ram_en;
-  logic       [          ADDR_W-1:0]                ram_addr;
+  logic       [         NUM_REQ-1:0]                              req_valid_r;
+  logic       [         NUM_REQ-1:0][     SLOT_W-1:0]             req_slot_r;
+  logic       [         NUM_REQ-1:0][     WORD_W-1:0]             req_word_r;
+  word_loc_t  [         NUM_REQ-1:0]                              req_loc_r;
+  logic       [         NUM_REQ-1:0]                              blocked_r;
+  logic       [         NUM_REQ-1:0][   CREDIT_W-1:0]             credit_used_r;
+  logic       [         NUM_REQ-1:0]                              rd_accept;
+  logic       [         NUM_REQ-1:0]                              resp_full;
+  logic       [           REQ_W-1:0]                              rr_next_r;
+  logic                                                           pick_found;
+  logic       [           REQ_W-1:0]                              pick;
+  logic                                                           probe_valid_r;
+  logic       [           REQ_W-1:0]                              probe_id_r;
+  logic                                                           probe_present;
+  logic       [         NUM_REQ-1:0]                              req_past_end;
+  logic                                                           read_now;
+  logic                                                           data_valid_r;
+  logic       [           REQ_W-1:0]                              data_id_r;
+  logic       [      WORD_STEPS-1:0]                              ram_rdata;
+  logic                                                           ram_en;
+  logic       [          ADDR_W-1:0]                              ram_addr;
 
   function automatic logic [ADDR_W-1:0] store_addr(input logic [SLOT_W-1:0] slot,
                                                    input logic [WORD_W-1:0] word);
     return ADDR_W'(32'(slot) * DEC_WORDS) + ADDR_W'(word);
+  endfunction
+
+  function automatic word_loc_t locate(input logic [WORD_W-1:0] word,
+                                       input logic [WORD_W-1:0] post);
+    logic      [        WORD_W-1:0] core;
+    logic      [WORD_W+RECIP_W-1:0] product;
+    logic      [         WIN_W-1:0] window;
+    word_loc_t                      loc;
+    core       = word - WORD_W'(CORE_WORD);
+    product    = (WORD_W + RECIP_W)'(core) * (WORD_W + RECIP_W)'(RECIP);
+    window     = WIN_W'(product >> RECIP_SHIFT);
+    loc.kind   = LOC_NONE;
+    loc.window = window;
+    loc.offset = FILL_W'(core - WORD_W'(32'(window) * WIN_WORDS));
+    if (word >= WORD_W'(CORE_WORD) && word < post) begin
+      loc.kind = LOC_CORE;
+    end else if (word >= WORD_W'(PRE_WORD) && word < WORD_W'(CORE_WORD)) begin
+      loc.kind   = LOC_EDGE;
+      loc.window = WIN_W'(word - WORD_W'(PRE_WORD));
+    end else if (word == post || word == post + 1'b1) begin
+      loc.kind   = LOC_EDGE;
+      loc.window = WIN_W'(CORE_WORD - PRE_WORD) + WIN_W'(word - post);
+    end
+    return loc;
+  endfunction
+
+  function automatic logic complete(input logic [SLOT_W-1:0] slot, input word_loc_t loc);
+    case (loc.kind)
+      LOC_CORE: return fill_r[slot][loc.window] > loc.offset;
+      LOC_EDGE: return edge_done_r[slot][loc.window[$clog2(NUM_EDGE)-1:0]];
+      default:  return 1'b0;
+    endcase
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -272,15 +355,47 @@ module sbr_scheduler_decisions
     end
   end
 
-  // Completion flags, cleared at a pass start and set by the RAM write
+  // Completion, two cycles behind the RAM write. A lower window's core words
+  // arrive in order, so its fill count is the number of its words written.
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_post
+    assign post_word[slot] = WORD_W'((STEP_W'(STEP_BIAS) + len_r[slot]) >> WORD_SHIFT);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) present_r[slot] <= '0;
+      written_valid_r <= 1'b0;
+      done_valid_r    <= 1'b0;
+    end else begin
+      written_valid_r <= write_valid;
+      done_valid_r    <= written_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    written_slot_r <= write_word.slot;
+    written_word_r <= write_word.word;
+    done_slot_r    <= written_slot_r;
+    done_word_r    <= written_word_r;
+    done_loc_r     <= locate(written_word_r, post_word[written_slot_r]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      fill_r      <= '0;
+      edge_done_r <= '0;
     end else begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (i_pass_start[slot]) present_r[slot] <= '0;
+        if (i_pass_start[slot]) begin
+          fill_r[slot]      <= '0;
+          edge_done_r[slot] <= '0;
+        end
       end
-      if (write_valid) present_r[write_word.slot][write_word.word] <= 1'b1;
+      if (done_valid_r && done_loc_r.kind == LOC_CORE) begin
+        fill_r[done_slot_r][done_loc_r.window] <= fill_r[done_slot_r][done_loc_r.window] + 1'b1;
+      end
+      if (done_valid_r && done_loc_r.kind == LOC_EDGE) begin
+        edge_done_r[done_slot_r][done_loc_r.window[$clog2(NUM_EDGE)-1:0]] <= 1'b1;
+      end
     end
   end
 
@@ -295,8 +410,15 @@ module sbr_scheduler_decisions
         if (i_query_clear[slot] || i_pass_start[slot]) begin
           query_ok_r[slot] <= 1'b0;
         end else if (query_slot_r == SLOT_W'(slot)) begin
-          query_ok_r[slot] <= present_r[slot][i_query_low[slot]] &&
-              present_r[slot][i_query_high[slot]];
+          if (i_query_window[slot] == '0) begin
+            query_ok_r[slot] <= edge_done_r[slot][QUERY_EDGE_LOW] &&
+                edge_done_r[slot][QUERY_EDGE_HIGH];
+          end else if (32'(i_query_window[slot]) < MAX_WINDOWS) begin
+            query_ok_r[slot] <= 32'(fill_r[slot][WIN_W'(i_query_window[slot])]) >= QUERY_FILL;
+          end else begin
+            // Every upper window of the pass has gone
+            query_ok_r[slot] <= 1'b0;
+          end
         end
       end
     end
@@ -321,10 +443,10 @@ module sbr_scheduler_decisions
         end else if (read_now && probe_id_r == REQ_W'(req)) begin
           req_valid_r[req] <= 1'b0;
         end else if (probe_valid_r && probe_id_r == REQ_W'(req) && !write_valid &&
-                     !probe_present) begin
+                     !done_valid_r && !probe_present) begin
           blocked_r[req] <= 1'b1;
-        end else if ((write_valid && write_word.slot == req_slot_r[req] &&
-                      write_word.word == req_word_r[req]) || req_past_end[req]) begin
+        end else if ((done_valid_r && done_slot_r == req_slot_r[req] &&
+                      done_word_r == req_word_r[req]) || req_past_end[req]) begin
           blocked_r[req] <= 1'b0;
         end
         credit_used_r[req] <= credit_used_r[req] + CREDIT_W'(rd_accept[req]) -
@@ -337,11 +459,13 @@ module sbr_scheduler_decisions
     assign req_past_end[req] = i_abort_known[req_slot_r[req]] &&
         {req_word_r[req], WORD_SHIFT'(0)} >= i_end_step[req_slot_r[req]];
 
+    // The location is ready one cycle after the accept, before the first probe
     always_ff @(posedge i_clk) begin
       if (rd_accept[req]) begin
         req_slot_r[req] <= i_rd_slot[req];
         req_word_r[req] <= i_rd_word[req];
       end
+      req_loc_r[req] <= locate(req_word_r[req], post_word[req_slot_r[req]]);
     end
 
     sbr_sample_buffer_fifo #(
@@ -377,8 +501,9 @@ module sbr_scheduler_decisions
     end
   end
 
-  assign probe_present = present_r[req_slot_r[probe_id_r]][req_word_r[probe_id_r]] ||
-      req_past_end[probe_id_r];
+  assign probe_present = complete(
+      req_slot_r[probe_id_r], req_loc_r[probe_id_r]
+  ) || req_past_end[probe_id_r];
   assign read_now = probe_valid_r && !write_valid && probe_present;
 
   always_ff @(posedge i_clk) begin
@@ -420,8 +545,10 @@ module sbr_scheduler_decisions
 
   // Busy slots hold back their next pass
   always_comb begin
-    o_idle = (edge_pend_r == '0);
+    o_idle = (edge_pend_r == '0) && !written_valid_r && !done_valid_r;
     for (int slot = 0; slot < NUM_SLOTS; slot++) o_slot_busy[slot] = edge_pend_r[slot] != '0;
+    if (written_valid_r) o_slot_busy[written_slot_r] = 1'b1;
+    if (done_valid_r) o_slot_busy[done_slot_r] = 1'b1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int entry = 0; entry < 2; entry++) begin
         if (asm_valid_r[lane][entry]) begin
@@ -499,8 +626,9 @@ module sbr_scheduler_decisions
 
   function automatic logic blocked_incomplete();
     for (int req = 0; req < NUM_REQ; req++) begin
-      if (req_valid_r[req] && blocked_r[req] &&
-          (present_r[req_slot_r[req]][req_word_r[req]] || req_past_end[req])) begin
+      if (req_valid_r[req] && blocked_r[req] && (complete(
+              req_slot_r[req], req_loc_r[req]
+          ) || req_past_end[req])) begin
         return 1'b0;
       end
     end
@@ -510,6 +638,24 @@ module sbr_scheduler_decisions
   a_blocked_incomplete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) blocked_incomplete())
   else $error("sbr_scheduler_decisions: request waits on a word that is complete");
+
+  a_window_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    done_valid_r && done_loc_r.kind == LOC_CORE |->
+      done_loc_r.offset == fill_r[done_slot_r][done_loc_r.window])
+  else
+    $error(
+        "sbr_scheduler_decisions: word %0d of slot %0d written out of order",
+        done_word_r,
+        done_slot_r
+    );
+
+  a_locate_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    done_valid_r && done_loc_r.kind == LOC_CORE |->
+      32'(done_loc_r.window) < MAX_WINDOWS && 32'(done_loc_r.offset) < WIN_WORDS &&
+      32'(done_loc_r.window) * WIN_WORDS + 32'(done_loc_r.offset) + CORE_WORD == 32'(done_word_r))
+  else $error("sbr_scheduler_decisions: word %0d placed in the wrong window", done_word_r);
 `endif
 
 `ifdef FORMAL

@@ -1,8 +1,14 @@
 #!/usr/bin/env python3
 """Apply each mutant of mutants.tsv to a copy of rtl/ and run its test.
 
-A mutant is killed when its test fails in simulation. A build failure or a
-wall-clock time-out is reported as such and is never counted as a kill.
+The tests run on a snapshot of a committed revision (HEAD unless --ref names
+another), so edits in the working tree do not leak into the verdicts.
+
+A mutant is killed when its test fails in simulation, which includes the
+testbench's own cycle watchdog. A build failure, a wall-clock time-out or any
+other error is reported as such and is never counted as a kill. Each named
+test is first run on the unmodified RTL, and a test that does not pass there
+kills nothing.
 """
 
 import argparse
@@ -10,10 +16,13 @@ import os
 import shutil
 import subprocess
 import sys
+import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
+WORK = ROOT / "build" / "mutants"
 
 
 def rows(selected):
@@ -26,52 +35,124 @@ def rows(selected):
 
 
 def apply(row, copy):
+    """Mutate the row's line in the copy. Returns the line number used, or None.
+
+    Edits elsewhere in the file can move the line. When the row's number no
+    longer holds its text but exactly one line of the file does, that line is
+    mutated instead.
+    """
     path = copy / row["file"]
+    if not path.exists():
+        return None
     text = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(text) or text[index].strip() != row["old"]:
-        return False
+        matches = [n for n, line in enumerate(text) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
     indent = text[index][: len(text[index]) - len(text[index].lstrip())]
     text[index] = indent + row["new"] + "\n"
     path.write_text("".join(text))
-    return True
+    return index + 1
+
+
+def export(ref):
+    """Snapshot of the committed tree at ref, where the tests run."""
+    tree = WORK / "tree"
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", ref], cwd=ROOT, capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
+    return tree
+
+
+def run_test(tree, test, rtl_root, tag, timeout):
+    """Run one test; returns its outcome: passed, failed, build error, time-out or error."""
+    report = WORK / f"{tag.replace('/', '_')}.xml"
+    report.parent.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ, SBR_RTL_ROOT=str(rtl_root), SBR_BUILD_TAG=tag)
+    env.setdefault("SBR_BUILD_JOBS", "2")
+    try:
+        subprocess.run(
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+             "--runxfail", f"--junitxml={report}", test],
+            cwd=tree, env=env, capture_output=True, text=True, timeout=timeout,
+        )
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    if not report.exists():
+        return "error"
+    cases = ET.parse(report).getroot().iter("testcase")
+    outcome = "error"
+    for case in cases:
+        failure = case.find("failure")
+        error = case.find("error")
+        detail = ""
+        for node in (failure, error):
+            if node is not None:
+                detail += (node.get("message") or "") + (node.text or "")
+        if "Verilator build of" in detail and "failed" in detail:
+            return "build error"
+        if "TimeoutExpired" in detail:
+            return "time-out"
+        if failure is not None:
+            outcome = "failed"
+        elif error is not None or case.find("skipped") is not None:
+            return "error"
+        elif outcome == "error":
+            outcome = "passed"
+    return outcome
+
+
+def run_row(tree, row, baseline, timeout):
+    if not row.get("test"):
+        return row["id"], "no test named", ""
+    if baseline[row["test"]] != "passed":
+        return row["id"], "no kill", f"test {baseline[row['test']]} on unmodified RTL"
+    copy = WORK / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(tree / "rtl", copy / "rtl")
+    line = apply(row, copy)
+    if line is None:
+        return row["id"], "line gone", ""
+    note = f"line moved to {line}" if line != int(row["line"]) else ""
+    outcome = run_test(tree, row["test"], copy, f"mutants/{row['id']}", timeout)
+    verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+    return row["id"], verdict, note
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--ref", default="HEAD")
     args = parser.parse_args()
+    selected = list(rows(args.ids))
+    tree = export(args.ref)
+
+    # Every named test on the unmodified RTL first
+    tests = sorted({row["test"] for row in selected if row.get("test")})
+    with ThreadPoolExecutor(args.jobs) as pool:
+        outcomes = pool.map(
+            lambda item: run_test(tree, item[1], tree, f"mutants/base{item[0]:02d}", args.timeout),
+            enumerate(tests))
+        baseline = dict(zip(tests, outcomes))
+    for test in tests:
+        print(f"unmodified {baseline[test]}: {test}", flush=True)
+
     results = []
-    for row in rows(args.ids):
-        if not row.get("test"):
-            results.append((row["id"], "no test named"))
-            continue
-        copy = ROOT / "build" / "mutants" / row["id"]
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT / "rtl", copy / "rtl")
-        if not apply(row, copy):
-            results.append((row["id"], "line changed"))
-            continue
-        env = dict(os.environ, SBR_RTL_ROOT=str(copy), SBR_BUILD_TAG=f"mutants/{row['id']}")
-        try:
-            result = subprocess.run(
-                [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
-                 row["test"]],
-                cwd=ROOT, env=env, capture_output=True, text=True, timeout=args.timeout,
-            )
-            output = result.stdout + result.stderr
-            if "build of" in output and "failed" in output and "RuntimeError" in output:
-                verdict = "build error"
-            elif result.returncode == 0:
-                verdict = "survived"
-            else:
-                verdict = "killed"
-        except subprocess.TimeoutExpired:
-            verdict = "time-out"
-        results.append((row["id"], verdict))
-        print(row["id"], verdict, flush=True)
-    killed = sum(1 for _, verdict in results if verdict == "killed")
+    with ThreadPoolExecutor(args.jobs) as pool:
+        for result in pool.map(lambda row: run_row(tree, row, baseline, args.timeout), selected):
+            results.append(result)
+            print("\t".join(result).rstrip(), flush=True)
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    with open(WORK / "verdicts.tsv", "w") as handle:
+        for result in results:
+            handle.write("\t".join(result) + "\n")
+    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
     print(f"{killed} passed, {len(results) - killed} failed")
     return 0 if killed == len(results) else 1
 

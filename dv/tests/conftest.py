@@ -1,5 +1,7 @@
-"""Shared pytest fixtures: Verilator builds cached per session, simulation runs."""
+"""Shared pytest fixtures: Verilator builds shared between runs and workers, simulation runs."""
 
+import fcntl
+import hashlib
 import os
 import shutil
 import subprocess
@@ -12,7 +14,8 @@ ROOT = Path(__file__).resolve().parents[2]
 # A mutant run points RTL_ROOT at a mutated copy of the repository's rtl/ tree.
 RTL_ROOT = Path(os.environ.get("SBR_RTL_ROOT", ROOT))
 BUILD = ROOT / "build" / os.environ.get("SBR_BUILD_TAG", "")
-JOBS = str(min(8, os.cpu_count() or 2))
+# SBR_BUILD_JOBS caps the C++ compile jobs of one build
+JOBS = os.environ.get("SBR_BUILD_JOBS", str(min(8, os.cpu_count() or 2)))
 
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
@@ -40,18 +43,36 @@ def _expand_filelist(path):
     return files
 
 
+def _inputs_digest(cmd, depfile):
+    """Digest of the command and of every file Verilator read for it."""
+    digest = hashlib.sha256("\0".join(cmd).encode())
+    if not depfile.exists():
+        return None
+    text = depfile.read_text().replace("\\\n", " ")
+    if ":" not in text:
+        return None
+    for name in sorted(set(text.split(":", 1)[1].split())):
+        path = Path(name)
+        if not path.is_absolute():
+            path = ROOT / path
+        if not path.is_file():
+            return None
+        digest.update(name.encode())
+        digest.update(hashlib.sha256(path.read_bytes()).digest())
+    return digest.hexdigest()
+
+
 def verilator_build(name, sources, top, defines=(), flags=()):
-    """Build a Verilator binary into build/<name>/ once per session.
+    """Build a Verilator binary into build/<name>/ and return its path.
 
     sources may hold .sv files (relative to the repository) and .f file lists.
-    Returns the path of the binary.
+    Concurrent callers (pytest-xdist workers, a prebuild from make) take a lock
+    per build, and a build whose command and input files are unchanged since
+    it was made is reused as it is.
     """
     if name in _built:
         return _built[name]
     out = BUILD / name
-    if out.exists():
-        shutil.rmtree(out)
-    out.mkdir(parents=True)
     args = []
     for src in sources:
         if str(src).endswith(".f"):
@@ -68,14 +89,32 @@ def verilator_build(name, sources, top, defines=(), flags=()):
     ]
     cmd += [f"+define+{d}" for d in defines]
     cmd += list(flags) + args
-    log = out / "build.log"
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
-    if result.returncode != 0:
-        tail = log.read_text()[-4000:]
-        raise RuntimeError(f"Verilator build of {name} failed:\n{tail}")
-    _built[name] = out / top
-    return _built[name]
+    depfile = out / "obj" / f"V{top}__ver.d"
+    stamp = out / "inputs.sha256"
+    binary = out / top
+
+    out.parent.mkdir(parents=True, exist_ok=True)
+    with open(out.parent / f".{out.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if (binary.exists() and stamp.exists()
+                and stamp.read_text() == _inputs_digest(cmd, depfile)):
+            _built[name] = binary
+            return binary
+
+        if out.exists():
+            shutil.rmtree(out)
+        out.mkdir(parents=True)
+        log = out / "build.log"
+        with open(log, "w") as handle:
+            result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+        if result.returncode != 0:
+            tail = log.read_text()[-4000:]
+            raise RuntimeError(f"Verilator build of {name} failed:\n{tail}")
+        digest = _inputs_digest(cmd, depfile)
+        if digest is not None:
+            stamp.write_text(digest)
+    _built[name] = binary
+    return binary
 
 
 def run_sim(binary, plusargs=(), timeout=300, cwd=None):

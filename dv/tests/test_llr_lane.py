@@ -241,10 +241,14 @@ def test_random_windows(lane_binary, tmp_path, seed):
     rng = random.Random(seed)
     phases = []
     slot = 0
-    for _ in range(4):
+    # One window of every seed is a lower one, so decision writes are checked on each
+    lower_at = (rng.randrange(4), rng.randrange(2))
+    for phase in range(4):
         windows = []
         for ctx in (0, 1):
             sub = rng.choice([SUB_SINGLE, SUB_PAIR, SUB_LOWER, SUB_UPPER])
+            if (phase, ctx) == lower_at:
+                sub = SUB_LOWER
             pair = sub != SUB_SINGLE
             track_low = 1 if sub == SUB_UPPER else 0
             out_tracks = {SUB_SINGLE: 0b001, SUB_PAIR: 0b011, SUB_LOWER: 0b001,
@@ -254,5 +258,6 @@ def test_random_windows(lane_binary, tmp_path, seed):
                                   slot % 4, 64 + 16 * rng.randrange(100), rng.randrange(16), steps))
             slot += 1
         phases.append(windows)
+    assert any(w.expected_decisions() for windows in phases for w in windows)
     words, decisions, done = run_windows(lane_binary, tmp_path, phases, seed)
     check(phases, words, decisions, done)
