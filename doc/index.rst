@@ -17,5 +17,6 @@ Saraburi-TDMR
    bmu
    sova
    llr
+   capture
    verification
    design_review

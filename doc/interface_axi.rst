@@ -4,8 +4,8 @@ AXI4 manager
 The AXI4 manager fetches the data of the neighbor track K, which an earlier
 read has already decoded, into the neighbor buffer. The lanes read K's bits
 from there for the causal ITI of the lowest track, and the equalizer gets them
-as a stream for T0's slicer. The write channels are reserved for diagnostic
-capture, which is not built yet.
+as a stream for T0's slicer. The write channels carry the diagnostic capture
+(see :doc:`capture`).
 
 Neighbor fetch
 ~~~~~~~~~~~~~~
@@ -64,9 +64,11 @@ slot writes the buffer.
 Write channels
 ~~~~~~~~~~~~~~
 
-Diagnostic capture is not built. ``AWVALID`` and ``WVALID`` stay low, the
-other AW and W outputs are 0 (``AWSIZE`` 4, ``AWBURST`` INCR), and ``BREADY``
-is high outside reset.
+Only the diagnostic capture writes, on ``AWID`` 1, in INCR bursts of at most
+16 beats that never cross a 4 KB boundary, with at most 4 bursts in flight.
+``BREADY`` is high outside reset. Burst attributes, data layout and
+responses are given in :doc:`capture`. Reads and writes are independent, and
+the manager makes no ordering promise between them.
 
 Neighbor buffer
 ~~~~~~~~~~~~~~~
@@ -172,10 +174,11 @@ Drain and reset
 ~~~~~~~~~~~~~~~
 
 While ``o_drain`` from the register block is high the manager accepts no fetch
-request and issues no new burst. An AR already presented stays valid until
-its handshake. Returning beats are accepted and thrown away. The manager
-reports drained (``o_drained`` high) once no AR is pending and every burst
-has returned its last beat. The clear that follows empties the fetch queue,
+request and issues no new burst. An AR or AW already presented stays valid
+until its handshake. Returning beats are accepted and thrown away, and write
+bursts already issued finish with ``WSTRB`` zero. The manager reports drained
+(``o_drained`` high) once no AR is pending, every read burst has returned its
+last beat and every write burst has had its response. The clear that follows empties the fetch queue,
 the lane queues and the stream, and sets every slot back to no fetch, with
 ``o_nbr_complete`` low, ``o_nbr_written`` 30 and ``o_nbr_error_bits`` 0.
 

@@ -33,7 +33,8 @@ whole of ``PWDATA``, whatever ``PSTRB`` is.
 ``PSLVERR`` is asserted, and the write has no effect, for:
 
 * an address that is not in the map below (the read data is then 0),
-* a write to a read-only register,
+* a write to a read-only register (``BLOCK_STATUS``, ``IRQ_STATUS``,
+  ``CAPTURE_STATUS``, ``CAPTURE_WRITTEN``, the status words),
 * a write to ``CMD_PUSH`` while the command queue is full or a soft reset is
   in progress,
 * a write to ``RETRY`` while an earlier retry is still waiting for the
@@ -95,6 +96,18 @@ Register map
      - ``IRQ_CLEAR``
      - WO, W1C
      - Clears sticky interrupt sources
+   * - 0x0030
+     - ``CAPTURE_CFG``
+     - RW
+     - Capture source, track and start step
+   * - 0x0034
+     - ``CAPTURE_STATUS``
+     - RO
+     - State of the latest capture
+   * - 0x0038
+     - ``CAPTURE_WRITTEN``
+     - RO
+     - Beats written by the latest capture
    * - 0x0040 to 0x004C
      - ``CMD_WORD0`` to ``CMD_WORD3``
      - RW
@@ -155,7 +168,8 @@ Control and configuration
      - 2
      - capture_enable
      - 0
-     - ``ctrl_t.capture_enable``
+     - ``ctrl_t.capture_enable``. A sector with ``capture`` set is captured
+       only while it is set (see :doc:`capture`).
    * - ``AXI_CFG``
      - 3:0
      - cache
@@ -186,7 +200,70 @@ Control and configuration
      - 15:0
      - beats
      - 0
-     - ``ctrl_t.capture_beats``
+     - ``ctrl_t.capture_beats``, the window length in 128-bit beats
+   * - ``CAPTURE_CFG``
+     - 1:0
+     - source
+     - 0
+     - 0 ADC words, 1 front-end words, 2 equalized words of ``track``. 3 acts
+       as 0.
+   * - ``CAPTURE_CFG``
+     - 5:4
+     - track
+     - 0
+     - Track of the equalized source. 3 acts as 2.
+   * - ``CAPTURE_CFG``
+     - 31:16
+     - start
+     - 0
+     - First step of the window relative to data bit 0, signed
+   * - ``CAPTURE_STATUS``
+     - 0
+     - busy
+     - 0
+     - A capture is armed or running
+   * - ``CAPTURE_STATUS``
+     - 1
+     - done
+     - 0
+     - The latest capture has ended (normally, by overrun or by a soft reset)
+       and every write response is in
+   * - ``CAPTURE_STATUS``
+     - 2
+     - overrun
+     - 0
+     - The latest capture stopped because its FIFO was full
+   * - ``CAPTURE_STATUS``
+     - 3
+     - aborted
+     - 0
+     - The latest capture was cut short by a soft reset
+   * - ``CAPTURE_STATUS``
+     - 4
+     - valid
+     - 0
+     - A capture has been armed since the hardware reset
+   * - ``CAPTURE_STATUS``
+     - 15:8
+     - errors
+     - 0
+     - Write responses other than OKAY, saturating at 255
+   * - ``CAPTURE_STATUS``
+     - 23:16
+     - tag
+     - 0
+     - Tag of the captured sector
+   * - ``CAPTURE_STATUS``
+     - 25:24
+     - epoch
+     - 0
+     - Epoch of the captured sector
+   * - ``CAPTURE_WRITTEN``
+     - 15:0
+     - beats
+     - 0
+     - Beats written with data. After an overrun these are the first beats of
+       the window.
    * - ``READER_FAIL``
      - 2:0
      - failed
@@ -408,6 +485,11 @@ the record at the head and read as 0 while the queue is empty. A write to
 ``STATUS_POP`` removes it. When the queue is full the sequencer waits to push
 its next record.
 
+The four capture fields come from the register block, not from the
+sequencer. They hold the state of the latest capture, taken in the cycle the
+record enters the queue, if its tag and epoch match the record's, and are 0
+otherwise.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 10 24 48
@@ -457,9 +539,21 @@ its next record.
      - nbr_in_time
      - The whole neighbor fetch was in before sync
    * - ``STATUS_WORD0``
+     - 22
+     - capture_done
+     - The sector's capture had ended when the record was queued
+   * - ``STATUS_WORD0``
+     - 23
+     - capture_error
+     - The sector's capture had a write response other than OKAY
+   * - ``STATUS_WORD0``
      - 26:24
      - sync_miss
      - Bit t for track t
+   * - ``STATUS_WORD0``
+     - 27
+     - capture_overrun
+     - The sector's capture stopped on a full FIFO
    * - ``STATUS_WORD0``
      - 30:28
      - reader_failed
@@ -500,6 +594,10 @@ its next record.
      - 15:0
      - mse[2]
      - Track T2
+   * - ``STATUS_WORD5``
+     - 23:16
+     - capture_errors
+     - ``CAPTURE_STATUS.errors`` of the sector's capture
 
 Zone table
 ~~~~~~~~~~
@@ -672,6 +770,15 @@ Where requests meet
      - Waits for the end of the load (see above).
    * - ``IRQ_CLEAR`` or a counter clear in the cycle of an event
      - The event wins. The bit stays set and the counter reads 1.
+   * - ``CAPTURE_ADDR_LO``/``HI``, ``CAPTURE_BEATS`` or ``CTRL.capture_enable``
+       written while a capture is busy
+     - The running capture is unaffected. The values apply from the next
+       arming.
+   * - ``CAPTURE_CFG`` written while a capture is busy
+     - The window's start and the bytes written after the change are
+       undefined. Its length, addresses and status are not affected.
+   * - A sector with ``capture`` set while a capture is busy
+     - The sector is not captured (see :doc:`capture`).
 
 Datapath soft reset
 ~~~~~~~~~~~~~~~~~~~

@@ -9,7 +9,7 @@ multiple of 16). TVALID, TDATA, TLAST and TUSER hold steady from the cycle
 TVALID rises until TREADY is seen high.
 
 LLR stream
-^^^^^^^^^^
+~~~~~~~~~~
 
 The block sends one packet per window and output track. A packet covers the
 window's core steps in step order, 30 beats for a 480-step core, and ends with
@@ -58,7 +58,7 @@ beat sent before it did not end its packet, one extra beat with zero data,
 TLAST, ``abort`` and ``final_packet`` set closes the packet.
 
 A-priori stream
-^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~
 
 The decoder sends the a-priori LLRs of one sector pass at a time. Beats go
 in step order, and the beats of all detected tracks for the same 16 steps

@@ -1,4 +1,5 @@
-// AXI4 manager: neighbor-track fetch into the neighbor buffer
+// AXI4 manager: neighbor-track fetch into the neighbor buffer, and the
+// diagnostic capture on the write channels
 //
 // Fetch requests queue up and are split into INCR bursts of 128-bit beats that
 // never cross a 4 KB boundary, all on one ID so data returns in order. Each
@@ -8,78 +9,86 @@
 // its old fetch is still in flight never sees stale data.
 module sbr_axi
   import sbr_pkg::*;
+  import sbr_capture_pkg::*;
 (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_clear,
-    input  logic                                         i_drain,
-    output logic                                         o_drained,
-    input  ctrl_t                                        i_ctrl,
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
+    input  logic                                                      i_clear,
+    input  logic                                                      i_drain,
+    output logic                                                      o_drained,
+    input  ctrl_t                                                     i_ctrl,
     // Fetch requests
-    input  logic                                         i_fetch_valid,
-    input  logic          [      SLOT_W-1:0]             i_fetch_slot,
-    input  logic          [  AXI_ADDR_W-1:0]             i_fetch_addr,
-    input  logic          [      STEP_W-1:0]             i_fetch_len,
-    output logic                                         o_fetch_ready,
+    input  logic                                                      i_fetch_valid,
+    input  logic            [      SLOT_W-1:0]                        i_fetch_slot,
+    input  logic            [  AXI_ADDR_W-1:0]                        i_fetch_addr,
+    input  logic            [      STEP_W-1:0]                        i_fetch_len,
+    output logic                                                      o_fetch_ready,
     // Sector start and fetch progress
-    input  logic                                         i_sector_start_valid,
-    input  sector_start_t                                i_sector_start,
-    output logic          [   NUM_SLOTS-1:0]             o_nbr_complete,
-    output logic          [   NUM_SLOTS-1:0][STEP_W-1:0] o_nbr_written,
-    output logic          [   NUM_SLOTS-1:0][STEP_W-1:0] o_nbr_error_bits,
+    input  logic                                                      i_sector_start_valid,
+    input  sector_start_t                                             i_sector_start,
+    output logic            [   NUM_SLOTS-1:0]                        o_nbr_complete,
+    output logic            [   NUM_SLOTS-1:0][STEP_W-1:0]            o_nbr_written,
+    output logic            [   NUM_SLOTS-1:0][STEP_W-1:0]            o_nbr_error_bits,
     // Lane reads
-    input  logic          [     NUM_REQ-1:0]             i_rd_valid,
-    input  logic          [     NUM_REQ-1:0][SLOT_W-1:0] i_rd_slot,
-    input  logic          [     NUM_REQ-1:0][WORD_W-1:0] i_rd_word,
-    output logic          [     NUM_REQ-1:0]             o_rd_ready,
-    output logic          [     NUM_REQ-1:0]             o_rdata_valid,
-    output nbr_word_t     [     NUM_REQ-1:0]             o_rdata,
-    input  logic          [     NUM_REQ-1:0]             i_rdata_pop,
+    input  logic            [     NUM_REQ-1:0]                        i_rd_valid,
+    input  logic            [     NUM_REQ-1:0][SLOT_W-1:0]            i_rd_slot,
+    input  logic            [     NUM_REQ-1:0][WORD_W-1:0]            i_rd_word,
+    output logic            [     NUM_REQ-1:0]                        o_rd_ready,
+    output logic            [     NUM_REQ-1:0]                        o_rdata_valid,
+    output nbr_word_t       [     NUM_REQ-1:0]                        o_rdata,
+    input  logic            [     NUM_REQ-1:0]                        i_rdata_pop,
     // Equalizer stream
-    input  logic                                         i_stream_start,
-    input  logic          [      SLOT_W-1:0]             i_stream_slot,
-    input  logic          [      STEP_W-1:0]             i_stream_step,
-    output logic          [       LANES-1:0]             o_stream_bits,
-    output logic                                         o_ev_nbr_error,
+    input  logic                                                      i_stream_start,
+    input  logic            [      SLOT_W-1:0]                        i_stream_slot,
+    input  logic            [      STEP_W-1:0]                        i_stream_step,
+    output logic            [       LANES-1:0]                        o_stream_bits,
+    output logic                                                      o_ev_nbr_error,
+    // Diagnostic capture
+    input  capture_cfg_t                                              i_capture_cfg,
+    output capture_status_t                                           o_capture_status,
+    input  seq_t                                                      i_seq,
+    input  logic            [ NUM_READERS-1:0][ LANES-1:0][ADC_W-1:0] i_adc_sample,
+    input  logic            [ NUM_READERS-1:0][ LANES-1:0][ FE_W-1:0] i_fe_sample,
+    input  logic            [  NUM_TRACKS-1:0][ LANES-1:0][ EQ_W-1:0] i_eq_sample,
     // AXI4 write address
-    output logic          [    AXI_ID_W-1:0]             o_axi_awid,
-    output logic          [  AXI_ADDR_W-1:0]             o_axi_awaddr,
-    output logic          [             7:0]             o_axi_awlen,
-    output logic          [             2:0]             o_axi_awsize,
-    output logic          [             1:0]             o_axi_awburst,
-    output logic                                         o_axi_awlock,
-    output logic          [             3:0]             o_axi_awcache,
-    output logic          [             2:0]             o_axi_awprot,
-    output logic                                         o_axi_awvalid,
-    input  logic                                         i_axi_awready,
+    output logic            [    AXI_ID_W-1:0]                        o_axi_awid,
+    output logic            [  AXI_ADDR_W-1:0]                        o_axi_awaddr,
+    output logic            [             7:0]                        o_axi_awlen,
+    output logic            [             2:0]                        o_axi_awsize,
+    output logic            [             1:0]                        o_axi_awburst,
+    output logic                                                      o_axi_awlock,
+    output logic            [             3:0]                        o_axi_awcache,
+    output logic            [             2:0]                        o_axi_awprot,
+    output logic                                                      o_axi_awvalid,
+    input  logic                                                      i_axi_awready,
     // AXI4 write data and response
-    output logic          [  AXI_DATA_W-1:0]             o_axi_wdata,
-    output logic          [AXI_DATA_W/8-1:0]             o_axi_wstrb,
-    output logic                                         o_axi_wlast,
-    output logic                                         o_axi_wvalid,
-    input  logic                                         i_axi_wready,
-    input  logic          [    AXI_ID_W-1:0]             i_axi_bid,
-    input  logic          [             1:0]             i_axi_bresp,
-    input  logic                                         i_axi_bvalid,
-    output logic                                         o_axi_bready,
+    output logic            [  AXI_DATA_W-1:0]                        o_axi_wdata,
+    output logic            [AXI_DATA_W/8-1:0]                        o_axi_wstrb,
+    output logic                                                      o_axi_wlast,
+    output logic                                                      o_axi_wvalid,
+    input  logic                                                      i_axi_wready,
+    input  logic            [    AXI_ID_W-1:0]                        i_axi_bid,
+    input  logic            [             1:0]                        i_axi_bresp,
+    input  logic                                                      i_axi_bvalid,
+    output logic                                                      o_axi_bready,
     // AXI4 read address
-    output logic          [    AXI_ID_W-1:0]             o_axi_arid,
-    output logic          [  AXI_ADDR_W-1:0]             o_axi_araddr,
-    output logic          [             7:0]             o_axi_arlen,
-    output logic          [             2:0]             o_axi_arsize,
-    output logic          [             1:0]             o_axi_arburst,
-    output logic                                         o_axi_arlock,
-    output logic          [             3:0]             o_axi_arcache,
-    output logic          [             2:0]             o_axi_arprot,
-    output logic                                         o_axi_arvalid,
-    input  logic                                         i_axi_arready,
+    output logic            [    AXI_ID_W-1:0]                        o_axi_arid,
+    output logic            [  AXI_ADDR_W-1:0]                        o_axi_araddr,
+    output logic            [             7:0]                        o_axi_arlen,
+    output logic            [             2:0]                        o_axi_arsize,
+    output logic            [             1:0]                        o_axi_arburst,
+    output logic                                                      o_axi_arlock,
+    output logic            [             3:0]                        o_axi_arcache,
+    output logic            [             2:0]                        o_axi_arprot,
+    output logic                                                      o_axi_arvalid,
+    input  logic                                                      i_axi_arready,
     // AXI4 read data
-    input  logic          [    AXI_ID_W-1:0]             i_axi_rid,
-    input  logic          [  AXI_DATA_W-1:0]             i_axi_rdata,
-    input  logic          [             1:0]             i_axi_rresp,
-    input  logic                                         i_axi_rlast,
-    input  logic                                         i_axi_rvalid,
-    output logic                                         o_axi_rready
+    input  logic            [    AXI_ID_W-1:0]                        i_axi_rid,
+    input  logic            [  AXI_DATA_W-1:0]                        i_axi_rdata,
+    input  logic            [             1:0]                        i_axi_rresp,
+    input  logic                                                      i_axi_rlast,
+    input  logic                                                      i_axi_rvalid,
+    output logic                                                      o_axi_rready
 );
 
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
@@ -157,8 +166,13 @@ module sbr_axi
 
   // Read data
   burst_t burst_head;
+  burst_t queue_head;
+  logic head_valid_r;
+  logic [BEAT_W-1:0] head_index_r;
+  logic head_load;
   logic burst_full;
   logic burst_empty;
+  logic queue_empty;
   logic burst_pop;
   logic [OUTSTANDING_W-1:0] unused_burst_level;
   logic r_valid_r;
@@ -168,13 +182,13 @@ module sbr_axi
   logic [BURST_W-1:0] r_count_r;
   logic beat_keep;
   logic [BEAT_W-1:0] beat_index;
-  logic [STEP_W-1:0] beat_data_left;
-  logic [STEP_W-1:0] beat_error_bits;
   logic ev_nbr_error_r;
   logic error_add_r;
   logic [SLOT_W-1:0] error_slot_r;
   logic [GEN_W-1:0] error_gen_r;
-  logic [STEP_W-1:0] error_count_r;
+  logic [BEAT_W-1:0] error_index_r;
+  logic [STEP_W-1:0] error_left;
+  logic [STEP_W-1:0] error_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) live_r <= 1'b0;
@@ -265,12 +279,41 @@ module sbr_axi
       .i_clear(i_clear),
       .i_push (ar_done),
       .i_wdata({issue_slot_r, issue_gen_r, ar_beats_r}),
-      .i_pop  (burst_pop),
-      .o_rdata(burst_head),
+      .i_pop  (head_load),
+      .o_rdata(queue_head),
       .o_full (burst_full),
-      .o_empty(burst_empty),
+      .o_empty(queue_empty),
       .o_level(unused_burst_level)
   );
+
+  // The burst being received is held in flops, because its slot steers most
+  // of the read path. A burst reaches the head one cycle after it enters an
+  // empty queue, well before its first beat can be back.
+  assign head_load   = !queue_empty && (!head_valid_r || burst_pop);
+  assign burst_empty = !head_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      head_valid_r <= 1'b0;
+    end else if (head_load) begin
+      head_valid_r <= 1'b1;
+    end else if (burst_pop) begin
+      head_valid_r <= 1'b0;
+    end
+  end
+
+  // The head burst's next beat index follows its slot's count, so the count
+  // is not selected by slot in the beat's cycle. A beat of the same slot in
+  // the load cycle is already counted.
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      burst_head <= queue_head;
+      head_index_r <= (beat_keep && burst_head.slot == queue_head.slot) ?
+          head_index_r + 1'b1 : beats_r[queue_head.slot];
+    end else if (beat_keep) begin
+      head_index_r <= head_index_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -297,11 +340,9 @@ module sbr_axi
     r_last_r  <= i_axi_rlast;
   end
 
-  assign burst_pop       = r_valid_r && (r_count_r == burst_head.beats - 1'b1);
-  assign beat_keep       = r_valid_r && !i_drain && (burst_head.gen == gen_r[burst_head.slot]);
-  assign beat_index      = beats_r[burst_head.slot];
-  assign beat_data_left  = len_r[burst_head.slot] - (STEP_W'(beat_index) << BEAT_STEP_SHIFT);
-  assign beat_error_bits = (beat_data_left < BEAT_STEPS) ? beat_data_left : BEAT_STEPS;
+  assign burst_pop  = r_valid_r && (r_count_r == burst_head.beats - 1'b1);
+  assign beat_keep  = r_valid_r && !i_drain && (burst_head.gen == gen_r[burst_head.slot]);
+  assign beat_index = head_index_r;
 
   // Slot state
   always_ff @(posedge i_clk) begin
@@ -320,7 +361,7 @@ module sbr_axi
       error_add_r    <= beat_keep && r_error_r;
       if (beat_keep) beats_r[burst_head.slot] <= beat_index + 1'b1;
       if (error_add_r && error_gen_r == gen_r[error_slot_r]) begin
-        error_bits_r[error_slot_r] <= error_bits_r[error_slot_r] + error_count_r;
+        error_bits_r[error_slot_r] <= error_bits_r[error_slot_r] + error_count;
       end
       if (i_sector_start_valid) begin
         edge_loaded_r[i_sector_start.slot] <= 1'b1;
@@ -338,13 +379,17 @@ module sbr_axi
     end
   end
 
-  // The error count is added one cycle after its beat, to keep the subtract
-  // and the add out of the same cycle.
+  // The error bits of a beat are worked out and added in the cycle after it,
+  // from its registered slot and index, to keep the burst queue's head out of
+  // the subtract.
   always_ff @(posedge i_clk) begin
     error_slot_r  <= burst_head.slot;
     error_gen_r   <= burst_head.gen;
-    error_count_r <= beat_error_bits;
+    error_index_r <= beat_index;
   end
+
+  assign error_left  = len_r[error_slot_r] - (STEP_W'(error_index_r) << BEAT_STEP_SHIFT);
+  assign error_count = (error_left < BEAT_STEPS) ? error_left : BEAT_STEPS;
 
   always_ff @(posedge i_clk) begin
     if (i_sector_start_valid) begin
@@ -443,37 +488,51 @@ module sbr_axi
   assign o_axi_rready   = live_r && i_rst_n;
   assign o_ev_nbr_error = ev_nbr_error_r;
 
-  // Write channels, idle until capture is built
-  assign o_axi_awid     = '0;
-  assign o_axi_awaddr   = '0;
-  assign o_axi_awlen    = '0;
-  assign o_axi_awsize   = AXI_SIZE_BEAT;
-  assign o_axi_awburst  = AXI_BURST_INCR;
-  assign o_axi_awlock   = 1'b0;
-  assign o_axi_awcache  = '0;
-  assign o_axi_awprot   = '0;
-  assign o_axi_awvalid  = 1'b0;
-  assign o_axi_wdata    = '0;
-  assign o_axi_wstrb    = '0;
-  assign o_axi_wlast    = 1'b0;
-  assign o_axi_wvalid   = 1'b0;
-  assign o_axi_bready   = live_r && i_rst_n;
+  // Diagnostic capture
+  logic capture_drained;
 
-  // Inputs that only capture or other units use
-  logic unused_inputs;
-  assign unused_inputs = ^{
-    i_sector_start,
-    i_fetch_addr[BEAT_SHIFT-1:0],
-    i_ctrl,
-    i_axi_awready,
-    i_axi_wready,
-    i_axi_bid,
-    i_axi_bresp,
-    i_axi_bvalid
-  };
+  sbr_capture u_capture (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_clear             (i_clear),
+      .i_drain             (i_drain),
+      .o_drained           (capture_drained),
+      .i_ctrl              (i_ctrl),
+      .i_cfg               (i_capture_cfg),
+      .o_status            (o_capture_status),
+      .i_seq               (i_seq),
+      .i_sector_start_valid(i_sector_start_valid),
+      .i_sector_start      (i_sector_start),
+      .i_adc_sample        (i_adc_sample),
+      .i_fe_sample         (i_fe_sample),
+      .i_eq_sample         (i_eq_sample),
+      .o_axi_awid          (o_axi_awid),
+      .o_axi_awaddr        (o_axi_awaddr),
+      .o_axi_awlen         (o_axi_awlen),
+      .o_axi_awsize        (o_axi_awsize),
+      .o_axi_awburst       (o_axi_awburst),
+      .o_axi_awlock        (o_axi_awlock),
+      .o_axi_awcache       (o_axi_awcache),
+      .o_axi_awprot        (o_axi_awprot),
+      .o_axi_awvalid       (o_axi_awvalid),
+      .i_axi_awready       (i_axi_awready),
+      .o_axi_wdata         (o_axi_wdata),
+      .o_axi_wstrb         (o_axi_wstrb),
+      .o_axi_wlast         (o_axi_wlast),
+      .o_axi_wvalid        (o_axi_wvalid),
+      .i_axi_wready        (i_axi_wready),
+      .i_axi_bid           (i_axi_bid),
+      .i_axi_bresp         (i_axi_bresp),
+      .i_axi_bvalid        (i_axi_bvalid),
+      .o_axi_bready        (o_axi_bready)
+  );
+
+  // Address bits below a beat are ignored
+  logic unused_fetch_addr;
+  assign unused_fetch_addr = ^i_fetch_addr[BEAT_SHIFT-1:0];
 
   // Drain
-  assign o_drained = i_drain && !arvalid_r && (outstanding_r == '0) && !r_valid_r;
+  assign o_drained = i_drain && !arvalid_r && (outstanding_r == '0) && !r_valid_r && capture_drained;
 
   // Checks
 `ifndef SYNTHESIS
@@ -520,6 +579,10 @@ module sbr_axi
 
   a_rid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_rvalid |-> i_axi_rid == '0);
+
+  a_head_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   beat_keep |-> head_index_r == beats_r[burst_head.slot]);
 
   a_beat_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -6,51 +6,55 @@
 // the preparer and wait while it loads a zone.
 module sbr_regs
   import sbr_pkg::*;
+  import sbr_capture_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // APB4
-    input  logic      [  APB_ADDR_W-1:0] i_paddr,
-    input  logic                         i_psel,
-    input  logic                         i_penable,
-    input  logic                         i_pwrite,
-    input  logic      [  APB_DATA_W-1:0] i_pwdata,
-    input  logic      [APB_DATA_W/8-1:0] i_pstrb,
-    input  logic      [             2:0] i_pprot,
-    output logic      [  APB_DATA_W-1:0] o_prdata,
-    output logic                         o_pready,
-    output logic                         o_pslverr,
+    input  logic            [  APB_ADDR_W-1:0] i_paddr,
+    input  logic                               i_psel,
+    input  logic                               i_penable,
+    input  logic                               i_pwrite,
+    input  logic            [  APB_DATA_W-1:0] i_pwdata,
+    input  logic            [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic            [             2:0] i_pprot,
+    output logic            [  APB_DATA_W-1:0] o_prdata,
+    output logic                               o_pready,
+    output logic                               o_pslverr,
     // Control and soft reset
-    output ctrl_t                        o_ctrl,
-    output logic                         o_drain,
-    input  logic      [   NUM_DRAIN-1:0] i_drained,
-    output logic                         o_clear,
+    output ctrl_t                              o_ctrl,
+    output logic                               o_drain,
+    input  logic            [   NUM_DRAIN-1:0] i_drained,
+    output logic                               o_clear,
+    // Diagnostic capture
+    output capture_cfg_t                       o_capture_cfg,
+    input  capture_status_t                    i_capture_status,
     // Slots and prepared commands
-    input  logic                         i_slot_free_valid,
-    input  logic      [      SLOT_W-1:0] i_slot_free,
-    output logic                         o_slot_take,
-    output logic                         o_cmd_valid,
-    output cmd_t                         o_cmd,
-    output zone_cfg_t                    o_cmd_zone,
-    output logic      [      SLOT_W-1:0] o_cmd_slot,
-    input  logic                         i_cmd_pop,
+    input  logic                               i_slot_free_valid,
+    input  logic            [      SLOT_W-1:0] i_slot_free,
+    output logic                               o_slot_take,
+    output logic                               o_cmd_valid,
+    output cmd_t                               o_cmd,
+    output zone_cfg_t                          o_cmd_zone,
+    output logic            [      SLOT_W-1:0] o_cmd_slot,
+    input  logic                               i_cmd_pop,
     // Neighbor fetch
-    output logic                         o_fetch_valid,
-    output logic      [      SLOT_W-1:0] o_fetch_slot,
-    output logic      [  AXI_ADDR_W-1:0] o_fetch_addr,
-    output logic      [      STEP_W-1:0] o_fetch_len,
-    input  logic                         i_fetch_ready,
+    output logic                               o_fetch_valid,
+    output logic            [      SLOT_W-1:0] o_fetch_slot,
+    output logic            [  AXI_ADDR_W-1:0] o_fetch_addr,
+    output logic            [      STEP_W-1:0] o_fetch_len,
+    input  logic                               i_fetch_ready,
     // Retry
-    output logic                         o_retry_valid,
-    output retry_t                       o_retry,
-    input  logic                         i_retry_ready,
+    output logic                               o_retry_valid,
+    output retry_t                             o_retry,
+    input  logic                               i_retry_ready,
     // Status and events
-    input  logic                         i_status_valid,
-    input  status_t                      i_status,
-    output logic                         o_status_ready,
-    input  logic      [  NUM_EVENTS-1:0] i_events,
-    input  logic      [ NUM_READERS-1:0] i_reader_failed,
-    output logic                         o_irq
+    input  logic                               i_status_valid,
+    input  status_t                            i_status,
+    output logic                               o_status_ready,
+    input  logic            [  NUM_EVENTS-1:0] i_events,
+    input  logic            [ NUM_READERS-1:0] i_reader_failed,
+    output logic                               o_irq
 );
 
   localparam int REG_INDEX_W = APB_ADDR_W - 2;
@@ -71,6 +75,9 @@ module sbr_regs
   localparam logic [REG_INDEX_W-1:0] REG_IRQ_STATUS = 'h08;
   localparam logic [REG_INDEX_W-1:0] REG_IRQ_ENABLE = 'h09;
   localparam logic [REG_INDEX_W-1:0] REG_IRQ_CLEAR = 'h0A;
+  localparam logic [REG_INDEX_W-1:0] REG_CAPTURE_CFG = 'h0C;
+  localparam logic [REG_INDEX_W-1:0] REG_CAPTURE_STATUS = 'h0D;
+  localparam logic [REG_INDEX_W-1:0] REG_CAPTURE_WRITTEN = 'h0E;
   localparam logic [REG_INDEX_W-1:0] REG_CMD_WORD0 = 'h10;
   localparam logic [REG_INDEX_W-1:0] REG_CMD_WORD1 = 'h11;
   localparam logic [REG_INDEX_W-1:0] REG_CMD_WORD2 = 'h12;
@@ -96,6 +103,14 @@ module sbr_regs
     RESET_CLEAR
   } reset_state_e;
 
+  // Capture outcome added to a status record of the captured sector
+  typedef struct packed {
+    logic       done;
+    logic       error;
+    logic       overrun;
+    logic [7:0] errors;
+  } capture_note_t;
+
   // APB state
   logic pready_r;
   logic pslverr_r;
@@ -119,6 +134,7 @@ module sbr_regs
   logic [3:0] nbr_outstanding_r;
   logic [AXI_ADDR_W-1:0] capture_addr_r;
   logic [15:0] capture_beats_r;
+  capture_cfg_t capture_cfg_r;
   logic [NUM_READERS-1:0] reader_fail_clear_r;
   logic [EPOCH_W-1:0] epoch_r;
   logic [NUM_IRQ-1:0] irq_enable_r;
@@ -145,6 +161,11 @@ module sbr_regs
   logic status_empty;
   logic [STATUS_LEVEL_W-1:0] status_level;
   logic [5:0][APB_DATA_W-1:0] status_word;
+  capture_note_t capture_note;
+  capture_note_t capture_note_head;
+  logic unused_note_full;
+  logic unused_note_empty;
+  logic [STATUS_LEVEL_W-1:0] unused_note_level;
   logic retry_valid_r;
   retry_t retry_r;
   logic zone_read;
@@ -186,6 +207,9 @@ module sbr_regs
       status_word[0][21]    = status_head.nbr_in_time;
       status_word[0][26:24] = status_head.sync_miss;
       status_word[0][30:28] = status_head.reader_failed;
+      status_word[0][22]    = capture_note_head.done;
+      status_word[0][23]    = capture_note_head.error;
+      status_word[0][27]    = capture_note_head.overrun;
       status_word[1][15:0]  = status_head.end_step;
       status_word[1][27:16] = status_head.sync_offset;
       status_word[2][15:0]  = status_head.erased_steps;
@@ -195,6 +219,7 @@ module sbr_regs
       status_word[4][15:0]  = status_head.mse[0];
       status_word[4][31:16] = status_head.mse[1];
       status_word[5][15:0]  = status_head.mse[2];
+      status_word[5][23:16] = capture_note_head.errors;
     end
   end
 
@@ -220,6 +245,26 @@ module sbr_regs
         REG_CAPTURE_ADDR_HI: read_data[AXI_ADDR_W-33:0] = capture_addr_r[AXI_ADDR_W-1:32];
         REG_CAPTURE_BEATS: read_data[15:0] = capture_beats_r;
         REG_READER_FAIL: read_data[NUM_READERS-1:0] = i_reader_failed;
+        REG_CAPTURE_CFG: begin
+          read_data[1:0]   = capture_cfg_r.source;
+          read_data[5:4]   = capture_cfg_r.track;
+          read_data[31:16] = capture_cfg_r.start;
+        end
+        REG_CAPTURE_STATUS: begin
+          read_data[0]     = i_capture_status.busy;
+          read_data[1]     = i_capture_status.done;
+          read_data[2]     = i_capture_status.overrun;
+          read_data[3]     = i_capture_status.aborted;
+          read_data[4]     = i_capture_status.valid;
+          read_data[15:8]  = i_capture_status.errors;
+          read_data[23:16] = i_capture_status.tag;
+          read_data[25:24] = i_capture_status.epoch;
+          decode_error     = i_pwrite;
+        end
+        REG_CAPTURE_WRITTEN: begin
+          read_data[15:0] = i_capture_status.beats;
+          decode_error    = i_pwrite;
+        end
         REG_BLOCK_STATUS: begin
           read_data[0]    = reset_busy;
           read_data[3:2]  = epoch_r;
@@ -294,6 +339,7 @@ module sbr_regs
       nbr_outstanding_r   <= 4'd4;
       capture_addr_r      <= '0;
       capture_beats_r     <= '0;
+      capture_cfg_r       <= '0;
       irq_enable_r        <= '0;
       cmd_word_r          <= '0;
       reader_fail_clear_r <= '0;
@@ -318,6 +364,14 @@ module sbr_regs
       if (reg_write(REG_CAPTURE_BEATS)) begin
         if (i_pstrb[0]) capture_beats_r[7:0] <= i_pwdata[7:0];
         if (i_pstrb[1]) capture_beats_r[15:8] <= i_pwdata[15:8];
+      end
+      if (reg_write(REG_CAPTURE_CFG)) begin
+        if (i_pstrb[0]) begin
+          capture_cfg_r.source <= capture_source_e'(i_pwdata[1:0]);
+          capture_cfg_r.track  <= i_pwdata[5:4];
+        end
+        if (i_pstrb[2]) capture_cfg_r.start[7:0] <= i_pwdata[23:16];
+        if (i_pstrb[3]) capture_cfg_r.start[15:8] <= i_pwdata[31:24];
       end
       if (reg_write(REG_IRQ_ENABLE)) begin
         irq_enable_r <= (irq_enable_r & ~write_mask[NUM_IRQ-1:0])
@@ -387,6 +441,40 @@ module sbr_regs
       .o_empty(status_empty),
       .o_level(status_level)
   );
+
+  // Capture notes, one per status record. A record gets the state of the
+  // latest capture when its tag and epoch match, as it stands at the push.
+  always_comb begin
+    capture_note = '0;
+    if (i_capture_status.valid && i_capture_status.tag == i_status.tag &&
+        i_capture_status.epoch == i_status.epoch) begin
+      capture_note.done    = i_capture_status.done;
+      capture_note.error   = i_capture_status.errors != '0;
+      capture_note.overrun = i_capture_status.overrun;
+      capture_note.errors  = i_capture_status.errors;
+    end
+  end
+
+  sbr_fifo #(
+      .WIDTH($bits(capture_note_t)),
+      .DEPTH(STATUS_DEPTH)
+  ) u_capture_notes (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(o_clear),
+      .i_push (status_push),
+      .i_wdata(capture_note),
+      .i_pop  (status_pop),
+      .o_rdata(capture_note_head),
+      .o_full (unused_note_full),
+      .o_empty(unused_note_empty),
+      .o_level(unused_note_level)
+  );
+
+  assign o_capture_cfg = capture_cfg_r;
+
+  logic unused_notes;
+  assign unused_notes = ^{unused_note_full, unused_note_empty, unused_note_level};
 
   // Retry
   always_ff @(posedge i_clk) begin
@@ -552,6 +640,9 @@ module sbr_regs
                    o_retry_valid && !i_retry_ready |=> o_retry_valid && $stable(
       o_retry
   ));
+
+  a_notes_follow_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unused_note_level == status_level);
 
   a_clear_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |=> !o_clear);

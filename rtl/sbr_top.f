@@ -1,4 +1,5 @@
 rtl/sbr_pkg.sv
+rtl/sbr_capture_pkg.sv
 rtl/sbr_bmu_pkg.sv
 rtl/sbr_equalizer_pkg.sv
 rtl/sbr_llr_pkg.sv
@@ -11,6 +12,9 @@ rtl/sbr_bmu_fetch.sv
 rtl/sbr_bmu_lane.sv
 rtl/sbr_bmu_metric.sv
 rtl/sbr_bmu_weight.sv
+rtl/sbr_capture.sv
+rtl/sbr_capture_fifo.sv
+rtl/sbr_capture_write.sv
 rtl/sbr_defect.sv
 rtl/sbr_defect_reader.sv
 rtl/sbr_defect_span.sv

@@ -1,6 +1,7 @@
 // Saraburi-TDMR top level, instances and wiring only
 module sbr_top
   import sbr_pkg::*;
+  import sbr_capture_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -79,19 +80,21 @@ module sbr_top
 );
 
   // Control, drain and events
-  ctrl_t                  ctrl;
-  logic                   drain;
-  logic                   clear;
-  logic  [ NUM_DRAIN-1:0] drained;
-  logic  [NUM_EVENTS-1:0] events;
-  logic                   ev_cmd_empty;
-  logic                   ev_sync_fail;
-  logic                   ev_abort;
-  logic                   ev_overflow;
-  logic                   ev_nbr_error;
-  logic                   ev_apr_discard;
-  logic                   ev_retry_reject;
-  logic                   ev_reader_fail;
+  ctrl_t                            ctrl;
+  logic                             drain;
+  logic                             clear;
+  logic            [ NUM_DRAIN-1:0] drained;
+  logic            [NUM_EVENTS-1:0] events;
+  logic                             ev_cmd_empty;
+  logic                             ev_sync_fail;
+  logic                             ev_abort;
+  logic                             ev_overflow;
+  logic                             ev_nbr_error;
+  logic                             ev_apr_discard;
+  logic                             ev_retry_reject;
+  logic                             ev_reader_fail;
+  capture_cfg_t                     capture_cfg;
+  capture_status_t                  capture_status;
 
   assign events[EV_CMD_EMPTY]    = ev_cmd_empty;
   assign events[EV_SYNC_FAIL]    = ev_sync_fail;
@@ -234,6 +237,8 @@ module sbr_top
       .o_drain          (drain),
       .i_drained        (drained),
       .o_clear          (clear),
+      .o_capture_cfg    (capture_cfg),
+      .i_capture_status (capture_status),
       .i_slot_free_valid(slot_free_valid),
       .i_slot_free      (slot_free),
       .o_slot_take      (slot_take),
@@ -581,6 +586,12 @@ module sbr_top
       .i_stream_step       (stream_step),
       .o_stream_bits       (stream_bits),
       .o_ev_nbr_error      (ev_nbr_error),
+      .i_capture_cfg       (capture_cfg),
+      .o_capture_status    (capture_status),
+      .i_seq               (seq),
+      .i_adc_sample        (i_adc_sample),
+      .i_fe_sample         (fe_sample),
+      .i_eq_sample         (eq_sample),
       .o_axi_awid          (o_axi_awid),
       .o_axi_awaddr        (o_axi_awaddr),
       .o_axi_awlen         (o_axi_awlen),

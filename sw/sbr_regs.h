@@ -15,6 +15,9 @@
 #define SBR_IRQ_STATUS      0x0020u
 #define SBR_IRQ_ENABLE      0x0024u
 #define SBR_IRQ_CLEAR       0x0028u
+#define SBR_CAPTURE_CFG     0x0030u
+#define SBR_CAPTURE_STATUS  0x0034u
+#define SBR_CAPTURE_WRITTEN 0x0038u
 #define SBR_CMD_WORD(n)     (0x0040u + 4u * (n))
 #define SBR_CMD_PUSH        0x0050u
 #define SBR_CMD_DROPPED     0x0054u
@@ -45,6 +48,25 @@
 #define SBR_AXI_CFG_CACHE(v)       SBR_FIELD(v, 0, 4)
 #define SBR_AXI_CFG_PROT(v)        SBR_FIELD(v, 4, 3)
 #define SBR_AXI_CFG_OUTSTANDING(v) SBR_FIELD(v, 8, 4)
+
+/* CAPTURE_CFG, start is a signed step relative to data bit 0 */
+#define SBR_CAPTURE_SRC_ADC 0u
+#define SBR_CAPTURE_SRC_FE  1u
+#define SBR_CAPTURE_SRC_EQ  2u
+#define SBR_CAPTURE_CFG_SOURCE(v) SBR_FIELD(v, 0, 2)
+#define SBR_CAPTURE_CFG_TRACK(v)  SBR_FIELD(v, 4, 2)
+#define SBR_CAPTURE_CFG_START(v)  SBR_FIELD((uint32_t)(int32_t)(v), 16, 16)
+
+/* CAPTURE_STATUS and CAPTURE_WRITTEN */
+#define SBR_CAPTURE_STATUS_BUSY      (1u << 0)
+#define SBR_CAPTURE_STATUS_DONE      (1u << 1)
+#define SBR_CAPTURE_STATUS_OVERRUN   (1u << 2)
+#define SBR_CAPTURE_STATUS_ABORTED   (1u << 3)
+#define SBR_CAPTURE_STATUS_VALID     (1u << 4)
+#define SBR_CAPTURE_STATUS_ERRORS(r) SBR_GET(r, 8, 8)
+#define SBR_CAPTURE_STATUS_TAG(r)    SBR_GET(r, 16, 8)
+#define SBR_CAPTURE_STATUS_EPOCH(r)  SBR_GET(r, 24, 2)
+#define SBR_CAPTURE_WRITTEN_BEATS(r) SBR_GET(r, 0, 16)
 
 /* BLOCK_STATUS */
 #define SBR_BLOCK_STATUS_BUSY          (1u << 0)
@@ -108,6 +130,9 @@
 #define SBR_ST0_ABORT_OVERFLOW     (1u << 19)
 #define SBR_ST0_ABORT_READ_GATE    (1u << 20)
 #define SBR_ST0_NBR_IN_TIME        (1u << 21)
+#define SBR_ST0_CAPTURE_DONE       (1u << 22)
+#define SBR_ST0_CAPTURE_ERROR      (1u << 23)
+#define SBR_ST0_CAPTURE_OVERRUN    (1u << 27)
 #define SBR_ST0_SYNC_MISS(r)       SBR_GET(r, 24, 3)
 #define SBR_ST0_READER_FAILED(r)   SBR_GET(r, 28, 3)
 
@@ -121,6 +146,7 @@
 #define SBR_ST4_MSE0(r)           SBR_GET(r, 0, 16)
 #define SBR_ST4_MSE1(r)           SBR_GET(r, 16, 16)
 #define SBR_ST5_MSE2(r)           SBR_GET(r, 0, 16)
+#define SBR_ST5_CAPTURE_ERRORS(r) SBR_GET(r, 16, 8)
 
 /* Zone table words */
 #define SBR_ZW_PREAMBLE     0u

@@ -19,6 +19,7 @@ module tb_apb_host
 
   // Idle cycles between transfers, 0 for back-to-back setup phases
   int gap = 0;
+  int transfers = 0;
 
   initial begin
     o_paddr   = '0;
@@ -39,7 +40,9 @@ module tb_apb_host
                          output bit timeout);
     int waited = 0;
     bit done = 1'b0;
+    int ending;
 
+    transfers++;
     o_psel    <= 1'b1;
     o_penable <= 1'b0;
     o_paddr   <= addr;
@@ -67,11 +70,24 @@ module tb_apb_host
       @(posedge i_clk);
     end
 
-    o_psel    <= 1'b0;
+    // Idle values wait for the falling edge and are skipped if the next
+    // transfer has started. Driving PSEL low here loses to the next setup
+    // phase's PSEL in the same time step in the top-level build.
     o_penable <= 1'b0;
-    o_pwrite  <= 1'b0;
-    o_pstrb   <= '0;
+    ending = transfers;
+    fork
+      idle_after(ending);
+    join_none
     repeat (gap) @(posedge i_clk);
+  endtask
+
+  task automatic idle_after(int transfer);
+    @(negedge i_clk);
+    if (transfers == transfer) begin
+      o_psel   <= 1'b0;
+      o_pwrite <= 1'b0;
+      o_pstrb  <= '0;
+    end
   endtask
 
   // Drop an access without completing it, for a reset in mid-transfer

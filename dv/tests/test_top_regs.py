@@ -22,6 +22,9 @@ BLOCK_STATUS = 0x0018
 IRQ_STATUS = 0x0020
 IRQ_ENABLE = 0x0024
 IRQ_CLEAR = 0x0028
+CAPTURE_CFG = 0x0030
+CAPTURE_STATUS = 0x0034
+CAPTURE_WRITTEN = 0x0038
 CMD_WORD = [0x0040, 0x0044, 0x0048, 0x004C]
 CMD_PUSH = 0x0050
 CMD_DROPPED = 0x0054
@@ -38,12 +41,13 @@ RW = {
     CAPTURE_ADDR_HI: (0x0, 0xFF),
     CAPTURE_BEATS: (0x0, 0xFFFF),
     IRQ_ENABLE: (0x0, 0x3FF),
+    CAPTURE_CFG: (0x0, 0xFFFF0033),
 }
 CMD_MASK = [0x0F7337FF, 0xFFFF, 0xFFFFFFFF, 0xFF]
-READ_ONLY = [BLOCK_STATUS, IRQ_STATUS] + STATUS_WORD
+READ_ONLY = [BLOCK_STATUS, IRQ_STATUS, CAPTURE_STATUS, CAPTURE_WRITTEN] + STATUS_WORD
 WRITE_ONLY = [IRQ_CLEAR, CMD_PUSH, RETRY, STATUS_POP]
 COUNTERS = ERR_COUNT + [CMD_DROPPED]
-UNMAPPED = [0x001C, 0x002C, 0x0030, 0x003C, 0x0058, 0x005C, 0x0064, 0x007C, 0x009C, 0x00BC,
+UNMAPPED = [0x001C, 0x002C, 0x003C, 0x0058, 0x005C, 0x0064, 0x007C, 0x009C, 0x00BC,
             0x00E0, 0x0100, 0x1000, 0x1FFC, 0x4000, 0x8000, 0xFFFC]
 
 EPOCH_SHIFT = 2
@@ -179,9 +183,6 @@ def test_top_regs_pslverr():
     tb_run.run(s, "regs_pslverr")
 
 
-@pytest.mark.xfail(
-    reason="known issue: back-to-back APB transfers with PSEL held high get no PREADY",
-    run=True, strict=False)
 @needs_units
 def test_top_regs_back_to_back():
     # Setup phase straight after an access phase, PSEL held high

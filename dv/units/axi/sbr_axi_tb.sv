@@ -1,6 +1,7 @@
 // Unit testbench of sbr_axi: AXI memory, lane requesters, stream checker and scoreboard
 module sbr_axi_tb
   import sbr_pkg::*;
+  import sbr_capture_pkg::*;
 ;
 
   localparam int MAX_BURSTS = 64;
@@ -52,6 +53,7 @@ module sbr_axi_tb
   logic [STEP_W-1:0] stream_step = '0;
   logic [LANES-1:0] stream_bits;
   logic ev_nbr_error;
+  capture_status_t capture_status;
   logic [AXI_ID_W-1:0] awid;
   logic [AXI_ADDR_W-1:0] awaddr;
   logic [7:0] awlen;
@@ -111,6 +113,12 @@ module sbr_axi_tb
       .i_stream_step       (stream_step),
       .o_stream_bits       (stream_bits),
       .o_ev_nbr_error      (ev_nbr_error),
+      .i_capture_cfg       ('0),
+      .o_capture_status    (capture_status),
+      .i_seq               ('0),
+      .i_adc_sample        ('0),
+      .i_fe_sample         ('0),
+      .i_eq_sample         ('0),
       .o_axi_awid          (awid),
       .o_axi_awaddr        (awaddr),
       .o_axi_awlen         (awlen),
@@ -282,11 +290,11 @@ module sbr_axi_tb
     end
   end
 
-  // Outputs held idle
+  // Without a sync pulse no capture is armed, so the write channels stay idle
   logic live = 1'b0;
   always @(posedge clk) begin
     live <= rst_n;
-    if (live && (awvalid || wvalid || !bready)) fail("write channels not idle");
+    if (live && (awvalid || wvalid || !bready || capture_status.valid)) fail("write channels not idle");
   end
 
   // Lane requesters

@@ -1,6 +1,7 @@
 // Unit testbench of sbr_regs: APB rules, queues, preparer, counters, interrupts and soft reset
 module sbr_regs_tb
   import sbr_pkg::*;
+  import sbr_capture_pkg::*;
 ;
 
   localparam int ZONE_USED = 160;
@@ -16,6 +17,9 @@ module sbr_regs_tb
   localparam logic [15:0] IRQ_STATUS = 16'h0020;
   localparam logic [15:0] IRQ_ENABLE = 16'h0024;
   localparam logic [15:0] IRQ_CLEAR = 16'h0028;
+  localparam logic [15:0] CAPTURE_CFG = 16'h0030;
+  localparam logic [15:0] CAPTURE_STATUS = 16'h0034;
+  localparam logic [15:0] CAPTURE_WRITTEN = 16'h0038;
   localparam logic [15:0] CMD_WORD0 = 16'h0040;
   localparam logic [15:0] CMD_PUSH = 16'h0050;
   localparam logic [15:0] CMD_DROPPED = 16'h0054;
@@ -67,6 +71,8 @@ module sbr_regs_tb
   logic [NUM_EVENTS-1:0] events = '0;
   logic [NUM_READERS-1:0] reader_failed = '0;
   logic irq;
+  capture_cfg_t capture_cfg;
+  capture_status_t capture_status = '0;
 
   sbr_regs u_dut (
       .i_clk            (clk),
@@ -85,6 +91,8 @@ module sbr_regs_tb
       .o_drain          (drain),
       .i_drained        (drained),
       .o_clear          (clear),
+      .o_capture_cfg    (capture_cfg),
+      .i_capture_status (capture_status),
       .i_slot_free_valid(slot_free_valid),
       .i_slot_free      (slot_free),
       .o_slot_take      (slot_take),
@@ -176,6 +184,47 @@ module sbr_regs_tb
     access (1'b0, addr, '0, '0, data, error);
   endtask
 
+  // Transfers back to back, PSEL held high from one access phase into the
+  // next setup phase. Each transfer takes exactly three cycles.
+  task automatic check_back_to_back();
+    logic [15:0] addrs [5] = '{CAPTURE_BEATS, CAPTURE_ADDR_LO, CAPTURE_CFG, IRQ_ENABLE, 16'h001C};
+    logic [31:0] masks [5] = '{32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_0033, 32'h0000_03FF, 32'h0};
+    logic [31:0] values[5];
+    for (int i = 0; i < 5; i++) values[i] = $urandom;
+    psel = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 5; i++) begin
+        bit write;
+        write   = round == 0;
+        penable = 1'b0;
+        paddr   = addrs[i];
+        pwrite  = write;
+        pwdata  = write ? values[i] : '0;
+        pstrb   = write ? 4'hF : 4'h0;
+        step();
+        if (pready) fail($sformatf("back to back %h: PREADY in the setup phase", addrs[i]));
+        penable = 1'b1;
+        step();
+        if (!pready) fail($sformatf("back to back %h: no PREADY with one wait state", addrs[i]));
+        if (pslverr != (i == 4)) fail($sformatf("back to back %h: PSLVERR %0d", addrs[i], pslverr));
+        if (!write && prdata != (values[i] & masks[i])) begin
+          fail($sformatf(
+               "back to back %h: read %h, expected %h", addrs[i], prdata, values[i] & masks[i]));
+        end
+        step();
+        if (pready) fail($sformatf("back to back %h: PREADY after the transfer", addrs[i]));
+      end
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pstrb   = '0;
+    write(IRQ_ENABLE, 0);
+    write(CAPTURE_CFG, 0);
+    write(CAPTURE_BEATS, 0);
+    write(CAPTURE_ADDR_LO, 0);
+  endtask
+
   // Reset values, read and write masks, strobes and errors
   task automatic check_registers();
     expect_read(CTRL, 0);
@@ -208,6 +257,38 @@ module sbr_regs_tb
     expect_read(CMD_WORD0 + 4, 32'h0000_FFFF);
     write(CMD_WORD0 + 12, 32'hFFFF_FFFF);
     expect_read(CMD_WORD0 + 12, 32'h0000_00FF);
+
+    // Capture set-up and status
+    expect_read(CAPTURE_CFG, 0);
+    write(CAPTURE_CFG, 32'hFFFF_FFFF);
+    expect_read(CAPTURE_CFG, 32'hFFFF_0033);
+    write(CAPTURE_CFG, 32'h1234_5678, 4'b1001);
+    expect_read(CAPTURE_CFG, 32'h12FF_0030);
+    if (capture_cfg.source != CAPTURE_ADC || capture_cfg.track != 2'd3
+        || capture_cfg.start != 16'h12FF) begin
+      fail("capture_cfg_t fields");
+    end
+    write(CAPTURE_CFG, 32'hFF9C_0022);
+    if (capture_cfg.source != CAPTURE_EQ || capture_cfg.track != 2'd2
+        || capture_cfg.start != 16'hFF9C) begin
+      fail("capture_cfg_t fields");
+    end
+    capture_status.busy    = 1'b1;
+    capture_status.overrun = 1'b1;
+    capture_status.valid   = 1'b1;
+    capture_status.errors  = 8'hC3;
+    capture_status.tag     = 8'h9A;
+    capture_status.epoch   = 2'd2;
+    capture_status.beats   = 16'hBEEF;
+    expect_read(CAPTURE_STATUS, 32'h029A_C315);
+    expect_read(CAPTURE_WRITTEN, 32'h0000_BEEF);
+    capture_status         = '0;
+    capture_status.done    = 1'b1;
+    capture_status.aborted = 1'b1;
+    expect_read(CAPTURE_STATUS, 32'h0000_000A);
+    write(CAPTURE_STATUS, 1, 4'hF, 1'b1);
+    write(CAPTURE_WRITTEN, 1, 4'hF, 1'b1);
+    capture_status = '0;
 
     // Errors
     write(BLOCK_STATUS, 1, 4'hF, 1'b1);
@@ -428,9 +509,12 @@ module sbr_regs_tb
     status_valid = 1'b0;
   endtask
 
-  function automatic logic [31:0] status_word(input status_t record, input int index);
+  function automatic logic [31:0] status_word(input status_t record, input int index,
+                                              input capture_status_t capture);
     logic [31:0] word;
-    word = '0;
+    bit noted;
+    noted = capture.valid && capture.tag == record.tag && capture.epoch == record.epoch;
+    word  = '0;
     case (index)
       0: begin
         word[7:0] = record.tag;
@@ -447,32 +531,51 @@ module sbr_regs_tb
         };
         word[26:24] = record.sync_miss;
         word[30:28] = record.reader_failed;
+        word[22] = noted && capture.done;
+        word[23] = noted && capture.errors != 0;
+        word[27] = noted && capture.overrun;
       end
       1:       word = {4'b0, record.sync_offset, record.end_step};
       2:       word = {8'b0, record.defect_events, record.erased_steps};
       3:       word = {record.quality, record.nbr_error_bits};
       4:       word = {record.mse[1], record.mse[0]};
-      default: word = {16'b0, record.mse[2]};
+      default: word = {8'b0, noted ? capture.errors : 8'h00, record.mse[2]};
     endcase
     return word;
   endfunction
 
+  // Half of the records belong to the capture shown at their push, which
+  // changes after every record
   task automatic check_status();
     status_t records[$];
+    capture_status_t captures[$];
     for (int n = 0; n < STATUS_DEPTH; n++) begin
       status_t record;
+      capture_status_t capture;
       record      = {$urandom, $urandom, $urandom, $urandom, $urandom};
       record.pass = pass_e'($urandom_range(2));
+      capture     = capture_status_t'($bits(capture_status_t)'({$urandom, $urandom}));
+      if (n % 2 == 0) begin
+        capture.tag   = record.tag;
+        capture.epoch = record.epoch;
+      end else if (n % 4 == 1) begin
+        capture.tag = record.tag + 1'b1;
+      end
+      if (n % 4 == 0) capture.errors = '0;
       records.push_back(record);
+      captures.push_back(capture);
+      capture_status = capture;
       push_status(record);
+      capture_status = capture_status_t'($bits(capture_status_t)'({$urandom, $urandom}));
     end
+    capture_status = '0;
     step();
     if (status_ready) fail("status queue full but ready");
     expect_read(BLOCK_STATUS, 32'(STATUS_DEPTH) << 8, 32'hF00);
     expect_read(IRQ_STATUS, 1, 1);
     foreach (records[n]) begin
       for (int w = 0; w < 6; w++)
-      expect_read(STATUS_WORD0 + 16'(4 * w), status_word(records[n], w));
+      expect_read(STATUS_WORD0 + 16'(4 * w), status_word(records[n], w, captures[n]));
       write(STATUS_POP, 0);
     end
     expect_read(STATUS_WORD0, 0);
@@ -618,7 +721,16 @@ module sbr_regs_tb
     end
     rst_n = 1'b1;
 
+    if ($test$plusargs("back_to_back")) begin
+      check_back_to_back();
+      $display("TB INFO: back-to-back transfers only");
+      if (errors == 0) $display("TB PASS");
+      else $display("TB FAIL %0d errors", errors);
+      $finish;
+    end
+
     check_registers();
+    check_back_to_back();
     for (int zone = 0; zone < NUM_ZONES; zone++) fill_zone(zone);
     check_zone_strobes();
     check_commands();

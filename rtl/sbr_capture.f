@@ -1,0 +1,7 @@
+rtl/sbr_pkg.sv
+rtl/sbr_capture_pkg.sv
+rtl/sbr_fifo.sv
+rtl/sbr_ram_1r1w.sv
+rtl/sbr_capture_fifo.sv
+rtl/sbr_capture_write.sv
+rtl/sbr_capture.sv
