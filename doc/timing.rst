@@ -118,20 +118,31 @@ c + 29. We call D_LOOP = 23 the loop latency.
 Zero-phase start
 ----------------
 
-The start is triggered in a cycle where ``i_seq.preamble`` is high with
-``i_seq.active``, and ``preamble`` was low in the previous cycle. Any trigger,
-also one during tracking, restarts the sequence below.
+The start is triggered in a cycle y where ``i_seq.preamble`` is high with
+``i_seq.active``, and ``preamble`` was low in the previous cycle. This is
+cycle d + 4 for the preamble detected in eq word d (see :doc:`sync`). Any
+trigger, also one during tracking, restarts the sequence below.
 
-Measure. The loop holds while the valid front-end words presented in the
-trigger cycle and after it are taken, until eight have been. The preamble must
-last at least that long after the trigger. For each, the readers are
-summed per lane, y_l = x_0,l + x_1,l + x_2,l, and
+Measure. We measure the phase on the preamble the detector has already seen,
+not on words that come after the detection, so the jump lands as early as the
+sequencer allows. The measured words are the front-end words presented in
+cycles y − 25 to y − 18, which are eq words d − 7 to d, the last eight words
+of the run that set off the detection. For each front-end word the readers
+are summed per lane, y_l = x_0,l + x_1,l + x_2,l, and the word contributes
 
-  S = sum of (y_0 - y_2),  C = sum of (y_1 - y_3)
+  s = y_0 − y_2,  c = y_1 − y_3
 
-over the eight words (16-bit signed sums). A 2T pattern read back is close to a
-sinusoid of period four bits, so y_l = A sin(pi l / 2 + theta) and (C, S)
+A word with ``i_fe_valid`` low, or presented in or before the cycle of the
+last reset or clear, contributes zero. S and C are the sums of s and c over
+the eight measured words, wrapped to 16 bits. A 2T pattern read back is close
+to a sinusoid of period four bits, so y_l = A sin(pi l / 2 + theta) and (C, S)
 points at theta.
+
+The hardware keeps a sliding eight-word sum and runs the fold and the CORDIC
+below in every cycle, with the result delayed so that the jump for words
+y − 25 to y − 18 is ready in cycle y. About 700 flops hold the word history,
+the pipeline and the delay. The unit needs no sector state for this, and
+nothing is measured after the trigger.
 
 Fold. A multiple of 90 degrees is removed to bring (C, S) into the first
 quadrant, which does not change theta modulo 90 degrees:
@@ -140,33 +151,88 @@ quadrant, which does not change theta modulo 90 degrees:
 Case                       (x, y)
 =========================  ==========
 C > 0 and S >= 0           (C, S)
-C <= 0 and S > 0           (S, -C)
-C < 0 and S <= 0           (-C, -S)
-C >= 0 and S < 0           (-S, C)
+C <= 0 and S > 0           (S, −C)
+C < 0 and S <= 0           (−C, −S)
+C >= 0 and S < 0           (−S, C)
 C = 0 and S = 0            (0, 0)
 =========================  ==========
 
-Angle. Eight CORDIC vectoring steps, k = 0 to 7, one a cycle, on 18-bit x and y
+Angle. Eight CORDIC vectoring steps, k = 0 to 7, on 18-bit x and y (wrapping)
 with the angle Z (starting at 0) in units of 1/4096 turn:
 
-  if y >= 0:  x, y, Z = x + (y >> k), y - (x >> k), Z + T_k
+  if y >= 0:  x, y, Z = x + (y >> k), y − (x >> k), Z + T_k
 
-  else:       x, y, Z = x - (y >> k), y + (x >> k), Z - T_k
+  else:       x, y, Z = x − (y >> k), y + (x >> k), Z − T_k
 
 with T = 512, 302, 160, 81, 41, 20, 10, 5 and both new values computed from the
 old ones. Then theta = (Z + 8) >> 4 in units of 1/256 turn, where 64 units are
 90 degrees and also one bit of sampling position.
 
 Jump. We aim at the sampling phase of the 2T pattern in which the four samples
-are (+v, +v, -v, -v) in some rotation, which is theta = 32 modulo 64. The jump
-D is 32 - theta taken modulo 64 into -32 to 31, and the phase accumulator takes
-PA + (D << 6) modulo 2^12. For example, theta = 20 (28 degrees) gives D = 12, so
-the sampling moves 12/64 bit later. If the eighth word is taken in cycle m, the
-new phase code is on ``o_afe_phase`` in cycle m + 12.
+are (+v, +v, −v, −v) in some rotation, which is theta = 32 modulo 64. The jump
+D is 32 − theta taken modulo 64 into −32 to 31, and the phase accumulator takes
+PA + (D << 6) modulo 2^12 at the end of cycle y, so the new phase code is on
+``o_afe_phase`` in cycle y + 1. For example, theta = 20 (28 degrees) gives
+D = 12, so the sampling moves 12/64 bit later. When an update of the tracking
+loop is due at the end of the same cycle (a trigger during tracking), PA takes
+both steps.
 
-Settle. Tracking starts in cycle m + 12 + D_LOOP, so the first equalized word
-that updates the loop was sampled with the new code. The frequency accumulator
-is never changed by the start.
+Settle. Tracking starts in cycle y + 1 + D_LOOP = y + 24, so the first
+equalized word that updates the loop was sampled with the new code. The
+frequency accumulator is never changed by the start.
+
+Preamble length
+---------------
+
+The block needs a preamble of at least 160 bits (``preamble_len`` >= 160).
+The budget below is for a clean preamble, counted in bits from its first bit,
+which the read gate marks (eq word x holds bits 0 to 3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Preamble bit
+   * - First step the preamble detector checks (lane 0 of eq word x + 2)
+     - 8
+   * - Last of the 32 checked steps of the earliest detection (eq word
+       d = x + 9)
+     - 39
+   * - First word the AGC and DC loops update on (``seq.active`` rises in
+       cycle x + 4)
+     - 76
+   * - First sample taken with the new phase code, 4 (d − x + 28)
+     - 148
+   * - First bit of the mark with the minimum preamble
+     - 160
+
+The 12 bits between the jump and the mark allow the detection to come up to
+three words late, which is what slicer errors in the preamble cost. At
+±300 ppm the sampling drifts by less than 0.05 bit between the measured words
+and the jump, so the frequency offset does not add to the budget. The AGC
+acquires from bit 76 with the faster shift and has 84 bits before the mark.
+
+The first sector after a reset or a datapath clear is the exception. Its FIR
+has no coefficients until the sector loads its seeds in cycle x + 4, so its
+sliced bits mean nothing before eq word x + 18, the earliest detection is eq
+word x + 25, and the jump lands at bit 212. With a 160-bit preamble such a
+sector reads its mark with the phase it had before the jump, which is only
+safe when that phase is already close.
+
+Sector spacing
+--------------
+
+The sample path needs no gap of its own between sectors beyond what the sync
+unit needs to see a new read-gate rise. Read gate must stay high through the
+ADC word that holds the 32nd postamble bit and must then be low for at least
+one ADC word before the next preamble starts. The loops keep their state
+across the gap and the zero-phase start measures only words of the new
+preamble, so a longer gap changes nothing. The command queue sets the real
+limit: the next command is prepared only after the sequencer has popped the
+current one and then takes 160 cycles to load its zone, so two read-gate
+rises must be roughly 165 cycles (660 bits) apart, plus the time the AXI
+manager takes to accept the neighbor fetch (see :doc:`interface`).
 
 Hold and idle
 -------------
@@ -205,6 +271,7 @@ Assertions
 
 The loop checks that a single proportional step stays inside plus or minus 1023,
 that the phase code moves outside tracking only by the zero-phase jump, that the
-frequency code moves only while tracking, that the fold lands in the first
-quadrant, that the settle counter stays in range, and that ``o_lock_lost`` is
+frequency code moves only while tracking, that the sliding sums of the
+zero-phase start equal the sums of their eight words, that the fold lands in
+the first quadrant, that the settle counter stays in range, and that ``o_lock_lost`` is
 only high while tracking.

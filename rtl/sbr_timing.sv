@@ -53,7 +53,6 @@ module sbr_timing
 
   typedef enum logic [1:0] {
     LOOP_IDLE,
-    LOOP_START,
     LOOP_SETTLE,
     LOOP_TRACK
   } loop_state_e;
@@ -79,8 +78,6 @@ module sbr_timing
   loop_state_e                state_r;
   logic                       preamble_prev_r;
   logic                       trigger;
-  logic                       zps_busy;
-  logic                       jump_valid;
   logic        [ PHASE_W-1:0] jump;
   logic        [SETTLE_W-1:0] settle_r;
   logic                       tracking;
@@ -89,16 +86,12 @@ module sbr_timing
   assign tracking = state_r == LOOP_TRACK;
 
   sbr_timing_zps u_zps (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (i_clear),
-      .i_trigger   (trigger),
-      .i_abort     (!i_seq.active),
-      .i_fe_sample (i_fe_sample),
-      .i_fe_valid  (i_fe_valid),
-      .o_busy      (zps_busy),
-      .o_jump_valid(jump_valid),
-      .o_jump      (jump)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_fe_sample(i_fe_sample),
+      .i_fe_valid (i_fe_valid),
+      .o_jump     (jump)
   );
 
   always_ff @(posedge i_clk) begin
@@ -111,25 +104,14 @@ module sbr_timing
       if (!i_seq.active) begin
         state_r <= LOOP_IDLE;
       end else if (trigger) begin
-        state_r <= LOOP_START;
-      end else begin
-        case (state_r)
-          LOOP_START: begin
-            if (jump_valid) begin
-              state_r  <= LOOP_SETTLE;
-              settle_r <= SETTLE_START;
-            end
-          end
-          LOOP_SETTLE: begin
-            if (settle_r == '0) begin
-              state_r <= LOOP_TRACK;
-            end else begin
-              settle_r <= settle_r - 1'b1;
-            end
-          end
-          LOOP_IDLE, LOOP_TRACK: ;
-          default:               ;
-        endcase
+        state_r  <= LOOP_SETTLE;
+        settle_r <= SETTLE_START;
+      end else if (state_r == LOOP_SETTLE) begin
+        if (settle_r == '0) begin
+          state_r <= LOOP_TRACK;
+        end else begin
+          settle_r <= settle_r - 1'b1;
+        end
       end
     end
   end
@@ -255,25 +237,32 @@ module sbr_timing
 
   // Accumulators
   logic        [    PA_W-1:0] phase_acc_r;
+  logic        [    PA_W-1:0] jump_step;
+  logic        [    PA_W-1:0] track_step;
+  logic                       track_update;
   logic signed [    FA_W-1:0] freq_acc_r;
   logic signed [INTEGRAL_W:0] freq_sum;
 
-  assign freq_sum = (INTEGRAL_W + 1)'(freq_acc_r) + (INTEGRAL_W + 1)'(integral_r);
+  // A trigger while tracking keeps the update that is due in the same cycle.
+  assign track_update = update_r[5] && tracking;
+  assign jump_step    = trigger ? {jump, {PHASE_FRAC{1'b0}}} : '0;
+  assign track_step   = track_update ? $unsigned(step_r) : '0;
+  assign freq_sum     = (INTEGRAL_W + 1)'(freq_acc_r) + (INTEGRAL_W + 1)'(integral_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       phase_acc_r <= '0;
       freq_acc_r  <= '0;
-    end else if (jump_valid && state_r == LOOP_START && i_seq.active && !trigger) begin
-      phase_acc_r <= phase_acc_r + {jump, {PHASE_FRAC{1'b0}}};
-    end else if (update_r[5] && tracking) begin
-      phase_acc_r <= phase_acc_r + $unsigned(step_r);
-      if (freq_sum > (INTEGRAL_W + 1)'(FA_MAX)) begin
-        freq_acc_r <= FA_MAX;
-      end else if (freq_sum < (INTEGRAL_W + 1)'(FA_MIN)) begin
-        freq_acc_r <= FA_MIN;
-      end else begin
-        freq_acc_r <= FA_W'(freq_sum);
+    end else begin
+      phase_acc_r <= phase_acc_r + jump_step + track_step;
+      if (track_update) begin
+        if (freq_sum > (INTEGRAL_W + 1)'(FA_MAX)) begin
+          freq_acc_r <= FA_MAX;
+        end else if (freq_sum < (INTEGRAL_W + 1)'(FA_MIN)) begin
+          freq_acc_r <= FA_MIN;
+        end else begin
+          freq_acc_r <= FA_W'(freq_sum);
+        end
       end
     end
   end
@@ -337,7 +326,7 @@ module sbr_timing
 
   a_no_update_unless_tracking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (state_r != LOOP_TRACK && !jump_valid) |=> $stable(
+      (!tracking && !trigger) |=> $stable(
       phase_acc_r
   ));
 
@@ -352,9 +341,6 @@ module sbr_timing
   a_settle_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) settle_r <= SETTLE_START);
 
-  a_busy_when_starting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (state_r == LOOP_START && !jump_valid) |-> zps_busy);
 `endif
 
 

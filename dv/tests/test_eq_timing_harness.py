@@ -232,16 +232,23 @@ def test_timing_zero_phase_start(timing_binary, tmp_path, theta_deg):
     """A clean 2T preamble at angle theta: one jump to 45 degrees modulo 90."""
     amplitude = 100
     lines = ["gains 3 6 4000 0"]
-    trigger = 10
-    for cycle in range(80):
-        fe = [[round(amplitude * math.sin(math.pi * lane / 2 + math.radians(theta_deg)))
-               for lane in range(LANES)] for _ in range(READERS)]
+
+    # The trigger measures the words of cycles trigger - 25 to trigger - 18,
+    # so the wave runs only there and the other words are large and random
+    trigger = 40
+    rng = random.Random(int(theta_deg))
+    for cycle in range(100):
+        if trigger - 25 <= cycle <= trigger - 18:
+            fe = [[round(amplitude * math.sin(math.pi * lane / 2 + math.radians(theta_deg)))
+                   for lane in range(LANES)] for _ in range(READERS)]
+        else:
+            fe = [[rng.randint(-300, 300) for _ in range(LANES)] for _ in range(READERS)]
         lines.append(tm_cycle(fe, [0] * LANES, 0, rst_n=int(cycle >= 2),
                               active=int(cycle >= 5), preamble=int(cycle >= trigger),
                               eq_valid=0))
     rows = run(timing_binary, lines, tmp_path, f"zps{int(theta_deg)}", 6)
     phases = [row[1] for row in rows]
-    jump_cycle = trigger + 7 + 12
+    jump_cycle = trigger + 1
     assert all(p == 0 for p in phases[:jump_cycle])
     assert all(p == phases[jump_cycle] for p in phases[jump_cycle:])
     wanted = (45.0 - theta_deg) % 90.0

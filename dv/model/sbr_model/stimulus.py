@@ -456,6 +456,9 @@ def write_equalizer_stimulus(path, cycles, zones):
 
 # Timing loop stimulus (open loop: the harness feeds equalized words directly)
 
+PREAMBLE_LEAD = 26
+
+
 def timing_run(rng, sectors, own=(40, 8, -3, 2), gains=(3, 9, 600, 0), reset_cycles=4,
                clear_at=None, bias=0.0):
     """Cycle inputs of the timing harness.
@@ -485,12 +488,17 @@ def timing_run(rng, sectors, own=(40, 8, -3, 2), gains=(3, 9, 600, 0), reset_cyc
             add(fe=rng.integers(-40, 40, (3, 4)).tolist())
         phase = rng.uniform(0, 2 * np.pi)
         amplitude = rng.uniform(60, 140)
-        for index in range(sector["preamble_cycles"] + 5):
-            lanes = np.arange(4)
-            wave = amplitude * np.sin(np.pi * lanes / 2 + phase)
-            fe = np.rint(wave[None, :] * np.array([[0.4], [1.0], [0.4]])
-                         + rng.normal(0, 4, (3, 4))).astype(int).tolist()
-            add(active=1, preamble=int(index >= 5), fe=fe)
+        # The trigger in cycle y measures the words of cycles y - 25 to y - 18,
+        # so only those carry the 2T wave and a window off by a word shows
+        for index in range(sector["preamble_cycles"] + PREAMBLE_LEAD):
+            if 1 <= index <= 8:
+                lanes = np.arange(4)
+                wave = amplitude * np.sin(np.pi * lanes / 2 + phase)
+                fe = np.rint(wave[None, :] * np.array([[0.4], [1.0], [0.4]])
+                             + rng.normal(0, 4, (3, 4))).astype(int).tolist()
+            else:
+                fe = rng.integers(-150, 150, (3, 4)).tolist()
+            add(active=1, preamble=int(index >= PREAMBLE_LEAD), fe=fe)
         for index in range(sector["data_cycles"]):
             fields = {"active": 1, "fe": rng.integers(-150, 150, (3, 4)).tolist()}
             if any(first <= index <= last for first, last in sector.get("hold", ())):

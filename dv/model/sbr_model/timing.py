@@ -8,10 +8,12 @@ CORDIC_STEPS = (512, 302, 160, 81, 41, 20, 10, 5)
 EQ_DELAY = 14
 SERVO_DELAY = 21
 UPDATE_STAGE = 5
-JUMP_DELAY = 12
 LOCK_DELAY = 2
+# The trigger in cycle y measures the front-end words of cycles y - 25 to y - 18
+MEASURE_FIRST = 25
+MEASURE_WORDS = 8
 
-IDLE, MEASURE, SETTLE, TRACK = range(4)
+IDLE, SETTLE, TRACK = range(3)
 
 
 def rounded(value, shift):
@@ -58,6 +60,7 @@ class Timing:
 
     def __init__(self):
         self.history = deque(maxlen=SERVO_DELAY + 1)
+        self.preamble_terms = deque(maxlen=MEASURE_FIRST)
         self.reset()
 
     def reset(self):
@@ -70,13 +73,13 @@ class Timing:
         self.previous_u = None
         self.state = IDLE
         self.track_from = None
-        self.measured = []
         self.previous_preamble = False
         self.pending = []                    # (cycle, kind, value)
         self.lock_lost = False
         self.lock_at = None
         self.tracking = {}
         self.history.clear()
+        self.preamble_terms.clear()
 
     def _ideal(self, bits, own):
         """u for the newest bit of `bits` (oldest first, five bits)."""
@@ -120,20 +123,22 @@ class Timing:
             self.lock_lost = False
             self.lock_at = None
         if trigger:
-            self.state = MEASURE
-            self.measured = []
+            # Words older than the last reset or clear were never kept and count as zero
+            terms = [(0, 0)] * (MEASURE_FIRST - len(self.preamble_terms)) + list(
+                self.preamble_terms)
+            measured = terms[:MEASURE_WORDS]
+            s_sum = wrap(sum(s for s, _ in measured), 16)
+            c_sum = wrap(sum(c for _, c in measured), 16)
+            self.pending.append((cycle, "jump", jump(preamble_phase(c_sum, s_sum))))
+            self.state = SETTLE
+            self.track_from = cycle + 1 + D_LOOP
 
-        if self.state == MEASURE and inputs["fe_valid"]:
-            self.measured.append(inputs["fe"])
-            if len(self.measured) == 8:
-                sums = [sum(word[reader][lane] for word in [w for w in self.measured]
-                            for reader in range(3)) for lane in range(4)]
-                s_sum = wrap(sums[0] - sums[2], 16)
-                c_sum = wrap(sums[1] - sums[3], 16)
-                self.pending.append((cycle + JUMP_DELAY - 1, "jump",
-                                     jump(preamble_phase(c_sum, s_sum))))
-                self.state = SETTLE
-                self.track_from = cycle + JUMP_DELAY + D_LOOP
+        # This cycle's front-end word, oldest entry y - 25 at the next trigger
+        if inputs["fe_valid"]:
+            y = [sum(inputs["fe"][reader][lane] for reader in range(3)) for lane in range(4)]
+            self.preamble_terms.append((y[0] - y[2], y[1] - y[3]))
+        else:
+            self.preamble_terms.append((0, 0))
 
         # Detector on the equalized word
         if inputs["eq_valid"]:
