@@ -130,9 +130,8 @@ Arithmetic of one step
 
 Samples are ``EQ_W`` = 9 bits with ``EQ_FRAC`` = 5 (a level of 1.0 is 32
 LSBs), and taps are ``TAP_W`` = 8 bits with ``TAP_FRAC`` = 6 (1.0 is 64). We
-keep the whole distance calculation in tap units, 1/64, by doubling the
-sample. No rounding happens anywhere before the squaring, and the ideal
-values are exact. A bit ``b`` enters every sum as its written level
+keep the residuals and ideal values in tap units, 1/64, by doubling the
+sample, so both are exact until they are scaled. A bit ``b`` enters every sum as its written level
 ``x(b) = 2b - 1``, so a tap is added for a 1 and subtracted for a 0.
 
 The taps of track ``t`` are ``h[t][j] = target_own[t][j-1]`` for delays
@@ -181,7 +180,7 @@ on ``v = {b1[k], b1[k-1], b1[k-2], b0[k], b0[k-1], b0[k-2]}``:
 with ``h = h[track_low]``, ``h' = h[track_low + 1]`` and
 ``g' = g[track_low + 1]``, so 8 plus 64 values. Every ideal value fits 11
 bits signed. The lane never forms these sums per step. It multiplies them by
-the track's scale once per window and keeps the result in small tables, as
+the track's scale once per window and keeps the products in small tables, as
 described next.
 
 Scale
@@ -204,9 +203,9 @@ leading one of ``Vc`` and ``k = floor(n/2)`` (4 to 7). The index
    S = \lfloor (R(j) + 2^{k-3}) / 2^{k-2} \rfloor
 
 ``R`` is a constant table of 96 entries (5748 down to 2902). ``S / 256`` is
-close to ``sqrt(8192 / V)``, so a scaled difference squared and divided by
-256 gives ``32 e^2 / V`` for a residual error ``e`` in tap units, or 4 metric
-units per nat. For example ``V = 6000`` gives ``n = 12``, ``k = 6``,
+close to ``sqrt(8192 / V)``, so a difference scaled by ``S / 512``, squared
+and divided by 64 gives ``32 e^2 / V`` for a residual error ``e`` in tap
+units, or 4 metric units per nat. For example ``V = 6000`` gives ``n = 12``, ``k = 6``,
 ``j = 46``, ``R(46) = 4805`` and ``S = 300``. ``S`` is 1020 for ``V`` of 512
 or less and falls to 91 for ``V = 65535``. The floor at 512 (a noise standard
 deviation of 0.088 of a level) only compresses the metric scale of very clean
@@ -222,13 +221,13 @@ three taps ``(a0, a1, a2)`` and one scale. For ``i = {i2, i1, i0}``
 
    U(i) = a_0\,x(i_2) + a_1\,x(i_1) + a_2\,x(i_0)
 
-   T(i) = \lfloor U(i)\,S / 256 \rfloor \ \text{for}\ i_2 = 1, \qquad
+   T(i) = \lfloor U(i)\,S / 512 \rfloor \ \text{for}\ i_2 = 1, \qquad
    T(i) = -1 - T(i \oplus 7) \ \text{for}\ i_2 = 0
 
 An entry stands for ``T(i) + 1/2``, the middle of the LSB that the truncated
 product falls in. That makes the table odd-symmetric, so only the four
 entries with ``i2 = 1`` are stored and the others are their bitwise
-complements. Every entry fits 12 bits signed.
+complements. Every entry fits 11 bits signed.
 
 .. list-table:: Taps and scale of each table
    :header-rows: 1
@@ -248,17 +247,17 @@ complements. Every entry fits 12 bits signed.
      - ``(64, h1, h2)``, ``S_low``
 
 ``S_low`` is the scale of ``track_low`` and ``S_up`` that of the upper track.
-Up to the truncation, ``I_A(v) * S / 256`` is ``P(v_h) + Q(v_l) + 1`` and
-``I_B(u) * S_low / 256`` is ``L(u) + 1/2``, with the indices of the next
+Up to the truncation, ``I_A(v) * S / 512`` is ``P(v_h) + Q(v_l) + 1`` and
+``I_B(u) * S_low / 512`` is ``L(u) + 1/2``, with the indices of the next
 section, so the three tables hold every ideal value of the window.
 
 Distance
 ^^^^^^^^
 
-The residuals are scaled once per step, ``r0' = floor(r0 * S_low / 256)`` and
-``r1' = floor(r1 * S_up / 256)`` (13 bits signed), each standing for its
+The residuals are scaled once per step, ``r0' = floor(r0 * S_low / 512)`` and
+``r1' = floor(r1 * S_up / 512)`` (12 bits signed), each standing for its
 value plus one half like a table entry. With every term carrying its half,
-the scaled errors (in units of 1/16 of the square root of a metric unit) are
+the scaled errors (in units of 1/8 of the square root of a metric unit) are
 
 .. math::
 
@@ -273,14 +272,19 @@ table entry is
 
 .. math::
 
-   c = \min(\lfloor e^2 / 256 \rfloor, 255)
+   c = \min(\lfloor e^2 / 64 \rfloor, 255)
 
 The hardware gets there without fractions. For ``e_A`` it forms
 ``d = r' - P - Q - 1``, so that ``e_A = d + 1/2``. It takes ``m = d``, or
 ``m = -1 - d`` (the one's complement of ``d``) when ``d`` is negative, and
-computes ``floor(m (m + 1) / 256)``. For ``e_B`` it squares ``m = |e_B|``
-directly. In both cases ``m`` above 255 gives 255. For example ``d = 40``
-stands for 40.5 and gives ``floor(40 * 41 / 256) = 6``.
+computes ``floor(m (m + 1) / 64)``. For ``e_B`` it squares ``m = |e_B|``
+directly. In both cases ``m`` above 127 gives 255. For example ``d = 40``
+stands for 40.5 and gives ``floor(40 * 41 / 64) = 25``.
+
+The unit of ``e`` is 0.088 of the noise standard deviation, about one sample
+LSB at the noise of a BER near 1e-3. Counted as uniform rounding noise, the
+three truncations (``r'``, ``P`` and ``Q``) add about 0.2 percent to the noise
+power, or 0.01 dB.
 
 The channel term of a transition is ``min(c_A(v), C_MAX)`` in a one-track
 window and ``min(c_A(v) + c_B(u), C_MAX)`` in a two-track window. Because
@@ -337,7 +341,7 @@ are:
    * - Trellis
      - ``bm[s'][m]``
    * - one track
-     - ``c_A({s'[3:0], m[0]}) + cost_0(s'[3])``
+     - ``min(c_A({s'[3:0], m[0]}), C_MAX) + cost_0(s'[3])``
    * - two tracks
      - ``min(c_A({s'[3], s'[2], m[1], s'[1], s'[0], m[0]}) + c_B({s'[1], s'[0], m[0]}), C_MAX) + cost_0(s'[1]) + cost_1(s'[3])``
 
@@ -374,12 +378,14 @@ Pipeline
      - Differences from the context's tables, magnitudes and saturation, table
        writes of a build slot
    * - 4
-     - Squares, channel clip, two-track sum and clip, erasure
+     - Squares
    * - 5
+     - Channel clip, two-track sum and clip, erasure
+   * - 6
      - A-priori costs added, ``eng_in_t`` and ``side_t`` registered
 
 A step issued in stage 0 in cycle ``n`` reaches the engine port in cycle
-``n + 6``.
+``n + 7``.
 
 Setup
 ^^^^^
@@ -393,7 +399,31 @@ each of its own phase cycles. A build slot carries no step (``valid`` stays
 low). In stage 1 it forms ``U`` of two entries of one table, stage 2
 multiplies them on the residual multipliers by the table's scale, and stage 3
 writes the two entries. After the last build slot the context primes its
-neighbor or decision word, or runs, so its first step leaves stage 0 17 or 18
-cycles after issue, depending on the phase. The tables of the two contexts
-are separate, and a context's last table write lands before its first step
-reaches stage 3.
+neighbor or decision word, or runs. The first prime, or the first step of a
+window without ITI, is 17 or 18 cycles after issue, depending on the phase.
+The tables of the two contexts are separate, and a context's last table write
+lands before its first step reaches stage 3. ``i_clear`` drops the build slots
+in flight, and the next window builds its tables afresh.
+
+Synthesis
+---------
+
+One full-size lane was synthesized alone with
+``make synth-unit UNIT=sbr_bmu_lane FILELIST=rtl/sbr_bmu.f`` (OpenROAD flow,
+ASAP7, 533 MHz) and timed before placement, so the figures hold gate delays
+and ABC's buffering but no wires.
+
+=================  ========  ===========  ================  ===============
+Run                Cells     Area (um2)   Setup WNS, slow   Hold WNS, fast
+=================  ========  ===========  ================  ===============
+lane, full size    43,934    5,476        +430.2 ps         +4.7 ps
+=================  ========  ===========  ================  ===============
+
+The worst setup path runs from the sector configuration input to the
+decision-store request valid (``o_dec_rd_valid``), with a fifth of the period
+as input and as output delay. A report of the paths between registers on the
+same netlist (run by hand, not part of the make target) puts the worst one in
+stage 3, from the context select of the tables through both subtractions to
+the magnitude registers, at +775.4 ps. Single operators synthesized with the
+same script put the 72 squares of 7-bit magnitudes in stage 4 at about 13,500
+cells, the largest block of the lane.

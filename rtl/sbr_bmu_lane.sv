@@ -406,8 +406,8 @@ module sbr_bmu_lane
     );
   end
 
-  // Table taps: P on the trellis' upper track, Q its ITI (or the one-track
-  // delays 3 and 4), L on the lower track
+  // Table taps: P and Q for the upper track of a pair or the single track (Q then
+  // holds own delays 3 and 4), L for the lower track of a pair
   always_ff @(posedge i_clk) begin
     for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
       if (issue[ctx]) begin

@@ -2,7 +2,7 @@
 // both residuals multiplied by their track's scale, then is compared with the
 // context's scaled ideal-value tables, so the square of a difference is
 // already the weighted distance. During setup, build slots run the table sums
-// through the same two multipliers to fill those tables. Five stages, no stall.
+// through the same two multipliers to fill those tables. Six stages, no stall.
 module sbr_bmu_metric
   import sbr_pkg::*;
   import sbr_bmu_pkg::*;
@@ -36,7 +36,7 @@ module sbr_bmu_metric
     apr_t [1:0]         apriori;
   } flags_t;
 
-  localparam int DEPTH = 4;
+  localparam int DEPTH = 5;
 
   logic [DEPTH-1:0] valid_r;
   logic [1:0] build_r;
@@ -189,25 +189,26 @@ module sbr_bmu_metric
     end
   end
 
-  // Stage 4: squares, 255 once the magnitude passes 255, and the channel term
-  // of every transition
-  logic [UPPER_VALUES-1:0][CHAN_W-1:0] upper_sq;
-  logic [LOWER_VALUES-1:0][CHAN_W-1:0] lower_sq;
-  logic [NUM_STATES-1:0][MAX_BRANCHES-1:0][CHAN_W-1:0] channel_nxt;
-  logic [NUM_STATES-1:0][MAX_BRANCHES-1:0][CHAN_W-1:0] channel_r;
+  // Stage 4: squares, 255 once the magnitude passes 127
+  logic [UPPER_VALUES-1:0][CHAN_W-1:0] upper_sq_r;
+  logic [LOWER_VALUES-1:0][CHAN_W-1:0] lower_sq_r;
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int v = 0; v < UPPER_VALUES; v++) begin
       logic [2*MAG_W-1:0] full;
-      full        = upper_mag_r[v] * upper_mag_r[v] + (2 * MAG_W)'(upper_mag_r[v]);
-      upper_sq[v] = upper_sat_r[v] ? '1 : CHAN_W'(full >> MAG_W);
+      full = upper_mag_r[v] * upper_mag_r[v] + (2 * MAG_W)'(upper_mag_r[v]);
+      upper_sq_r[v] <= upper_sat_r[v] ? '1 : CHAN_W'(full >> SQ_SHIFT);
     end
     for (int u = 0; u < LOWER_VALUES; u++) begin
       logic [2*MAG_W-1:0] full;
-      full        = lower_mag_r[u] * lower_mag_r[u];
-      lower_sq[u] = lower_sat_r[u] ? '1 : CHAN_W'(full >> MAG_W);
+      full = lower_mag_r[u] * lower_mag_r[u];
+      lower_sq_r[u] <= lower_sat_r[u] ? '1 : CHAN_W'(full >> SQ_SHIFT);
     end
   end
+
+  // Stage 5: channel terms per transition
+  logic [NUM_STATES-1:0][MAX_BRANCHES-1:0][CHAN_W-1:0] channel_nxt;
+  logic [NUM_STATES-1:0][MAX_BRANCHES-1:0][CHAN_W-1:0] channel_r;
 
   // One track: v = {s'[3:0], m[0]} reads P at v[4:2] and Q at {1, v[1:0]}. The
   // two clips are compared separately because one comparator against a
@@ -217,11 +218,11 @@ module sbr_bmu_metric
       for (int m = 0; m < MAX_BRANCHES; m++) begin
         logic [CHAN_W-1:0] single;
         logic [  CHAN_W:0] sum;
-        single = upper_sq[{s[3], s[2], s[1], 1'b1, s[0], m[0]}];
-        sum = (CHAN_W + 1)'(upper_sq[{s[3], s[2], m[1], s[1], s[0], m[0]}]) +
-            (CHAN_W + 1)'(lower_sq[{s[1], s[0], m[0]}]);
-        if (flags_r[2].erase) channel_nxt[s][m] = '0;
-        else if (flags_r[2].pair) begin
+        single = upper_sq_r[{s[3], s[2], s[1], 1'b1, s[0], m[0]}];
+        sum = (CHAN_W + 1)'(upper_sq_r[{s[3], s[2], m[1], s[1], s[0], m[0]}]) +
+            (CHAN_W + 1)'(lower_sq_r[{s[1], s[0], m[0]}]);
+        if (flags_r[3].erase) channel_nxt[s][m] = '0;
+        else if (flags_r[3].pair) begin
           channel_nxt[s][m] = (sum >= (CHAN_W + 1)'(C_MAX_2T)) ? CHAN_W'(C_MAX_2T) : CHAN_W'(sum);
         end else begin
           channel_nxt[s][m] = (single >= CHAN_W'(C_MAX_1T)) ? CHAN_W'(C_MAX_1T) : single;
@@ -232,19 +233,19 @@ module sbr_bmu_metric
 
   always_ff @(posedge i_clk) channel_r <= channel_nxt;
 
-  // Stage 5: a-priori costs, summed per pair of new bits {s'[3], s'[1]}
+  // Stage 6: a-priori costs, summed per pair of new bits {s'[3], s'[1]}
   logic [1:0][1:0][CHAN_W-1:0] cost;
   logic [3:0][CHAN_W-1:0] cost_sum;
 
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       apr_t value;
-      value      = flags_r[3].apriori[j];
+      value      = flags_r[4].apriori[j];
       cost[j][0] = value[APR_CLIP_W-1] ? unsigned'(CHAN_W'(-value)) : '0;
       cost[j][1] = value[APR_CLIP_W-1] ? '0 : unsigned'(CHAN_W'(value));
     end
     for (int bits = 0; bits < 4; bits++) begin
-      if (flags_r[3].pair) cost_sum[bits] = cost[0][bits[0]] + cost[1][bits[1]];
+      if (flags_r[4].pair) cost_sum[bits] = cost[0][bits[0]] + cost[1][bits[1]];
       else cost_sum[bits] = cost[0][bits[1]];
     end
   end
@@ -252,18 +253,18 @@ module sbr_bmu_metric
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_STATES; s++) begin
       for (int m = 0; m < MAX_BRANCHES; m++) begin
-        if (!flags_r[3].pair && m >= 2) o_engine.bm[s][m] <= '0;
+        if (!flags_r[4].pair && m >= 2) o_engine.bm[s][m] <= '0;
         else o_engine.bm[s][m] <= BM_W'(channel_r[s][m]) + BM_W'(cost_sum[{s[3], s[1]}]);
       end
     end
-    o_engine.ctx   <= flags_r[3].ctx;
-    o_engine.pair  <= flags_r[3].pair;
-    o_engine.start <= flags_r[3].start;
-    o_engine.core  <= flags_r[3].core;
-    o_engine.last  <= flags_r[3].last;
-    o_side.ctx     <= flags_r[3].ctx;
-    o_side.erase   <= flags_r[3].erase;
-    for (int j = 0; j < 2; j++) o_side.apriori[j] <= unsigned'(flags_r[3].apriori[j]);
+    o_engine.ctx   <= flags_r[4].ctx;
+    o_engine.pair  <= flags_r[4].pair;
+    o_engine.start <= flags_r[4].start;
+    o_engine.core  <= flags_r[4].core;
+    o_engine.last  <= flags_r[4].last;
+    o_side.ctx     <= flags_r[4].ctx;
+    o_side.erase   <= flags_r[4].erase;
+    for (int j = 0; j < 2; j++) o_side.apriori[j] <= unsigned'(flags_r[4].apriori[j]);
   end
 
   // Flag pipeline

@@ -3,20 +3,21 @@ package sbr_bmu_pkg;
   import sbr_pkg::*;
 
   // Arithmetic widths. Residuals and taps are in units of 1/64, scaled values
-  // in units of 1/16 of the square root of one metric unit.
+  // in units of 1/8 of the square root of one metric unit.
   localparam int ITI_W = TAP_W + 2;
   localparam int RES_W = EQ_W + 2;
   localparam int SCALE_W = 10;
-  localparam int SCALE_SHIFT = 8;
+  localparam int SCALE_SHIFT = 9;
   localparam int PROD_W = RES_W + SCALE_W;
   localparam int SCALED_W = PROD_W - SCALE_SHIFT;
-  localparam int TABLE_W = 12;
+  localparam int TABLE_W = 11;
   localparam int DIFF_W = SCALED_W + 1;
-  localparam int MAG_W = 8;
+  localparam int MAG_W = 7;
   localparam int CHAN_W = 8;
+  localparam int SQ_SHIFT = 2 * MAG_W - CHAN_W;
   localparam int APR_CLIP_W = APR_W + 1;
 
-  // Scale lookup, T(j) = round(2^15 / sqrt(j + 1/2)) for j = 32 to 127
+  // Scale lookup, R(j) = round(2^15 / sqrt(j + 1/2)) for j = 32 to 127
   localparam int VAR_FLOOR = 512;
   localparam int SCALE_INDEX_W = 7;
   localparam int SCALE_INDEX_LOW = 32;

@@ -49,14 +49,14 @@ def table(taps, s):
     values = [0] * 8
     for i in range(4, 8):
         ideal = taps[0] + taps[1] * level((i >> 1) & 1) + taps[2] * level(i & 1)
-        values[i] = (ideal * s) // 256
+        values[i] = (ideal * s) // 512
         values[7 - i] = -1 - values[i]
     return values
 
 
 def term(twice_error):
-    """min(floor(e^2 / 256), 255) for e = twice_error / 2."""
-    return min(twice_error * twice_error // 1024, 255)
+    """min(floor(e^2 / 64), 255) for e = twice_error / 2."""
+    return min(twice_error * twice_error // 256, 255)
 
 
 def clip_apriori(value, pair):
@@ -140,8 +140,8 @@ class Window:
             else:
                 iti = 0
             # Doubled values, so every half LSB is a whole one
-            r0 = 2 * ((2 * sec.sample[low][k] - iti) * s_low // 256) + 1
-            r1 = 2 * ((2 * sec.sample[up][k]) * s_up // 256) + 1 if pair else r0
+            r0 = 2 * ((2 * sec.sample[low][k] - iti) * s_low // 512) + 1
+            r1 = 2 * ((2 * sec.sample[up][k]) * s_up // 512) + 1 if pair else r0
             data = STEP_BIAS <= k < STEP_BIAS + sec.data_len and not past
             apr = [0, 0]
             if self.apriori and data:
@@ -257,6 +257,29 @@ def test_abort_mid_window(lane_binary, tmp_path):
     extra = growing_bounds(2, 0, 30, 64, 64, 64, 192)
     extra += ["abort 600 2 200", "bound 600 2 200 352 352"]
     steps, sides, _ = run(lane_binary, tmp_path, [sector], windows, extra, 2000, 31)
+    check(windows, steps, sides)
+
+
+def test_clear_during_setup(lane_binary, tmp_path):
+    """A clear while both contexts build their tables drops those windows, and
+    the next windows build theirs afresh."""
+    rng = random.Random(41)
+    first = Sector(rng, 0, 256)
+    second = Sector(rng, 3, 256)
+    top = STEP_BIAS + 256 + 32
+    dropped = [
+        Window(10, 0, first, PASS_ITER, SUB_PAIR, ITI_KNOWN, True, 32, 64, 159, 191),
+        Window(11, 1, first, PASS_FIRST, SUB_SINGLE, ITI_NONE, False, 32, 64, 159, 191),
+    ]
+    windows = [
+        Window(40, 0, second, PASS_FIRST, SUB_SINGLE, ITI_KNOWN, True, 96, 128, 223, 255),
+        Window(41, 1, second, PASS_ITER, SUB_UPPER, ITI_DECIDED, False, 48, 80, 175, 207),
+    ]
+    # Issued at 10 and 11, the contexts send build slots from cycle 15 to 26.
+    extra = ["clear 20"]
+    extra += ["bound 0 %d %d %d %d" % (slot, top, top, top) for slot in (0, 3)]
+    steps, sides, _ = run(lane_binary, tmp_path, [first, second], dropped + windows, extra,
+                          1500, 41)
     check(windows, steps, sides)
 
 

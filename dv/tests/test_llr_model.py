@@ -88,7 +88,7 @@ def test_scale_table():
         assert bmu.ROOT_TABLE[index - 32] == int(2 ** 15 / np.sqrt(index + 0.5) + 0.5)
 
     # d = 40 stands for 40.5, and the table is odd about -1/2
-    assert bmu.square_half(np.array([40, -41]))[:].tolist() == [6, 6]
+    assert bmu.square_half(np.array([40, -41])).tolist() == [25, 25]
     table = bmu.scaled_table([64, 9, -5], 300)
     assert all(table[index] == -1 - table[index ^ 7] for index in range(8))
 

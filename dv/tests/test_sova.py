@@ -138,3 +138,63 @@ def test_noiseless_and_sign_invariants(engine, tmp_path):
             for bit in range(tracks):
                 assert np.all((posterior[:, bit] < 0) == ((symbols >> bit) & 1).astype(bool))
     assert actual == expected, describe(expected, actual)
+
+
+def test_mode_change_within_window(engine, tmp_path):
+    """Windows that switch between one and two tracks in runs of steps. The
+    engine follows each step's own flag, which exercises the one-track
+    predecessors read through the two-track ones and the per-step output depth."""
+    binary, package = engine
+    rng = np.random.default_rng(41)
+    steps = window_steps(package)
+    queues = [[], []]
+    for ctx in range(2):
+        for _ in range(2):
+            pair = np.zeros(steps, bool)
+            position = 0
+            while position < steps:
+                run = int(rng.integers(1, 3 * package.PATH_DEPTH))
+                pair[position:position + run] = rng.random() < 0.5
+                position += run
+            bm = np.where(pair[:, None, None],
+                          stimulus.random_bm(rng, steps, True, package, "uniform"),
+                          stimulus.random_bm(rng, steps, False, package, "uniform"))
+            queues[ctx].append(stimulus.EngineWindow(ctx, pair, bm,
+                                                     stimulus.core_mask(steps, package.WIN_WARM)))
+    commands = stimulus.schedule(np.random.default_rng(1041), queues, idle_rate=0.2)
+
+    lines = []
+    idle = 0
+    for command in commands:
+        if command[0] == "idle":
+            idle += 1
+            continue
+        if idle:
+            lines.append(f"idle {idle}")
+            idle = 0
+        _, ctx, window, index = command
+        flags = (ctx, int(window.pair[index]), int(index == 0), int(window.core[index]),
+                 int(index == steps - 1))
+        values = " ".join(str(int(value)) for value in window.bm[index].reshape(-1))
+        lines.append("step " + " ".join(map(str, flags)) + " " + values)
+    stim = tmp_path / "stim.txt"
+    out = tmp_path / "out.txt"
+    stim.write_text("\n".join(lines) + "\n")
+    run_sim(binary, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
+                     "+verilator+seed+42"], timeout=120)
+    actual = [tuple(int(field) for field in line.split())
+              for line in out.read_text().splitlines() if line.strip()]
+
+    windows = [window for queue in queues for window in queue]
+    emitted = sova_model.sova(np.stack([window.bm for window in windows]),
+                              np.stack([window.pair for window in windows]),
+                              np.stack([window.core for window in windows]),
+                              path_depth=package.PATH_DEPTH, rel_depth=package.REL_DEPTH)
+    latency = 5
+    expected = sorted((window.cycles[decided + package.PATH_DEPTH] + latency, window.ctx,
+                       int(last), symbol, *rel)
+                      for window, entries in zip(windows, emitted)
+                      for decided, symbol, rel, last in entries)
+    assert len(expected) == 2 * 2 * package.WIN_CORE
+    assert any(window.pair.any() and not window.pair.all() for window in windows)
+    assert actual == expected, describe(expected, actual)

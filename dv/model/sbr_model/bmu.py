@@ -8,6 +8,8 @@ from .params import FULL
 
 SCALE_FLOOR = 512
 SQUARE_MAX = 255
+PRODUCT_SHIFT = 9
+SQUARE_SHIFT = 6
 
 
 def level(bits):
@@ -15,9 +17,9 @@ def level(bits):
 
 
 def root_entry(index):
-    """T(j) = floor(2^15 / sqrt(j + 1/2) + 1/2) in integers.
+    """R(j) = floor(2^15 / sqrt(j + 1/2) + 1/2) in integers.
 
-    T(j) is the largest t with (2t - 1)^2 (2j + 1) <= 2^33.
+    R(j) is the largest t with (2t - 1)^2 (2j + 1) <= 2^33.
     """
     odd = math.isqrt((1 << 33) // (2 * index + 1))
     return (odd + 1) // 2
@@ -37,26 +39,26 @@ def scale(variance):
 
 
 def scaled_table(taps, scale_value):
-    """T(i) over i = {i2, i1, i0}: floor(U(i) S / 256) for i2 = 1, -1 - T(i ^ 7) for i2 = 0."""
+    """T(i) over i = {i2, i1, i0}: floor(U(i) S / 512) for i2 = 1, -1 - T(i ^ 7) for i2 = 0."""
     table = np.zeros(8, dtype=np.int64)
     for index in range(4, 8):
         total = (int(taps[0]) + int(taps[1]) * (2 * ((index >> 1) & 1) - 1)
                  + int(taps[2]) * (2 * (index & 1) - 1))
-        table[index] = (total * int(scale_value)) >> 8
+        table[index] = (total * int(scale_value)) >> PRODUCT_SHIFT
         table[index ^ 7] = -1 - table[index]
     return table
 
 
 def square_half(difference):
-    """Channel term of e = d + 1/2: min(floor(m (m + 1) / 256), 255), m = d or -1 - d."""
+    """Channel term of e = d + 1/2: min(floor(m (m + 1) / 64), 255), m = d or -1 - d."""
     magnitude = np.where(difference >= 0, difference, -1 - difference)
-    return np.minimum((magnitude * (magnitude + 1)) >> 8, SQUARE_MAX)
+    return np.minimum((magnitude * (magnitude + 1)) >> SQUARE_SHIFT, SQUARE_MAX)
 
 
 def square_whole(difference):
-    """Channel term of a whole e: min(floor(e^2 / 256), 255)."""
+    """Channel term of a whole e: min(floor(e^2 / 64), 255)."""
     magnitude = np.abs(difference)
-    return np.minimum((magnitude * magnitude) >> 8, SQUARE_MAX)
+    return np.minimum((magnitude * magnitude) >> SQUARE_SHIFT, SQUARE_MAX)
 
 
 def iti(bits, errors, taps):
@@ -105,7 +107,7 @@ def apriori_costs(clipped, new_bits):
 
 def channel_terms_one(residual, own, scale_value):
     """c_A(v) over v = {a[k], .., a[k-4]}, (n, 32), from r0 in tap units."""
-    scaled = (np.asarray(residual, dtype=np.int64) * int(scale_value)) >> 8
+    scaled = (np.asarray(residual, dtype=np.int64) * int(scale_value)) >> PRODUCT_SHIFT
     high = scaled_table([64, own[0], own[1]], scale_value)
     low = scaled_table([0, own[2], own[3]], scale_value)
     index = np.arange(32)
@@ -116,8 +118,8 @@ def channel_terms_one(residual, own, scale_value):
 def channel_terms_two(residual_low, own_low, scale_low, residual_high, own_high, cross,
                       scale_high):
     """c_B(u), (n, 8), and c_A(v), (n, 64), of a two-track window."""
-    scaled_low = (np.asarray(residual_low, dtype=np.int64) * int(scale_low)) >> 8
-    scaled_high = (np.asarray(residual_high, dtype=np.int64) * int(scale_high)) >> 8
+    scaled_low = (np.asarray(residual_low, dtype=np.int64) * int(scale_low)) >> PRODUCT_SHIFT
+    scaled_high = (np.asarray(residual_high, dtype=np.int64) * int(scale_high)) >> PRODUCT_SHIFT
     lower = scaled_table([64, own_low[0], own_low[1]], scale_low)
     high = scaled_table([64, own_high[0], own_high[1]], scale_high)
     low = scaled_table(cross, scale_high)
@@ -144,7 +146,9 @@ def branch_metrics(pair, residual_low, own_low, scale_low, residual_high=None,
     bm = np.zeros((steps, 16, 4), dtype=np.int64)
     tracks = 2 if pair else 1
     a_max = package.A_MAX_2T if pair else package.A_MAX_1T
-    apriori = np.zeros((steps, tracks)) if apriori is None else np.asarray(apriori).reshape(steps, -1)
+    if apriori is None:
+        apriori = np.zeros((steps, tracks))
+    apriori = np.asarray(apriori).reshape(steps, -1)
     clipped = clip_apriori(apriori[:, :tracks], a_max)
 
     if not pair:

@@ -23,13 +23,17 @@ def less(x, y):
 
 
 def survivor(cand, pair):
-    """Fixed compare tree over the candidates (..., 4); pair broadcasts."""
-    low = less(cand[..., 1], cand[..., 0]).astype(np.int64)
-    high = np.where(less(cand[..., 3], cand[..., 2]), 3, 2)
-    cand_low = np.take_along_axis(cand, low[..., None], -1)[..., 0]
-    cand_high = np.take_along_axis(cand, high[..., None], -1)[..., 0]
-    two = np.where(less(cand_high, cand_low), high, low)
-    return np.where(pair, two, low)
+    """Fixed compare tree over the candidates (..., 4); pair broadcasts.
+
+    Returns the survivor and its candidate.
+    """
+    take_one = less(cand[..., 1], cand[..., 0])
+    take_three = less(cand[..., 3], cand[..., 2])
+    cand_low = np.where(take_one, cand[..., 1], cand[..., 0])
+    cand_high = np.where(take_three, cand[..., 3], cand[..., 2])
+    take_high = less(cand_high, cand_low) & pair
+    surv = np.where(take_high, np.where(take_three, 3, 2), take_one.astype(np.int64))
+    return surv, np.where(take_high, cand_high, cand_low)
 
 
 def best_state(pm):
@@ -45,6 +49,10 @@ def best_state(pm):
     return index[..., 0]
 
 
+# Flat predecessor tables for np.take along the state axis
+PRED_FLAT = [PRED[0][:, :2].reshape(-1), PRED[1].reshape(-1)]
+
+
 class SovaEngine:
     """One context's recursion for a batch of windows, stepped together."""
 
@@ -54,56 +62,112 @@ class SovaEngine:
         self.rel_depth = rel_depth
         self.rel_max = rel_max
         self.entries = path_depth - 1
-        self.pm = np.zeros((windows, 16), dtype=np.int64)
+        self.pm = np.zeros((windows, 16), dtype=np.int32)
         # Path memory before a window is unspecified; it is never emitted
-        self.sym = np.zeros((windows, 16, self.entries), dtype=np.int64)
-        self.rel = np.full((windows, 16, self.entries, 4), rel_max, dtype=np.int64)
-        self.rows = np.arange(windows)[:, None]
+        self.sym = np.zeros((windows, 16, self.entries), dtype=np.int8)
+        # Reliabilities and their sums stay below 2 REL_MAX, so bytes do when they can
+        self.rel_type = np.uint8 if 2 * rel_max <= 255 else np.int16
+        self.rel = np.full((windows, 16, self.entries, 4), rel_max, dtype=self.rel_type)
+        self.base = (np.arange(windows) * 16)[:, None]
+
+    def _gather(self, values, pair):
+        """values (W, 16, ...) at pred(s', m), as (W, 16, 4, ...).
+
+        One-track rows only fill m = 0 and 1; the caller masks m = 2 and 3.
+        """
+        rest = values.shape[2:]
+        two = one = None
+        if pair.any():
+            two = np.take(values, PRED_FLAT[1], axis=1).reshape(values.shape[:1] + (16, 4) + rest)
+        if not pair.all():
+            one = np.take(values, PRED_FLAT[0], axis=1).reshape(values.shape[:1] + (16, 2) + rest)
+            one = np.concatenate([one, one], axis=2)
+        if one is None:
+            return two
+        if two is None:
+            return one
+        return np.where(pair.reshape((-1,) + (1,) * (two.ndim - 1)), two, one)
 
     def step(self, bm, pair, start):
         """Advance every window by one step. bm (W, 16, 4), pair/start (W,)."""
-        pair = np.asarray(pair, bool)[:, None]
-        start = np.asarray(start, bool)[:, None, None]
-        pred = np.where(pair[..., None], PRED[1], PRED[0])
+        pair = np.asarray(pair, bool)
+        start = np.asarray(start, bool)
+        bm = np.asarray(bm)
+        rel_max = self.rel_max
 
-        previous = np.take_along_axis(self.pm, pred.reshape(len(pred), -1), 1).reshape(pred.shape)
-        previous = np.where(start, 0, previous)
-        cand = (previous + bm) & PM_MASK
-        surv = survivor(cand, pair)                                  # (W, 16)
-        cand_surv = np.take_along_axis(cand, surv[..., None], -1)
-        self.pm = cand_surv[..., 0]
+        previous = self._gather(self.pm, pair)
+        previous = np.where(start[:, None, None], 0, previous)
+        cand = (previous + bm.astype(np.int32)) & PM_MASK
+        surv, self.pm = survivor(cand, pair[:, None])                # (W, 16)
+        cand_surv = self.pm[..., None]
 
         # Equation 11
-        delta = np.minimum((cand - cand_surv) & PM_MASK, self.rel_max)
-        delta[..., 2:] = np.where(pair[..., None], delta[..., 2:], self.rel_max)
+        delta = np.minimum((cand - cand_surv) & PM_MASK, rel_max).astype(self.rel_type)
+        delta[..., 2:] = np.where(pair[:, None, None], delta[..., 2:], rel_max)
 
-        # Equations 12 and 13 over the register-exchange memory
-        survivor_pred = np.take_along_axis(pred, surv[..., None], -1)[..., 0]
-        rows = self.rows
+        # Equation 12, and the frozen entries move along the survivor path
+        survivor_pred = np.where(pair[:, None], PRED[1][np.arange(16), surv],
+                                 PRED[0][np.arange(16), surv & 1])
+        rows = (self.base + survivor_pred).reshape(-1)
+        windows = len(pair)
         sym = np.empty_like(self.sym)
         rel = np.empty_like(self.rel)
         sym[..., 0] = surv
-        sym[..., 1:] = self.sym[rows, survivor_pred, :-1]
+        moved = np.take(self.sym.reshape(windows * 16, -1), rows, axis=0)
+        sym[..., 1:] = moved.reshape(self.sym.shape)[..., :-1]
         rel[..., 0, :] = delta
+        moved = np.take(self.rel.reshape(windows * 16, -1), rows, axis=0)
+        rel[..., self.rel_depth:, :] = moved.reshape(self.rel.shape)[:, :, self.rel_depth - 1:-1]
 
-        updated = self.rel_depth - 1
-        branch_rel = self.rel[rows[..., None], pred, :updated, :]   # (W, 16, 4, E', 4)
-        terms = np.minimum(branch_rel + delta[..., None, None], self.rel_max)
-        rel[..., 1:self.rel_depth, :] = terms.min(axis=2)
-        rel[..., self.rel_depth:, :] = self.rel[rows, survivor_pred, self.rel_depth - 1:-1, :]
+        # Equation 13: saturating after the minimum gives the same value
+        branch_rel = self._gather(self.rel[:, :, :self.rel_depth - 1], pair)
+        terms = branch_rel + delta[..., None, None]                  # (W, 16, 4, E', 4)
+        low = np.minimum(terms[:, :, 0], terms[:, :, 1])
+        if pair.any():
+            high = np.minimum(terms[:, :, 2], terms[:, :, 3])
+            low = np.minimum(low, high) if pair.all() else np.where(
+                pair[:, None, None, None], np.minimum(low, high), low)
+        np.minimum(low, rel_max, out=rel[..., 1:self.rel_depth, :])
         self.sym, self.rel = sym, rel
 
         best = best_state(self.pm)
-        return best, pair[:, 0]
+        return best, pair
 
     def read(self, best, pair):
         """Symbol and reliabilities decided PATH_DEPTH steps ago, per window."""
         depth = np.where(pair, self.path_depth - 2, self.path_depth - 4)
         rows = np.arange(len(best))
-        symbol = self.sym[rows, best, depth]
-        rel = self.rel[rows, best, depth].copy()
+        symbol = self.sym[rows, best, depth].astype(np.int64)
+        rel = self.rel[rows, best, depth].astype(np.int64)
         rel[:, 2:] = np.where(pair[:, None], rel[:, 2:], self.rel_max)
         return symbol, rel
+
+
+def sova_arrays(bm, pair, core, path_depth=FULL.PATH_DEPTH, rel_depth=FULL.REL_DEPTH,
+                rel_max=FULL.REL_MAX):
+    """Emitted decisions of a batch of windows as arrays indexed by decided step.
+
+    Returns emit (W, n) bool, symbol (W, n) and rel (W, n, 4), where entry k
+    holds the output for step k when emit[:, k] is set. The last flag of an
+    output is set when core[:, k + 1] is clear.
+    """
+    bm = np.asarray(bm)
+    windows, steps = bm.shape[:2]
+    pair = np.broadcast_to(np.asarray(pair, bool), (windows, steps))
+    core = np.broadcast_to(np.asarray(core, bool), (windows, steps))
+    engine = SovaEngine(windows, path_depth, rel_depth, rel_max)
+    emit = np.zeros((windows, steps), bool)
+    symbol = np.zeros((windows, steps), dtype=np.int64)
+    rel = np.zeros((windows, steps, 4), dtype=np.int64)
+
+    for step in range(steps):
+        best, step_pair = engine.step(bm[:, step], pair[:, step], np.full(windows, step == 0))
+        decided = step - path_depth
+        if decided < 0 or not core[:, decided].any():
+            continue
+        emit[:, decided] = core[:, decided]
+        symbol[:, decided], rel[:, decided] = engine.read(best, step_pair)
+    return emit, symbol, rel
 
 
 def sova(bm, pair, core, path_depth=FULL.PATH_DEPTH, rel_depth=FULL.REL_DEPTH,
@@ -115,28 +179,17 @@ def sova(bm, pair, core, path_depth=FULL.PATH_DEPTH, rel_depth=FULL.REL_DEPTH,
     padding with core = 0 past the end. Returns, per window, a list of emitted
     steps as (step index k of the decision, symbol, rel[4], last).
     """
-    bm = np.asarray(bm, dtype=np.int64)
+    bm = np.asarray(bm)
     windows, steps = bm.shape[:2]
-    pair = np.broadcast_to(np.asarray(pair, bool), (windows, steps))
     core = np.broadcast_to(np.asarray(core, bool), (windows, steps))
-    engine = SovaEngine(windows, path_depth, rel_depth, rel_max)
-
-    out = [[] for _ in range(windows)]
-    start = np.zeros(windows, bool)
-    for step in range(steps):
-        start[:] = step == 0
-        best, step_pair = engine.step(bm[:, step], pair[:, step], start)
-        decided = step - path_depth
-        if decided < 0:
-            continue
-        emit = core[:, decided]
-        if not emit.any():
-            continue
-        symbol, rel = engine.read(best, step_pair)
-        following = core[:, decided + 1] if decided + 1 < steps else np.zeros(windows, bool)
-        for window in np.flatnonzero(emit):
-            out[window].append((decided, int(symbol[window]), rel[window].tolist(),
-                                not following[window]))
+    emit, symbol, rel = sova_arrays(bm, pair, core, path_depth, rel_depth, rel_max)
+    following = np.zeros((windows, steps), bool)
+    following[:, :-1] = core[:, 1:]
+    out = []
+    for window in range(windows):
+        decided = np.flatnonzero(emit[window])
+        out.append([(int(k), int(symbol[window, k]), rel[window, k].tolist(),
+                     not following[window, k]) for k in decided])
     return out
 
 

@@ -1,17 +1,22 @@
 """Sector-level composition of the detection path: windows, BMU lanes, engines
-and LLR lanes for one pass over a buffered sector."""
+and LLR lanes for every pass over a buffered sector."""
 
 import os
 from dataclasses import dataclass
 
 import numpy as np
 
-from . import bmu, llr, records, sample_path, sova, windows
+from . import apriori, bmu, llr, records, sample_path, sova, windows
 from .params import FULL, SMALL
 
 PASS_FIRST, PASS_ITER, PASS_RETRY = 0, 1, 2
 ENDED_DELAY = 8
 ITI_NONE, ITI_KNOWN, ITI_DECIDED = 0, 1, 2
+RETRY = 0x0060
+
+# Positions in the sequencer's start and end lines
+START_EDGE_PRE, START_EDGE_POST, START_INDEX = 8, 9, 10
+END_FIELDS = 19
 
 
 @dataclass
@@ -21,38 +26,64 @@ class Packet:
     llrs: np.ndarray          # output LLRs of the core steps
     posterior: np.ndarray     # a-posteriori LLRs before extrinsic and scaling
     decisions: np.ndarray
+    erase: np.ndarray
 
 
-def _run_windows(tiles, kind_iti, store, cfg, pass_kind, apriori, package):
-    """Engine outputs of windows of one kind, vectorized over windows."""
-    bms = []
-    sides = []
-    for window in tiles:
-        desc = {"pass": pass_kind, "sub": window.sub, "track_low": window.track_low,
-                "iti": kind_iti, "apriori": int(apriori), "first_step": window.first_step,
-                "core_first": window.core_first, "core_last": window.core_last,
-                "last_step": window.last_step}
-        steps, side = bmu.lane_window(desc, cfg, store, package)
-        core = [entry[2] for entry in steps]
-        bms.append(np.stack([entry[4] for entry in steps]))
-        sides.append(np.array(side)[np.flatnonzero(core)])
+@dataclass
+class Pass:
+    kind: int
+    iteration: int
+    packets: list
+    quality: int
 
-    longest = max(len(bm) for bm in bms)
-    batch = np.zeros((len(tiles), longest, 16, 4), dtype=np.int64)
+
+def issued_windows(tiles, cfg):
+    """Windows a pass issues: after an abort, those whose core starts below end_step."""
+    if not cfg.get("aborted"):
+        return list(tiles)
+    return [window for window in tiles if window.core_first < cfg["end_step"]]
+
+
+def _run_kind(tiles, kind_iti, store, cfg, pass_kind, apriori_on, package):
+    """Symbols, reliabilities and sideband of the core steps of windows of one kind.
+
+    A step's metrics do not depend on the window, so they are formed once over
+    the steps of every window and cut into windows, which then run through
+    the engine as one batch.
+    """
+    origin = min(window.first_step for window in tiles)
+    end = max(window.last_step for window in tiles)
+    desc = {"pass": pass_kind, "sub": tiles[0].sub, "track_low": tiles[0].track_low,
+            "iti": kind_iti, "apriori": int(apriori_on), "first_step": origin,
+            "last_step": end}
+    metrics, side = bmu.lane_metrics(desc, cfg, store, package)
+
+    longest = max(window.steps for window in tiles)
+    batch = np.zeros((len(tiles), longest, 16, 4), dtype=np.int32)
     core = np.zeros((len(tiles), longest), bool)
-    for index, (window, bm) in enumerate(zip(tiles, bms)):
-        batch[index, :len(bm)] = bm
+    for index, window in enumerate(tiles):
+        first = window.first_step - origin
+        batch[index, :window.steps] = metrics[first:first + window.steps]
         offset = window.core_first - window.first_step
         core[index, offset:offset + window.core_last - window.core_first + 1] = True
     pair = np.array([window.pair for window in tiles])[:, None]
-    emitted = sova.sova(batch, pair, core, package.PATH_DEPTH, package.REL_DEPTH,
-                        package.REL_MAX)
-    return emitted, sides
+    emit, symbol, rel = sova.sova_arrays(batch, pair, core, package.PATH_DEPTH,
+                                         package.REL_DEPTH, package.REL_MAX)
+
+    out = []
+    for index, window in enumerate(tiles):
+        offset = window.core_first - window.first_step
+        span = slice(offset, offset + window.core_last - window.core_first + 1)
+        assert emit[index, span].all()
+        first = window.core_first - origin
+        out.append((symbol[index, span], rel[index, span],
+                    side[first:first + window.core_last - window.core_first + 1]))
+    return out
 
 
 def detect_pass(mode, cfg, store, pass_kind=PASS_FIRST, apriori=False, llr_scale=8,
                 nbr_enable=True, package=FULL):
-    """LLR packets of one pass, in the order windows of each kind leave.
+    """LLR packets of one pass, lower (or only) windows first, then upper windows.
 
     mode is 1, 2 or 3 tracks. store holds the per-step arrays of the sample
     buffer (sample (3, n), erase), the neighbor store (kbit, kerr, with the
@@ -60,7 +91,7 @@ def detect_pass(mode, cfg, store, pass_kind=PASS_FIRST, apriori=False, llr_scale
     the lower windows' decisions are written into a copy of it), and apr
     (3, n) for iteration passes. cfg is as for bmu.lane_window.
     """
-    tiles = windows.tile(mode, cfg["data_len"], package)
+    tiles = issued_windows(windows.tile(mode, cfg["data_len"], package), cfg)
     store = dict(store)
     store["dec"] = np.array(store["dec"], dtype=np.int64).copy()
     lower = [window for window in tiles if window.sub != windows.SUB_UPPER]
@@ -71,10 +102,8 @@ def detect_pass(mode, cfg, store, pass_kind=PASS_FIRST, apriori=False, llr_scale
     for kind, kind_iti in ((lower, iti_kind), (upper, ITI_DECIDED)):
         if not kind:
             continue
-        emitted, sides = _run_windows(kind, kind_iti, store, cfg, pass_kind, apriori, package)
-        for window, entries, side in zip(kind, emitted, sides):
-            symbols = np.array([entry[1] for entry in entries])
-            rels = np.array([entry[2] for entry in entries])
+        results = _run_kind(kind, kind_iti, store, cfg, pass_kind, apriori, package)
+        for window, (symbols, rels, side) in zip(kind, results):
             posterior = llr.bit_llrs(rels, symbols, window.pair)
             out = llr.llr(rels, symbols, window.pair, side[:, 1:], side[:, 0], llr_scale)
             if window.sub == windows.SUB_LOWER:
@@ -83,8 +112,39 @@ def detect_pass(mode, cfg, store, pass_kind=PASS_FIRST, apriori=False, llr_scale
                 track = window.track_low + bit
                 if track in window.out_tracks:
                     packets.append(Packet(window, track, out[:, bit], posterior[:, bit],
-                                          (symbols >> bit) & 1))
+                                          (symbols >> bit) & 1, side[:, 0].astype(bool)))
     return packets
+
+
+def pass_quality(packets):
+    """Sum of the window quality counts of a pass."""
+    return sum(llr.quality(packet.posterior[:, None], packet.erase, [True])
+               for packet in packets)
+
+
+def detect_sector(mode, cfg, store, apriori_source=None, iterations=0, llr_scale=8,
+                  nbr_enable=True, package=FULL):
+    """Every pass of a sector: the first pass, then up to `iterations` global iterations.
+
+    apriori_source(iteration, passes) gives the a-priori LLRs (3, n) by
+    internal step for an iteration, in the order the decoder sent them, or
+    None when they never arrive (the pass then never runs). An aborted sector
+    runs no iteration.
+    """
+    first = detect_pass(mode, cfg, store, PASS_FIRST, False, llr_scale, nbr_enable, package)
+    passes = [Pass(PASS_FIRST, 0, first, pass_quality(first))]
+    if cfg.get("aborted") or apriori_source is None:
+        return passes
+    for iteration in range(1, iterations + 1):
+        values = apriori_source(iteration, passes)
+        if values is None:
+            break
+        pass_store = dict(store)
+        pass_store["apr"] = values
+        packets = detect_pass(mode, cfg, pass_store, PASS_ITER, True, llr_scale, nbr_enable,
+                              package)
+        passes.append(Pass(PASS_ITER, iteration, packets, pass_quality(packets)))
+    return passes
 
 
 def track_llrs(packets, track, data_len):
@@ -105,7 +165,8 @@ def track_llrs(packets, track, data_len):
 
 @dataclass
 class Result:
-    llr: list          # (tag, epoch, track, pass, iteration, step, first, abort, final, tlast, llrs)
+    # (tag, epoch, track, pass, iteration, step, first, abort, final, tlast, llrs)
+    llr: list
     afe: list          # (cycle, phase, freq)
     status: list       # six status words per record, in queue order
 
@@ -123,7 +184,7 @@ def _stores(sector_writes, start, command, fetch, package):
                 sample[track, first + lane] = write[4 + 4 * track + lane]
     kbit, kerr = sample_path.neighbor_store(command, fetch, package)
     dec = np.zeros(steps, dtype=np.int64)
-    edge_pre, edge_post = start[-2], start[-1]
+    edge_pre, edge_post = start[START_EDGE_PRE], start[START_EDGE_POST]
     for i in range(package.NBR_EDGE_PRE):
         dec[30 + i] = (edge_pre >> i) & 1
     for i in range(package.EDGE_STEPS):
@@ -132,21 +193,23 @@ def _stores(sector_writes, start, command, fetch, package):
             "apr": np.zeros((3, steps), dtype=np.int64)}
 
 
-def _beats(packets, command, epoch, aborted, package):
+def llr_beats(passes, command, epoch, aborted, package):
     beats = []
-    last_window = {}
-    for packet in packets:
-        last_window[packet.track] = max(last_window.get(packet.track, -1), packet.window.index)
-    for packet in packets:
-        final = int(packet.window.index == last_window[packet.track])
-        abort = int(aborted and final)
-        first_step = packet.window.core_first - package.STEP_BIAS
-        count = len(packet.llrs) // package.WORD_STEPS
-        for number in range(count):
-            values = packet.llrs[16 * number:16 * number + 16]
-            beats.append((command.tag, epoch, packet.track, PASS_FIRST, 0,
-                          first_step + 16 * number, int(number == 0), abort, final,
-                          int(number == count - 1), [int(v) for v in values]))
+    for sector_pass in passes:
+        last_window = {}
+        for packet in sector_pass.packets:
+            last_window[packet.track] = max(last_window.get(packet.track, -1),
+                                            packet.window.index)
+        for packet in sector_pass.packets:
+            final = int(packet.window.index == last_window[packet.track])
+            abort = int(aborted and final)
+            first_step = packet.window.core_first - package.STEP_BIAS
+            count = len(packet.llrs) // package.WORD_STEPS
+            for number in range(count):
+                values = packet.llrs[16 * number:16 * number + 16]
+                beats.append((command.tag, epoch, packet.track, sector_pass.kind,
+                              sector_pass.iteration, first_step + 16 * number, int(number == 0),
+                              abort, final, int(number == count - 1), [int(v) for v in values]))
     return beats
 
 
@@ -157,13 +220,14 @@ def _table_end_step(end, writes, package):
     return end[2] if writes or not aborted else 0
 
 
-def _status_words(command, start, end, epoch, quality, error_bits, end_step):
+def _status_words(command, start, end, epoch, quality, error_bits, end_step, kind=PASS_FIRST,
+                  iteration=0):
     (_, _, _, sync_fail, lock, servo, overflow, read_gate, _, _, _, mse0, mse1, mse2,
-     sync_miss, failed, sync_offset, erased, defects) = end
+     sync_miss, failed, sync_offset, erased, defects) = end[:END_FIELDS]
     nbr_in_time = start[4] if start is not None else 0
-    word0 = (command.tag | epoch << 8 | sync_fail << 16 | lock << 17 | servo << 18
-             | overflow << 19 | read_gate << 20 | nbr_in_time << 21 | sync_miss << 24
-             | failed << 28)
+    word0 = (command.tag | epoch << 8 | kind << 10 | iteration << 12 | sync_fail << 16
+             | lock << 17 | servo << 18 | overflow << 19 | read_gate << 20 | nbr_in_time << 21
+             | sync_miss << 24 | failed << 28)
     return (word0, end_step | sync_offset << 16, erased | defects << 16,
             error_bits | min(quality, 65535) << 16, mse0 | mse1 << 16, mse2)
 
@@ -171,17 +235,23 @@ def _status_words(command, start, end, epoch, quality, error_bits, end_step):
 def run(folder, package=None):
     """Expected LLR beats, AFE codes and status records of a recorded top-level run.
 
-    One-track sectors, first pass only.
+    Every mode, the first pass and the global iterations whose a-priori packets
+    are in the recording.
     """
     if package is None:
         package = SMALL if os.environ.get("SBR_TB_SMALL") == "1" else FULL
     recording = records.load(folder)
     commands, ctrl, _ = records.decode_apb(recording.apb)
-    path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package)
+    clears = list(recording.clear)
+    path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package, clears)
     lines = path["sync"]
+    stream = apriori.Stream(recording.apr)
+    retries = retry_writes(recording.apb)
 
     beats, status = [], []
-    for index, (start, end) in enumerate(zip(lines["start"], lines["end"])):
+    for index, start, end in sector_lines(lines):
+        if end is None:
+            continue
         ready = end[0] + ENDED_DELAY
         command = commands[index]
         slot = start[1]
@@ -190,9 +260,10 @@ def run(folder, package=None):
         fetch = path["fetches"].get(index)
         error_bits = fetch["error_bits"] if fetch else 0
         if end[3]:
-            end_step = _table_end_step(end, sector_writes, package)
-            status.append((ready, _status_words(command, start, end, epoch, 0, error_bits,
-                                                end_step)))
+            if not any(start[0] <= clear <= ready for clear in clears):
+                end_step = _table_end_step(end, sector_writes, package)
+                status.append((ready, _status_words(command, start, end, epoch, 0, error_bits,
+                                                    end_step)))
             continue
         zone = command.zone
         aborted = any(end[4:8])
@@ -201,16 +272,53 @@ def run(folder, package=None):
                "iti": np.array(zone["iti"]), "aborted": aborted,
                "end_step": _table_end_step(end, sector_writes, package)}
         store = _stores(sector_writes, start, command, fetch, package)
-        packets = detect_pass(command.mode + 1, cfg, store, PASS_FIRST, False,
-                              command.llr_scale, bool(command.nbr_enable), package)
-        quality = 0
-        for packet in packets:
-            first = packet.window.core_first
-            erase = store["erase"][first:first + len(packet.llrs)]
-            quality += llr.quality(packet.posterior[:, None], erase, [True])
-        beats += _beats(packets, command, epoch, aborted, package)
-        words = _status_words(command, start, end, epoch, quality, error_bits, cfg["end_step"])
-        status.append((max(ready, start[0] + _pass_cycles(packets, package)), words))
+        tracks = command.mode + 1
+        arrivals = []
+
+        def source(iteration, passes):
+            taken = stream.take(command.tag, epoch, tracks, command.data_len,
+                                store["sample"].shape[1], package)
+            if taken is None:
+                return None
+            arrivals.append(taken[1])
+            return taken[0]
+
+        passes = detect_sector(tracks, cfg, store, source, command.iterations,
+                               command.llr_scale, bool(command.nbr_enable), package)
+
+        # Records of later passes follow the a-priori data they wait for
+        done = max(ready, start[0] + _pass_cycles(passes[0].packets, package))
+        records_done = []
+        for number, sector_pass in enumerate(passes):
+            if number:
+                done = max(done, arrivals[number - 1]) + _pass_cycles(sector_pass.packets,
+                                                                      package)
+            words = _status_words(command, start, end, epoch, sector_pass.quality, error_bits,
+                                  cfg["end_step"], sector_pass.kind, sector_pass.iteration)
+            records_done.append((done, words))
+
+        # A held sector takes the first retry of its tag that comes after its
+        # last record. The block's own order of events decides closer calls.
+        if command.hold:
+            retry = next((entry for entry in retries if not entry.used
+                          and entry.tag == command.tag and entry.cycle > done), None)
+            if retry is not None:
+                retry.used = True
+                if not retry.release_hold:
+                    sector_pass = retry_pass(retry.mode + 1, cfg, store, retry.llr_scale,
+                                             bool(command.nbr_enable), package)
+                    passes.append(sector_pass)
+                    done = retry.cycle + _pass_cycles(sector_pass.packets, package)
+                    words = _status_words(command, start, end, epoch, sector_pass.quality,
+                                          error_bits, cfg["end_step"], PASS_RETRY, 0)
+                    records_done.append((done, words))
+
+        # A datapath clear cuts a sector short at a point only the block's
+        # timing decides, so such a sector is left out of the expectations
+        if any(start[0] <= clear <= done for clear in clears):
+            continue
+        beats += llr_beats(passes, command, epoch, aborted, package)
+        status += records_done
 
     # Records are queued as passes complete, and a pass without windows
     # completes as soon as the sector has ended
@@ -218,14 +326,72 @@ def run(folder, package=None):
     return Result(beats, path["afe"], [words for _, words in status])
 
 
+@dataclass
+class Retry:
+    cycle: int
+    tag: int
+    mode: int
+    llr_scale: int
+    release_hold: int
+    used: bool = False
+
+
+def retry_writes(apb):
+    """RETRY writes that the register block accepted, in order."""
+    retries = []
+    for cycle, kind, addr, data, _, slverr in apb:
+        if kind != "W" or int(addr, 16) & ~3 != RETRY or int(slverr):
+            continue
+        value = int(data, 16)
+        retries.append(Retry(int(cycle), value & 0xFF, (value >> 8) & 3, (value >> 12) & 0xF,
+                             (value >> 16) & 1))
+    return retries
+
+
+def retry_pass(mode, cfg, store, llr_scale, nbr_enable, package):
+    """A retry pass: no a-priori input, weights from the end variances."""
+    packets = detect_pass(mode, cfg, store, PASS_RETRY, False, llr_scale, nbr_enable, package)
+    return Pass(PASS_RETRY, 0, packets, pass_quality(packets))
+
+
+def sector_lines(lines):
+    """(command index, start line, end line or None) of every started sector.
+
+    A line that carries the command index is matched by it. Otherwise the
+    n-th start belongs to the n-th command, and its end is the next end line
+    of the same slot before the slot starts again. A sector dropped by a
+    drain has no end line.
+    """
+    starts, ends = lines["start"], lines["end"]
+    if starts and len(starts[0]) > START_INDEX:
+        by_index = {end[END_FIELDS]: end for end in ends if len(end) > END_FIELDS}
+        return [(start[START_INDEX], start, by_index.get(start[START_INDEX]))
+                for start in starts]
+    out = []
+    used = set()
+    for index, start in enumerate(starts):
+        later = [other[0] for other in starts[index + 1:] if other[1] == start[1]]
+        stop = later[0] if later else None
+        match = None
+        for number, end in enumerate(ends):
+            if (number not in used and end[1] == start[1] and end[0] >= start[0]
+                    and (stop is None or end[0] < stop)):
+                match = number
+                break
+        if match is not None:
+            used.add(match)
+        out.append((index, start, ends[match] if match is not None else None))
+    return out
+
+
 def _pass_cycles(packets, package):
-    """Rough lower bound on the cycles from the start record to the end of a pass.
+    """Rough lower bound on the cycles a pass takes once it can start.
 
     Each engine runs two contexts, one step of a window every second cycle.
     The bound only orders the status records of sectors that end close
     together. It is not a cycle-exact scheduler model.
     """
-    lengths = [packet.window.last_step - packet.window.first_step + 1 for packet in packets]
+    lengths = [window.steps for window in {packet.window for packet in packets}]
     if not lengths:
         return 0
     return max(2 * max(lengths), 2 * sum(lengths) // package.NUM_ENGINES)

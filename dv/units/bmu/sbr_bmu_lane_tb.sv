@@ -8,13 +8,15 @@
 //   win CYCLE CTX SLOT PASS SUB TRACK_LOW ITI APRIORI FIRST CORE_FIRST CORE_LAST LAST
 //   bound CYCLE SLOT BUF NBR DEC
 //   abort CYCLE SLOT END_STEP
+//   clear CYCLE
 //   run CYCLES
 //
 // Samples and LLRs are signed decimal. The stores accept requests at random,
 // answer after 2 to 9 cycles, and the decision store answers a word only once
 // DEC covers it. A sample or neighbor word requested before BUF or NBR covers
-// it comes back corrupted. The output file gets one line per engine step and per side
-// entry:
+// it comes back corrupted. CLEAR pulses i_clear for one cycle and empties every
+// store queue, as the providers do. The output file gets one line per engine
+// step and per side entry:
 //
 //   step CTX PAIR START CORE LAST BM[0][0] BM[0][1] .. BM[15][3]
 //   side CTX ERASE APR0 APR1
@@ -61,6 +63,7 @@ module sbr_bmu_lane_tb;
 
   logic clk;
   logic rst_n;
+  logic clear;
   logic issue_valid;
   logic issue_ctx;
   win_desc_t issue_desc;
@@ -94,6 +97,7 @@ module sbr_bmu_lane_tb;
   window_t windows[$];
   bound_t bounds[$];
   abort_t aborts[$];
+  int clears[$];
   int run_cycles;
   int cycle;
   int out_fd;
@@ -103,7 +107,7 @@ module sbr_bmu_lane_tb;
   sbr_bmu_lane u_lane (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
-      .i_clear          (1'b0),
+      .i_clear          (clear),
       .i_issue_valid    (issue_valid),
       .i_issue_ctx      (issue_ctx),
       .i_issue_desc     (issue_desc),
@@ -148,7 +152,11 @@ module sbr_bmu_lane_tb;
 
   // Stores: take requests and pops at the clock edge
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && clear) begin
+      for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
+        for (int port = 0; port < PORTS; port++) queue[ctx][port].delete();
+      end
+    end else if (rst_n) begin
       for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
         for (int port = 0; port < PORTS; port++) begin
           if (rdata_pop[ctx][port]) void'(queue[ctx][port].pop_front());
@@ -306,6 +314,9 @@ module sbr_bmu_lane_tb;
       end else if (kind == "abort") begin
         for (int index = 0; index < 3; index++) count = $fscanf(fd, "%d", v[index]);
         aborts.push_back('{cycle: v[0], slot: v[1], end_step: v[2]});
+      end else if (kind == "clear") begin
+        count = $fscanf(fd, "%d", v[0]);
+        clears.push_back(v[0]);
       end else if (kind == "run") begin
         count = $fscanf(fd, "%d", run_cycles);
       end else begin
@@ -333,6 +344,7 @@ module sbr_bmu_lane_tb;
     out_fd      = $fopen(out_name, "w");
 
     rst_n       = 1'b0;
+    clear       = 1'b0;
     issue_valid = 1'b0;
     issue_ctx   = 1'b0;
     issue_desc  = '0;
@@ -342,6 +354,8 @@ module sbr_bmu_lane_tb;
 
     while (cycle < run_cycles) begin
       issue_valid = 1'b0;
+      clear       = 1'b0;
+      foreach (clears[index]) if (clears[index] == cycle) clear = 1'b1;
       foreach (windows[index]) begin
         if (windows[index].cycle == cycle) begin
           issue_valid = 1'b1;
