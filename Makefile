@@ -1,29 +1,43 @@
 # Saraburi-TDMR build, lint, test and implementation targets
 
+SHELL     := /bin/bash
 TOP       := sbr_top
 FILELIST  := rtl/sbr_top.f
 BUILD     := build
 PYTHON    ?= python3
 JOBS      ?= $(shell nproc)
+# pytest-xdist workers; use fewer on a machine shared with other runs
+TEST_WORKERS ?= auto
+PYTEST    := $(PYTHON) -m pytest -q -p no:cacheprovider
 
 include syn/unit.mk
 -include syn/synth.mk
 
-.PHONY: all lint lint-verilator lint-slang format-check test test-long elab \
-        formal mutants clean
+.PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
+        lint-slang-full lint-slang-small format-check test test-long tb-build latency \
+        elab elab-full elab-small formal mutants clean
 
 all: lint test elab
 
-# Lint: both shipped builds, full size and reduced
+# Lint: both shipped builds, full size and reduced. The parts are independent,
+# so make -j runs them side by side.
 lint: lint-verilator lint-slang format-check
 
-lint-verilator:
+lint-verilator: lint-verilator-full lint-verilator-small
+
+lint-verilator-full:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/sbr_lint.vlt -f $(FILELIST)
+
+lint-verilator-small:
 	verilator --lint-only -Wall --top-module $(TOP) +define+SBR_SMALL rtl/sbr_lint.vlt -f $(FILELIST)
 
 # slang at its default warning level, every warning an error
-lint-slang:
+lint-slang: lint-slang-full lint-slang-small
+
+lint-slang-full:
 	slang --top $(TOP) -f $(FILELIST) -Werror
+
+lint-slang-small:
 	slang --top $(TOP) -DSBR_SMALL -f $(FILELIST) -Werror
 
 format-check:
@@ -32,18 +46,74 @@ format-check:
 	    || { echo "not formatted: $$file"; exit 1; }; \
 	done
 
-# Self-checking unit and top-level tests; the long top-level runs are a
-# separate tier outside CI
+# Self-checking unit and top-level tests on pytest-xdist workers. The long
+# top-level runs are a separate tier outside CI.
+#
+# The full-size top-level testbench takes minutes to build, so it is started
+# in the background before pytest, and the unit tests run meanwhile at a lower
+# priority. The top-level tests wait on the build's lock and then share the
+# binary. The build is not a make prerequisite because make -n would run it.
+TB_LOG := $(BUILD)/$(if $(SBR_BUILD_TAG),$(SBR_BUILD_TAG)/)tb-build.log
+
 test:
-	$(PYTHON) -m pytest dv/tests -q -p no:cacheprovider -m "not long" --durations=20
+	@mkdir -p $(dir $(TB_LOG))
+	@$(PYTHON) -c '$(tb_build)' > $(TB_LOG) 2>&1 & prebuild=$$!; \
+	nice -n 5 $(PYTEST) dv/tests -m "not long" -n $(TEST_WORKERS) --dist worksteal --durations=20; \
+	status=$$?; wait $$prebuild; exit $$status
 
 test-long:
-	$(PYTHON) -m pytest dv/tests -q -p no:cacheprovider -m long --durations=20
+	@mkdir -p $(dir $(TB_LOG))
+	@$(PYTHON) -c '$(tb_build)' > $(TB_LOG) 2>&1 & prebuild=$$!; \
+	nice -n 5 $(PYTEST) dv/tests -m long -n $(TEST_WORKERS) --dist worksteal --durations=20; \
+	status=$$?; wait $$prebuild; exit $$status
 
-# Elaboration: no latch, combinational loop, undriven or multiply driven net
-elab:
-	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+# Top-level testbench alone, the build the top-level tests use
+tb_build = import sys; sys.path[:0] = ["dv/tests", "dv/tb"]; import tb_run; print(tb_run.build())
+
+tb-build:
+	$(PYTHON) -c '$(tb_build)'
+
+# Latency of a 4 KB one-track sector, run whether or not the test is marked
+# as a known failure, so the figure is printed as measured
+latency:
+	@log=$$(mktemp); \
+	$(PYTEST) dv/tests/test_top_latency.py --runxfail -s 2>&1 | tee $$log; \
+	status=$${PIPESTATUS[0]}; \
+	echo "---"; grep -E '^latency ' $$log || echo "latency not measured"; \
+	rm -f $$log; exit $$status
+
+# Elaboration: no latch, combinational loop, undriven or multiply driven net.
+# Flattened, the full-size design takes too long, so it is checked one unit at
+# a time with the hierarchy kept: the top with its units as black boxes, then
+# each unit of the top alone. Submodules that a unit repeats many times (lanes,
+# reliability updates) are black boxes there and are checked once on their
+# own. Every unit is elaborated with its default parameters, which is how the
+# top instantiates them. Run with make -j to check units side by side. The
+# reduced build is checked flat, which also finds a loop through the ports of
+# two modules.
+ELAB_UNITS    := $(shell sed -nE 's/^\s*(sbr_[a-z0-9_]+)\s+u_[a-z0-9_]+\s.*/\1/p' rtl/sbr_top.sv | sort -u)
+ELAB_REPEATED := $(filter $(basename $(notdir $(wildcard rtl/*.sv))), \
+  sbr_bmu_lane sbr_llr_lane sbr_sova_rel_update)
+ELAB_FULL     := $(TOP) $(ELAB_UNITS) $(ELAB_REPEATED)
+
+elab: elab-full elab-small
+
+elab-full: $(addprefix elab-full-,$(ELAB_FULL))
+	@echo "full-size elaboration checked $(words $(ELAB_FULL)) units: $(ELAB_FULL)"
+
+elab_boxes = $(foreach box,$(filter-out $*,$(if $(filter $(TOP),$*),$(ELAB_UNITS)) \
+  $(ELAB_REPEATED)),--blackboxed-module $(box))
+elab_read = read_slang --keep-hierarchy -f $(FILELIST) -f dv/macros/macros.f --top $* $(elab_boxes)
+
+# The per-unit targets must stay out of .PHONY, because make does not apply a
+# pattern rule to a phony target and would skip the check silently.
+elab-full-%:
+	@mkdir -p $(BUILD)/elab/full
+	yosys -q -w 'did not match any module' -l $(BUILD)/elab/full/$*.log \
+	  -p '$(elab_read); script syn/elab_full.ys'
+
+elab-small:
+	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys_small.log -s syn/elab_small.ys
 
 # Bounded proofs at reduced size, outside CI (each takes several minutes)

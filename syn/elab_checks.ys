@@ -1,5 +1,5 @@
 # Elaboration checks shared by the full-size and reduced builds
-hierarchy -check -top sbr_top
+hierarchy -check -auto-top
 proc
 opt_clean
 check -assert

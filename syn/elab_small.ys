@@ -1,4 +1,4 @@
-# Reduced-size elaboration, macro models as black boxes, hierarchy kept
-read_slang --keep-hierarchy -DSBR_SMALL -f rtl/sbr_top.f -f dv/macros/macros.f --top sbr_top
-blackbox fakeram7_* fakeregfile_*
+# Reduced-size elaboration, flattened by the frontend (macro models included),
+# so that a loop through the ports of two modules is found here
+read_slang -DSBR_SMALL -f rtl/sbr_top.f -f dv/macros/macros.f --top sbr_top
 script syn/elab_checks.ys

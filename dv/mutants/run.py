@@ -12,6 +12,7 @@ kills nothing.
 """
 
 import argparse
+import hashlib
 import os
 import shutil
 import subprocess
@@ -25,6 +26,10 @@ TABLE = Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 
 
+def digest(text):
+    return hashlib.sha1(text.encode()).hexdigest()[:10]
+
+
 def rows(selected):
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     fields = lines[0].split("\t")
@@ -34,20 +39,26 @@ def rows(selected):
             yield row
 
 
+def folded(line):
+    return " ".join(line.split())
+
+
 def apply(row, copy):
     """Mutate the row's line in the copy. Returns the line number used, or None.
 
-    Edits elsewhere in the file can move the line. When the row's number no
-    longer holds its text but exactly one line of the file does, that line is
-    mutated instead.
+    Edits elsewhere in the file can move the line, and the formatter can
+    re-align it. Lines are compared with runs of white space folded. When the
+    row's number no longer holds its text but exactly one line of the file
+    does, that line is mutated instead.
     """
     path = copy / row["file"]
     if not path.exists():
         return None
     text = path.read_text().splitlines(keepends=True)
+    old = folded(row["old"])
     index = int(row["line"]) - 1
-    if index >= len(text) or text[index].strip() != row["old"]:
-        matches = [n for n, line in enumerate(text) if line.strip() == row["old"]]
+    if index >= len(text) or folded(text[index]) != old:
+        matches = [n for n, line in enumerate(text) if folded(line) == old]
         if len(matches) != 1:
             return None
         index = matches[0]
@@ -58,18 +69,28 @@ def apply(row, copy):
 
 
 def export(ref):
-    """Snapshot of the committed tree at ref, where the tests run."""
-    tree = WORK / "tree"
-    shutil.rmtree(tree, ignore_errors=True)
-    tree.mkdir(parents=True)
-    archive = subprocess.run(["git", "archive", ref], cwd=ROOT, capture_output=True, check=True)
-    subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
+    """Snapshot of the committed tree at ref, where the tests run.
+
+    The snapshot is named by its commit, so runs on different commits can go
+    side by side and a rerun on the same commit keeps its builds.
+    """
+    sha = subprocess.run(["git", "rev-parse", "--short=10", ref], cwd=ROOT, capture_output=True,
+                         text=True, check=True).stdout.strip()
+    tree = WORK / f"tree-{sha}"
+    if not tree.exists():
+        partial = WORK / f"tree-{sha}.partial"
+        shutil.rmtree(partial, ignore_errors=True)
+        partial.mkdir(parents=True)
+        archive = subprocess.run(["git", "archive", sha], cwd=ROOT, capture_output=True,
+                                 check=True)
+        subprocess.run(["tar", "-x", "-C", str(partial)], input=archive.stdout, check=True)
+        partial.rename(tree)
     return tree
 
 
 def run_test(tree, test, rtl_root, tag, timeout):
     """Run one test; returns its outcome: passed, failed, build error, time-out or error."""
-    report = WORK / f"{tag.replace('/', '_')}.xml"
+    report = tree / "build" / f"{tag.replace('/', '_')}.xml"
     report.parent.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, SBR_RTL_ROOT=str(rtl_root), SBR_BUILD_TAG=tag)
     env.setdefault("SBR_BUILD_JOBS", "2")
@@ -110,7 +131,7 @@ def run_row(tree, row, baseline, timeout):
         return row["id"], "no test named", ""
     if baseline[row["test"]] != "passed":
         return row["id"], "no kill", f"test {baseline[row['test']]} on unmodified RTL"
-    copy = WORK / row["id"]
+    copy = WORK / f"{tree.name}-{row['id']}"
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(tree / "rtl", copy / "rtl")
     line = apply(row, copy)
@@ -136,8 +157,8 @@ def main():
     tests = sorted({row["test"] for row in selected if row.get("test")})
     with ThreadPoolExecutor(args.jobs) as pool:
         outcomes = pool.map(
-            lambda item: run_test(tree, item[1], tree, f"mutants/base{item[0]:02d}", args.timeout),
-            enumerate(tests))
+            lambda test: run_test(tree, test, tree, f"mutants/base-{digest(test)}", args.timeout),
+            tests)
         baseline = dict(zip(tests, outcomes))
     for test in tests:
         print(f"unmodified {baseline[test]}: {test}", flush=True)
@@ -149,7 +170,7 @@ def main():
             print("\t".join(result).rstrip(), flush=True)
 
     WORK.mkdir(parents=True, exist_ok=True)
-    with open(WORK / "verdicts.tsv", "w") as handle:
+    with open(WORK / f"verdicts-{tree.name}.tsv", "a") as handle:
         for result in results:
             handle.write("\t".join(result) + "\n")
     killed = sum(1 for _, verdict, _ in results if verdict == "killed")

@@ -14,8 +14,11 @@ ROOT = Path(__file__).resolve().parents[2]
 # A mutant run points RTL_ROOT at a mutated copy of the repository's rtl/ tree.
 RTL_ROOT = Path(os.environ.get("SBR_RTL_ROOT", ROOT))
 BUILD = ROOT / "build" / os.environ.get("SBR_BUILD_TAG", "")
-# SBR_BUILD_JOBS caps the C++ compile jobs of one build
-JOBS = os.environ.get("SBR_BUILD_JOBS", str(min(8, os.cpu_count() or 2)))
+# C++ compile jobs of one build, set with SBR_BUILD_JOBS. On pytest-xdist
+# workers the cores are shared between the workers' builds by default.
+_WORKERS = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
+JOBS = os.environ.get("SBR_BUILD_JOBS",
+                      str(max(2, min(8, os.cpu_count() or 2) // _WORKERS)))
 
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
@@ -44,8 +47,13 @@ def _expand_filelist(path):
 
 
 def _inputs_digest(cmd, depfile):
-    """Digest of the command and of every file Verilator read for it."""
-    digest = hashlib.sha256("\0".join(cmd).encode())
+    """Digest of the command and of every file Verilator read for it.
+
+    The compile job count is left out, so a build made with more or fewer
+    jobs is still reused.
+    """
+    jobs = cmd.index("-j")
+    digest = hashlib.sha256("\0".join(cmd[:jobs] + cmd[jobs + 2:]).encode())
     if not depfile.exists():
         return None
     text = depfile.read_text().replace("\\\n", " ")
@@ -85,7 +93,10 @@ def verilator_build(name, sources, top, defines=(), flags=()):
         "--x-assign", "unique", "--x-initial", "unique",
         "-O2", "--top-module", top, "--Mdir", str(out / "obj"),
         "-o", str(out / top),
-        "-CFLAGS", "-O1",
+        # Run-time code at -O1. Constructors and initial code, about 40 % of
+        # the C++ of the full-size top, stay at Verilator's -O0 to shorten
+        # the build.
+        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
     ]
     cmd += [f"+define+{d}" for d in defines]
     cmd += list(flags) + args
