@@ -100,16 +100,24 @@ Mutants
 
 The file ``dv/mutants/mutants.tsv`` holds one-line faults spread over the
 units, about half of them in control logic. They are deliberate test bugs and
-never enter the design: ``dv/mutants/run.py`` copies ``rtl/`` to
-``build/mutants/<id>/``, applies one row to the copy and runs the row's test
-against it with ``SBR_RTL_ROOT`` and ``SBR_BUILD_TAG`` set. A mutant is killed
-when its test fails. A build error or a time-out never counts as a kill. The
-rows were drawn once from a fixed seed and are never redrawn. A row is removed
-only when its line no longer builds or is gone from the RTL.
+never enter the design: ``dv/mutants/run.py`` exports the committed tree of
+a revision (HEAD by default) with ``git archive``, runs each named test there
+on the unmodified RTL, then copies ``rtl/`` per row, applies the row and runs
+its test with ``SBR_RTL_ROOT`` and ``SBR_BUILD_TAG`` set. A mutant is killed
+when its test fails in simulation, including the testbench's cycle watchdog.
+A build error, a wall-clock time-out, a setup error or a test that does not
+pass on the unmodified RTL never counts as a kill. When a row's line has moved
+or been re-aligned by the formatter, the one line of the file with the row's
+text (white space folded) is mutated instead. The rows were drawn once from a
+fixed seed and are never redrawn, and later draws only add rows. A row is
+removed only when its line no longer builds or is gone from the RTL.
 
-Every row below was run once, one mutant at a time, with the small
-configuration where the test has one. Each named test was first run on the
-unmodified RTL and passed there. All 29 rows are killed or shown equivalent.
+Every row below was run on committed RTL after the last change to its unit,
+one mutant at a time, with the small configuration where the test has one.
+Each named test was first run on the unmodified RTL and passed there. All 30
+rows are killed or shown equivalent. The sync, timing, equalizer and defect
+rows ran on RTL from before the latest sample-path changes (preamble detector,
+zero-phase start, preamble substitution), so they must be run again.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +243,10 @@ unmodified RTL and passed there. All 29 rows are killed or shown equivalent.
      - bmu
      - killed
      - ``test_bmu_lane.py::test_windows_all_trellises[21]``
+   * - M31
+     - regs
+     - killed
+     - ``test_regs.py::test_regs[1]``
 
 Two rows are equivalent and are waived:
 
@@ -245,8 +257,8 @@ Two rows are equivalent and are waived:
   two differ only when the unsigned inputs are equal, and then both arms
   return the same value.
 
-Row M20 was removed. Its replacement line in ``sbr_bmu_weight`` casts to
-``RECIP_W - WEIGHT_EXP`` bits, which is negative, so Verilator rejects it.
+Row M20 was removed because its replacement line did not build (a cast to a
+negative width). Row M31 was drawn with the same script to replace it.
 
 The existing defect tests missed M05 and M26, so
 ``test_defect_corners.py`` was added, with expected values from the model.
@@ -254,11 +266,9 @@ The existing defect tests missed M05 and M26, so
 still wait in the pre-margin look-ahead and checks that no span reaches the
 words after the clear (M05). ``test_stuck_far_from_zero`` holds readers near
 +400, -450 and +505 with a little noise, with the asperity detector off so the
-drop-out path is seen, and checks drop-outs and a failure (M26). Seed 11 of
-``test_llr_lane.py::test_random_windows`` has no lower-track window, so it
-checks no decision steps and M15 uses seed 12.
+drop-out path is seen, and checks drop-outs and a failure (M26). Every seed
+of ``test_llr_lane.py::test_random_windows`` draws at least one lower-track
+window, and the test asserts that decision writes are checked.
 
 Not run against mutants: the full-size configurations, the SOVA full
-configuration and the top-level tests. The sova, bmu, llr, sample_buffer and
-scheduler rows were run while those units were still changing, so they must
-be rerun once the units settle, and a row whose line changes leaves the table.
+configuration and the top-level tests.
