@@ -14,7 +14,7 @@ include syn/unit.mk
 -include syn/synth.mk
 
 .PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
-        lint-slang-full lint-slang-small format-check test test-long tb-build latency \
+        lint-slang-full lint-slang-small format-check test test-long tb-build latency accuracy \
         elab elab-full elab-small formal mutants clean
 
 all: lint test elab
@@ -81,6 +81,11 @@ latency:
 	status=$${PIPESTATUS[0]}; \
 	echo "---"; grep -E '^latency ' $$log || echo "latency not measured"; \
 	rm -f $$log; exit $$status
+
+# Fixed-point against floating-point SNR at BER 1e-3 on the study's channel,
+# every mode, at least 100 errors a point; fails on a gap over 0.3 dB
+accuracy:
+	$(PYTHON) dv/model/accuracy_run.py --jobs 3
 
 # Elaboration: no latch, combinational loop, undriven or multiply driven net.
 # Flattened, the full-size design takes too long, so it is checked one unit at

@@ -47,6 +47,18 @@ file, which the test compares with the model.
        rule, drain and clear, reset in mid-traffic.
    * - ``test_llr_model.py``
      - The model against the worked examples of the documents and the study.
+   * - ``test_model_sector.py``
+     - The sector-level model on sectors from its own media model: noiseless
+       sectors of every mode decoded without error, two-track packet order,
+       global iterations (extrinsic signs with agreeing and with saturated
+       wrong-sign a-priori), aborted sectors and the a-priori order rule.
+   * - ``test_model_speed.py``
+     - Run time of the model's detection side on a 4 KB two-track sector
+       with one iteration, under 60 s.
+   * - ``test_accuracy.py``
+     - Fixed-point model against the floating-point detector on the study's
+       channel, one sector a mode. The full sweep of the accuracy target is
+       in the long tier and in ``make accuracy``.
    * - ``test_equalizer.py``, ``test_timing.py``
      - Equalizer and timing loop against the model, cycle by cycle.
    * - ``test_eq_timing_harness.py``
@@ -94,6 +106,58 @@ stay in the suite, marked expected-to-fail, and the README lists them among
 the known issues. The noisy sector at 14 dB passes with every LLR beat, AFE
 code and status word equal to the model's. Runs of many cycles carry the
 ``long`` mark and run with ``make test-long`` instead of ``make test``.
+
+Accuracy
+--------
+
+The accuracy target is measured on the model alone with ``make accuracy``
+(``dv/model/accuracy_run.py``). Random bits on five band rows are read through
+the study's 3x3 read sensitivity matrix with AWGN, and the zone targets and
+FIRs are designed by equations 6 to 8 at the operating SNR. Both detectors see
+the same noisy readback. The fixed-point path rounds it to 7-bit ADC codes
+(the media peak at 40 codes, as in the testbench), scales it by the gain at
+which the AGC settles for a target of 160, and runs the equalizer FIR and the
+bit-exact detection model. The floating-point path runs the unquantized FIR
+and targets into the Max-Log-MAP detector on the same windows and the same
+lower and upper cascade.
+
+Timing recovery, the DC loop, AGC and LMS adaptation, the slicer's variance
+estimate, sync, defects and global iterations are left out. Sampling is ideal,
+the gain and the FIR taps are fixed, the variance is measured against the
+written bits and K has no errors.
+
+Each mode is swept in steps of 0.5 dB with at least 100 errors at every point,
+and the SNR at a BER of 1e-3 is interpolated with log BER linear in SNR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Fixed point (dB)
+     - Floating point (dB)
+     - Gap (dB)
+     - Limit (dB)
+   * - One track
+     - 23.31
+     - 23.29
+     - 0.01
+     - 0.3
+   * - Two tracks
+     - 23.61
+     - 23.65
+     - −0.04
+     - 0.3
+   * - Three tracks
+     - 26.07
+     - 25.78
+     - 0.29
+     - 0.3
+
+The three-track curve is flat because T2's reader also sees T3, which is
+neither detected nor known, so a small excess of errors gives a large gap in
+dB. With 500 errors a point the gaps are 0.07, 0.07 and 0.20 dB. Most of the
+three-track loss comes from the 7-bit ADC: without its rounding the
+three-track gap is 0.09 dB.
 
 Mutants
 -------
