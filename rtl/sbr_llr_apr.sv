@@ -276,6 +276,11 @@ module sbr_llr_apr
   logic grant_any;
   logic [REQ_W-1:0] grant_index;
 
+  // Ring address of every request, formed before the grant so that the grant
+  // only selects one
+  logic [NUM_REQ-1:0][RING_W-1:0] request_addr;
+  logic [NUM_REQ-1:0] request_pair;
+
   for (genvar req = 0; req < NUM_REQ; req++) begin : g_eligible
     logic [SLOT_W-1:0] slot;
     logic [WORD_W-1:0] data_word;
@@ -285,6 +290,10 @@ module sbr_llr_apr
     assign eligible[req] = i_apr_rd_valid[req] && started_r[slot] && !restart[slot]
         && (complete_r[slot] || data_word < groups_r[slot])
         && {1'b0, resp_level[req]} + {1'b0, in_flight_r[req]} < unsigned'((RESP_LEVEL_W + 1)'(RESP_DEPTH));
+    assign request_addr[req] = RING_W'(base_r[slot] + times_tracks(
+        data_word, tracks[slot]
+    ) + PTR_W'(i_apr_rd_track[req]));
+    assign request_pair[req] = i_apr_rd_track[req] + 2'd1 < tracks[slot];
   end
 
   always_comb begin
@@ -330,13 +339,9 @@ module sbr_llr_apr
 
   always_ff @(posedge i_clk) begin
     if (grant_any) begin
-      logic [SLOT_W-1:0] slot;
-      slot = i_apr_rd_slot[grant_index];
-      grant_req_r <= grant_index;
-      grant_addr_r <= RING_W'(base_r[slot] + times_tracks(
-          i_apr_rd_word[grant_index] - DATA_FIRST_WORD, tracks[slot]
-      ) + PTR_W'(i_apr_rd_track[grant_index]));
-      grant_pair_r <= i_apr_rd_track[grant_index] + 2'd1 < tracks[slot];
+      grant_req_r  <= grant_index;
+      grant_addr_r <= request_addr[grant_index];
+      grant_pair_r <= request_pair[grant_index];
     end
     if (grant_r) begin
       read_req_r  <= grant_req_r;
