@@ -364,27 +364,26 @@ its context.
 Synthesis
 ---------
 
-The engine was synthesized alone with ``make synth-unit`` (OpenROAD flow,
-ASAP7, 533 MHz) and timed before placement, so the figures hold gate delays
-and ABC's buffering but no wires. A full-size engine run was stopped before it
-finished, so the whole engine was measured with ``SBR_SMALL``. That build
-keeps the 11-bit ACS, the reliability loop, the best-state tree and the output
-select exactly as at full size. Only the number of path memory entries
-changes, and with it the fanout of the context, mode and survivor selects,
-which we expect to cost one or two more buffer levels at full size. The ACS
-alone does not depend on the sizes.
+The engine is synthesized alone with ``make synth-unit UNIT=sbr_sova_engine
+FILELIST=rtl/sbr_sova_engine.f`` (OpenROAD flow, ASAP7, 533 MHz) and timed
+before placement, so the figures hold gate delays and ABC's buffering but no
+wires.
 
-=======================  ===========  ===========  ==================  ================
-Run                      Cells        Area (um2)   Setup WNS, slow     Hold WNS, fast
-=======================  ===========  ===========  ==================  ================
-engine, ``SBR_SMALL``    259,334      31,276       +588.9 ps           +1.6 ps
-ACS alone                24,842       3,089        +652.5 ps           +2.2 ps
-=======================  ===========  ===========  ==================  ================
+===================  ===========  ===========  ==================  ================
+Run                  Cells        Area (um2)   Setup WNS, slow     Hold WNS, fast
+===================  ===========  ===========  ==================  ================
+engine, full size    425,316      52,146       +336.5 ps           +1.6 ps
+===================  ===========  ===========  ==================  ================
 
-The worst engine path is the reliability loop, from the context select through
-the predecessor select, the saturating add and both levels of the minimum back
-into the path memory (1.27 ns of the 1.876 ns period). In the ACS run alone
-the worst path is stage one, from its input ports (with a fifth of the period
-as input delay) through the 11-bit add and the pairwise compare. Both loops
-fit their stages with about 0.6 ns to spare, so no further pipelining was
-added.
+The run has 25,242 flip-flops. The worst path is the reliability loop, from
+the context register through the context select, the own-symbol offset and
+slot select, the 8-bit sum and the minimum back into the path memory (1.53 ns
+of the 1.876 ns period).
+
+The plan allows 200,000 cells an engine, and the engine does not meet it. Most
+of the logic is the reliability update, which has 240 copies of
+``sbr_sova_rel_update`` at full size (15 entries of 16 states), each with 12
+sums and 9 minimum stages of 8 bits. That count is set by the update depth and
+the trellis, so the figure can only come down much further with a narrower
+reliability, which changes the LLRs, or with a shorter update. ``SBR_SMALL``
+has not been synthesized with the current RTL.
