@@ -124,13 +124,19 @@ p1, fix the pattern word (p0, p1, not p0, not p1) for lanes 0 to 3. For
 example, sliced lanes 0 and 1 of 1 and 0 give 1, 0, 0, 1.
 
 A valid preamble word of T0 is substituted when it is the first preamble word
-or the previous valid word was substituted, and its four sliced bits differ from
-the pattern word in fewer than two lanes. A substituted word has a'_0 = the
-pattern word, any other word has a'_0 = a_0. Once a word fails, no later word is
-substituted until the next first preamble word, so an isolated slicer error
-during the preamble is corrected, while the mark ends the run. T1 and T2 follow
-T0 word by word: when T0's word was substituted, their loop decisions are T0's
-loop decisions of the same word, otherwise their own sliced bits.
+or the previous valid word was substituted, and its four sliced bits equal the
+pattern word. A substituted word has a'_0 = the pattern word, any other word has
+a'_0 = a_0, so T0's loop decisions always equal its sliced bits. Once a word
+fails, no later word is substituted until the next first preamble word, so the
+first slicer error or the mark ends the run. T1 and T2 follow T0 word by word:
+when T0's word was substituted, their loop decisions are T0's loop decisions of
+the same word, otherwise their own sliced bits.
+
+We do not correct a word that misses the pattern in one lane. The word that
+holds the first bits of the mark often differs from the pattern in one lane,
+and feeding the pattern back from it put two errors into a clean mark, more
+than the usual tolerance of one. On T0 the substitution therefore changes only
+the error (K is the pattern) and which words update the variance.
 
 Within a word the slicer chains its own sliced bits from lane to lane, as in
 the formulas above. Across words, the history a_t[n - i] for i beyond the word

@@ -87,6 +87,14 @@ the mean of |v| towards ``agc_target``. For example, with ``agc_target`` 256
 (8.0) a preamble whose samples average 16 ADC LSBs in magnitude settles at a
 gain of 0.5.
 
+Note that the preamble uses the same target as the data. A 2T preamble reads
+back larger than random data, by about 1.65 times in mean |y| on the read
+sensitivity matrix of the shingled-recording study, so the gain reached on
+the preamble is about 0.6 of what the data needs. The loop keeps the faster
+shift until ``seq.data`` rises, about 72 bits into the data, and makes up most
+of the difference there. Tentative decisions over the mark and the first data
+words are made at the lower gain.
+
 Loop hold
 ---------
 

@@ -61,18 +61,22 @@ Preamble detection
 ------------------
 
 The preamble is the 2T pattern 1100 repeated, so every bit differs from the bit
-two steps earlier. For each track t we count the run of such bits on its
-decisions d[k] (``i_eq_decision``, a step k being 4c + i for lane i of eq word
-c):
+two steps earlier. For each track t we check this on its decisions d[k]
+(``i_eq_decision``, a step k being 4c + i for lane i of eq word c). Step k
+*fails* when d[k] equals d[k − 2]. A slicer error in the preamble makes two
+steps fail, so the detector allows two failures per tolerated bit error:
 
-* run[k] = run[k − 1] + 1, saturating at 63, if d[k] differs from d[k − 2],
-  and 0 otherwise.
-* run is 0 before lane 0 of eq word x + 2. Decisions of earlier words still
-  serve as d[k − 1] and d[k − 2].
+* F[k] is the number of failed steps among k − 31 to k.
+* Steps before lane 0 of eq word x + 2 count as failed. Decisions of earlier
+  words still serve as d[k − 1] and d[k − 2].
+* The limit is 2 × min(``sync_tolerance``, 2). A larger limit would let random
+  data pass for the preamble too often. Of the 2^32 outcomes of 32 fair
+  checks, 33 have at most one failure and 41,449 at most four.
 
-Track t is detected in the first word that has a lane with run ≥ 32. The
-first word in which any detected track is detected is word d. ``seq.preamble``
-rises in cycle d + 4.
+Track t is detected in the first word that has a lane with F ≤ limit. With
+``sync_tolerance`` 0 this is a run of 32 clean steps. The first word in which
+any detected track is detected is word d. ``seq.preamble`` rises in cycle
+d + 4.
 
 Mark search
 -----------
@@ -250,7 +254,11 @@ Drain and clear
 
 From the cycle after ``i_drain`` is first seen high, the unit sends no pop,
 write, record or event, drops the sector in progress without an end record and
-holds ``o_drained`` high. Every consumer of the records is cleared by the
+holds ``o_drained`` high. ``o_seq`` then shows no sector: ``active``,
+``preamble``, ``data``, ``sync_pulse``, ``end_pulse``, ``nbr_use`` and ``step``
+are low (no end pulse is sent for the dropped sector), ``mode`` and ``slot``
+keep their values, and ``seed_set`` follows ``i_reader_failed`` as in every
+cycle. The loops of the sample path therefore hold from that cycle on. Every consumer of the records is cleared by the
 ``i_clear`` that follows, so nothing waits for the dropped record. ``i_clear``
 returns the unit to its reset state. Reset values are zero throughout, including
 ``o_zone``.

@@ -126,8 +126,8 @@ trigger, also one during tracking, restarts the sequence below.
 Measure. We measure the phase on the preamble the detector has already seen,
 not on words that come after the detection, so the jump lands as early as the
 sequencer allows. The measured words are the front-end words presented in
-cycles y − 25 to y − 18, which are eq words d − 7 to d, the last eight words
-of the run that set off the detection. For each front-end word the readers
+cycles y − 25 to y − 18, which are eq words d − 7 to d, the words whose
+checked steps set off the detection. For each front-end word the readers
 are summed per lane, y_l = x_0,l + x_1,l + x_2,l, and the word contributes
 
   s = y_0 − y_2,  c = y_1 − y_3
@@ -140,7 +140,7 @@ points at theta.
 
 The hardware keeps a sliding eight-word sum and runs the fold and the CORDIC
 below in every cycle, with the result delayed so that the jump for words
-y − 25 to y − 18 is ready in cycle y. About 700 flops hold the word history,
+y − 25 to y − 18 is ready in cycle y. About 740 flops hold the word history,
 the pipeline and the delay. The unit needs no sector state for this, and
 nothing is measured after the trigger.
 
@@ -216,9 +216,10 @@ acquires from bit 76 with the faster shift and has 84 bits before the mark.
 The first sector after a reset or a datapath clear is the exception. Its FIR
 has no coefficients until the sector loads its seeds in cycle x + 4, so its
 sliced bits mean nothing before eq word x + 18, the earliest detection is eq
-word x + 25, and the jump lands at bit 212. With a 160-bit preamble such a
-sector reads its mark with the phase it had before the jump, which is only
-safe when that phase is already close.
+word x + 25, and the jump lands at bit 212. Such a sector needs a preamble of
+at least 224 bits, which keeps the same 12 bits of margin before the mark.
+With a 160-bit preamble it reads its mark with the phase it had before the
+jump, which is only safe when that phase is already close.
 
 Sector spacing
 --------------
@@ -231,8 +232,9 @@ across the gap and the zero-phase start measures only words of the new
 preamble, so a longer gap changes nothing. The command queue sets the real
 limit: the next command is prepared only after the sequencer has popped the
 current one and then takes 160 cycles to load its zone, so two read-gate
-rises must be roughly 165 cycles (660 bits) apart, plus the time the AXI
-manager takes to accept the neighbor fetch (see :doc:`interface`).
+rises must be more than 160 cycles (640 bits) apart, plus the time the AXI
+manager takes to accept the neighbor fetch (see :doc:`interface`). The exact
+figure is the register block's.
 
 Hold and idle
 -------------

@@ -394,15 +394,16 @@ module sbr_equalizer_track
   if (TRACK == 0) begin : g_own_pattern
     logic [LANES-1:0] pattern_r;
     logic             run_r;
-    logic [LANES-1:0] mismatch;
-    logic             close;
+    logic             match;
 
+    // Only an exact match counts. A word that is corrected into the pattern
+    // feeds the pattern to the next word's feedback, and at the start of the
+    // mark that turned a clean mark into two errors.
     assign pattern = flags_r[DECIDE_STAGE].first_preamble ?
         {~sliced[1], ~sliced[0], sliced[1], sliced[0]} : pattern_r;
-    assign mismatch = sliced ^ pattern;
-    assign close = $countones(mismatch) < 2;
+    assign match = sliced == pattern;
     assign substitute = flags_r[DECIDE_STAGE].valid && flags_r[DECIDE_STAGE].preamble &&
-        (flags_r[DECIDE_STAGE].first_preamble || run_r) && close;
+        (flags_r[DECIDE_STAGE].first_preamble || run_r) && match;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_clear) begin
@@ -615,10 +616,9 @@ module sbr_equalizer_track
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
         substitute |-> (pattern[3:2] == ~pattern[1:0]));
 
-    a_substitute_close :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) substitute |-> ($countones(
-        decision ^ sliced
-    ) < 2));
+    a_substitute_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        substitute |-> (decision == sliced));
   end
 
   a_substitute_in_preamble :

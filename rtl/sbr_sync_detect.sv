@@ -1,7 +1,8 @@
 // Preamble and sync-mark detectors of the three tracks.
-// The preamble detector counts the run of decisions that differ from the one two
-// steps earlier, as the 2T pattern does. The mark detector compares the last
-// sync_len decisions at every lane with the pattern and flags a match when at
+// The preamble detector counts, over the last 32 steps, the decisions that do not
+// differ from the one two steps earlier, as every step of the 2T pattern does, and
+// allows two such failures per tolerated bit error. The mark detector compares the
+// last sync_len decisions at every lane with the pattern and flags a match when at
 // most sync_tolerance bits differ. Results for a word leave three cycles later.
 module sbr_sync_detect
   import sbr_pkg::*;
@@ -22,8 +23,9 @@ module sbr_sync_detect
   localparam int CHUNK = 8;
   localparam int CHUNKS = SYNC_MAX / CHUNK;
   localparam int CHUNK_COUNT_W = $clog2(CHUNK + 1);
-  localparam int RUN_W = 6;
-  localparam int RUN_DETECT = 32;
+  localparam int PREAMBLE_STEPS = 32;
+  localparam int FAIL_W = $clog2(PREAMBLE_STEPS + 1);
+  localparam int PREAMBLE_TOLERANCE_MAX = 2;
   localparam int COUNT_W = $clog2(SYNC_MAX + 1);
 
   logic reset;
@@ -90,39 +92,48 @@ module sbr_sync_detect
     end
   endfunction
 
-  // Stage B: preamble runs and mismatch totals
-  logic [NUM_TRACKS-1:0][RUN_W-1:0] run_next;
+  // Stage B: preamble failure counts and mismatch totals
+  logic [NUM_TRACKS-1:0][PREAMBLE_STEPS-1:0] fail_history_r;
+  logic [NUM_TRACKS-1:0][FAIL_W-1:0] fail_count_r;
+  logic [NUM_TRACKS-1:0][FAIL_W-1:0] fail_count_next;
   logic [NUM_TRACKS-1:0] detect_next;
-  logic [NUM_TRACKS-1:0][RUN_W-1:0] run_r;
   logic [NUM_TRACKS-1:0] detect_r;
+  logic [FAIL_W-1:0] fail_limit;
   logic [COUNT_W-1:0] mismatch_r[NUM_TRACKS][LANES];
+
+  // A tolerance above two would let random data pass for the preamble too often.
+  assign fail_limit = (i_tolerance > 4'(PREAMBLE_TOLERANCE_MAX)) ?
+      FAIL_W'(2 * PREAMBLE_TOLERANCE_MAX) : FAIL_W'({i_tolerance, 1'b0});
 
   always_comb begin
     for (int track = 0; track < NUM_TRACKS; track++) begin
-      logic [RUN_W-1:0] run;
-      run                = run_r[track];
+      logic [FAIL_W-1:0] count;
+      count              = fail_count_r[track];
       detect_next[track] = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (!alternate_r[track][lane]) begin
-          run = '0;
-        end else if (run != '1) begin
-          run = run + 1'b1;
-        end
-        if (run >= RUN_W'(unsigned'(RUN_DETECT))) begin
+        count = count + FAIL_W'(!alternate_r[track][lane]) - FAIL_W'(fail_history_r[track][lane]);
+        if (count <= fail_limit) begin
           detect_next[track] = 1'b1;
         end
       end
-      run_next[track] = run;
+      fail_count_next[track] = count;
     end
   end
 
+  // Steps before the restart count as failures, so a detection needs 32 new steps.
   always_ff @(posedge i_clk) begin
     if (reset || i_restart) begin
-      run_r    <= '0;
-      detect_r <= '0;
+      fail_history_r <= '1;
+      fail_count_r   <= {NUM_TRACKS{FAIL_W'(PREAMBLE_STEPS)}};
+      detect_r       <= '0;
     end else begin
-      run_r    <= run_next;
-      detect_r <= detect_next;
+      for (int track = 0; track < NUM_TRACKS; track++) begin
+        fail_history_r[track] <= {
+          ~alternate_r[track], fail_history_r[track][PREAMBLE_STEPS-1:LANES]
+        };
+      end
+      fail_count_r <= fail_count_next;
+      detect_r     <= detect_next;
     end
   end
 
@@ -155,5 +166,15 @@ module sbr_sync_detect
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // Assertions
+  for (genvar track = 0; track < NUM_TRACKS; track++) begin : g_fail_check
+    a_fail_count :
+    assert property (@(posedge i_clk) disable iff (reset) fail_count_r[track] == FAIL_W'($countones(
+        fail_history_r[track]
+    )));
+  end
+`endif
 
 endmodule

@@ -46,7 +46,7 @@ class Scenario:
 
     def sector(self, word, mode, length, preamble, pattern, sync_len, tolerance, window,
                slot=0, nbr_enable=1, mark_errors=(0, 0, 0), mark_offset=(0, 0, 0),
-               gate_fall=None, command=True, post_extra=24, tag=None):
+               gate_fall=None, command=True, post_extra=24, tag=None, preamble_errors=()):
         """Write one sector whose read gate rises at eq word `word`. Returns its end word."""
         start = LANES * word + 40
         mark_bits = [(pattern >> (sync_len - 1 - j)) & 1 for j in range(sync_len)]
@@ -54,6 +54,8 @@ class Scenario:
             first_mark = start + preamble + mark_offset[track]
             for k in range(start, first_mark):
                 self.bits[track, k] = 1 if (k - start) % 4 < 2 else 0
+            for position in preamble_errors:
+                self.bits[track, start + position] ^= 1
             mark = list(mark_bits)
             for position in self.rng.choice(sync_len, size=mark_errors[track], replace=False):
                 mark[position] ^= 1
@@ -138,7 +140,8 @@ def model(scn):
                     cmd = ready[0][1]
                     queue.remove(ready[0])
                     seq["pop"][y] = 1
-                    sector = dict(cmd=cmd, x=c, epoch=scn.epoch[y], runs=[0] * TRACKS,
+                    sector = dict(cmd=cmd, x=c, epoch=scn.epoch[y],
+                                  fails=[[1] * 32 for _ in range(TRACKS)],
                                   detected=[0] * TRACKS, d=None, s=None, lane=None,
                                   miss=[0] * TRACKS, captured=None)
                     mode, slot = cmd["mode"], cmd["slot"]
@@ -150,17 +153,16 @@ def model(scn):
         mask = [1, 1 if cmd["mode"] >= 1 else 0, 1 if cmd["mode"] >= 2 else 0]
         length = cmd["length"]
         q = min(cmd["sync_len"], 32)
-        # Preamble runs from word x + 2 on
+        # Preamble checks from word x + 2 on, at most two failures per tolerated error
         detect = [0] * TRACKS
+        limit = 2 * min(cmd["tolerance"], 2)
         if c >= sector["x"] + 2:
             for track in range(TRACKS):
                 for lane in range(LANES):
                     k = LANES * c + lane
-                    if bit(track, k) != bit(track, k - 2):
-                        sector["runs"][track] = min(sector["runs"][track] + 1, 63)
-                    else:
-                        sector["runs"][track] = 0
-                    if sector["runs"][track] >= 32:
+                    failed = int(bit(track, k) == bit(track, k - 2))
+                    sector["fails"][track] = sector["fails"][track][1:] + [failed]
+                    if sum(sector["fails"][track]) <= limit:
                         detect[track] = 1
         word_step = None
         if state == "data":
@@ -377,6 +379,33 @@ def test_sectors_normal_and_errors(sync, tmp_path):
     misses = [e[14] for e in ends]
     assert 0b010 in misses, "T1 disagreement not flagged"
     assert 0b101 in misses, "T0 and T2 misses not flagged"
+
+
+def test_preamble_errors(sync, tmp_path):
+    """Slicer errors every 30 bits of the preamble: a tolerance of one finds it, zero does not."""
+    rng = np.random.default_rng(11)
+    scn = Scenario(rng, 1400)
+    pattern16 = 0xB38F
+    errors = tuple(range(20, 200, 30))
+    word = 60
+    fall = scn.sector(word, mode=0, length=64, preamble=200, pattern=pattern16, sync_len=16,
+                      tolerance=0, window=64, slot=0, preamble_errors=errors)
+    word = fall + 6
+    fall = scn.sector(word, mode=0, length=64, preamble=200, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=64, slot=1, preamble_errors=errors)
+    word = fall + 6
+    # Two errors in every window of 32 steps need a tolerance of two
+    pairs = tuple(sorted(set(range(20, 200, 30)) | set(range(31, 200, 30))))
+    scn.sector(word, mode=0, length=64, preamble=200, pattern=pattern16, sync_len=16,
+               tolerance=2, window=64, slot=2, preamble_errors=pairs)
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    scn.write(stim_path)
+    run_sim(sync, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    starts, ends, writes = check(scn, out_path)
+    assert len(ends) == 3
+    assert [e[3] for e in ends] == [1, 0, 0], "sync_fail per sector"
+    assert len(starts) == 3
 
 
 def test_overflow_and_back_to_back(sync, tmp_path):

@@ -17,10 +17,6 @@ def sat_eq(value):
     return min(max(value, EQ_MIN), EQ_MAX)
 
 
-def level(bit):
-    return 2 * int(bit) - 1
-
-
 def detected(mode, track):
     return track <= mode
 
@@ -41,6 +37,7 @@ class Equalizer:
         self.previous_lms_shift = 0
         self.lanes = package.LANES
         self.history_words = -(-(self.taps - 1) // self.lanes)
+        self.tap_offsets = np.arange(self.lanes)[:, None] - np.arange(self.taps)[None, :]
         self.cycle = -1
         self.reset()
 
@@ -152,18 +149,12 @@ class Equalizer:
                        for reader in range(3)], dtype=np.int64)
         samples = np.concatenate([self.x_history, fe], axis=1)
         base = self.x_history.shape[1]
-        self.x_history = samples[:, -self.x_history.shape[1]:]
+        self.x_history = samples[:, -base:]
 
-        # FIR with the coefficients held now
-        coef = self.acc >> 10
-        z = np.zeros((3, lanes), dtype=np.int64)
-        windows = np.zeros((lanes, 3, self.taps), dtype=np.int64)
-        for lane in range(lanes):
-            position = base + lane
-            windows[lane] = samples[:, position - np.arange(self.taps)]
-            for track in range(3):
-                total = int((coef[track] * windows[lane]).sum())
-                z[track, lane] = sat_eq((total + 256) >> 9)
+        # FIR of every track and lane with the coefficients held now
+        windows = samples[:, base + self.tap_offsets]               # reader, lane, tap
+        total = np.einsum("krt,rlt->kl", self.acc >> 10, windows)
+        z = [[sat_eq((value + 256) >> 9) for value in row] for row in total.tolist()]
 
         mode = seq["mode"]
         k_in_use = (seq["data"] and seq["nbr_use"] and self.sync_step is not None
@@ -172,73 +163,79 @@ class Equalizer:
         k_series = None
         if k_in_use:
             first = seq["step"] - 2
-            k_series = [int(self.neighbor[first + index]) for index in range(lanes + 2)]
+            k_series = [int(value) for value in self.neighbor[first:first + lanes + 2]]
 
-        # Slicer: sliced bits chain within the word, loop decisions across words
+        # Slicer: sliced bits chain within the word, loop decisions across words.
+        # The loops run on Python ints, which is much faster than numpy scalars.
         first_preamble = seq["preamble"] and not self.previous_preamble
         self.previous_preamble = seq["preamble"]
-        sliced = np.zeros((3, lanes), dtype=np.int64)
-        loop = np.zeros((3, lanes), dtype=np.int64)
-        error = np.zeros((3, lanes), dtype=np.int64)
+        sliced = [None] * 3
+        loop = [None] * 3
+        error = [[0] * lanes for _ in range(3)]
         substitute = False
+        pattern = self.pattern.tolist()
         below_loop = None
         for track in range(3):
-            own_taps = self.own[track]
-            iti_taps = self.iti[track]
-            history = list(self.loop_history[track])
+            own = self.own[track].tolist()
+            iti = self.iti[track].tolist()
+            history = self.loop_history[track].tolist()
+            series = k_series if track == 0 else self.below_history[track].tolist() + below_loop
+
+            # chain holds a'[n-4] .. a'[n-1] and then this word's bits as they are sliced
+            chain = history + [0] * lanes
             for lane in range(lanes):
-                chain = history + list(sliced[track, :lane])
-                own_sum = sum(int(own_taps[i - 1]) * level(chain[-i]) for i in range(1, 5))
-                if track == 0:
-                    below = k_series[lane:lane + 3][::-1] if k_in_use else None
-                else:
-                    series = list(self.below_history[track]) + list(below_loop)
-                    below = series[lane:lane + 3][::-1]
-                iti_sum = (0 if below is None else
-                           sum(int(iti_taps[j]) * level(below[j]) for j in range(3)))
-                residual = 2 * z[track, lane] - iti_sum
-                sliced[track, lane] = 1 if residual - own_sum >= 0 else 0
+                own_sum = (own[0] * (2 * chain[lane + 3] - 1) + own[1] * (2 * chain[lane + 2] - 1)
+                           + own[2] * (2 * chain[lane + 1] - 1) + own[3] * (2 * chain[lane] - 1))
+                iti_sum = 0
+                if series is not None:
+                    iti_sum = (iti[0] * (2 * series[lane + 2] - 1)
+                               + iti[1] * (2 * series[lane + 1] - 1)
+                               + iti[2] * (2 * series[lane] - 1))
+                chain[lane + 4] = 1 if 2 * z[track][lane] - iti_sum - own_sum >= 0 else 0
+            row = chain[4:]
+            sliced[track] = row
 
             if track == 0:
                 if first_preamble:
-                    p0, p1 = sliced[0, 0], sliced[0, 1]
-                    self.pattern = np.array([p0, p1, 1 - p0, 1 - p1])
+                    pattern = [row[0], row[1], 1 - row[0], 1 - row[1]]
+                    self.pattern = np.array(pattern, dtype=np.int64)
                 substitute = bool(seq["preamble"] and (first_preamble or self.substituted)
-                                  and np.count_nonzero(sliced[0] != self.pattern) < 2)
+                                  and row == pattern)
                 self.substituted = substitute
-            loop[track] = self.pattern if substitute else sliced[track]
+            loop[track] = list(pattern) if substitute else list(row)
 
             # Error over the loop decisions
+            decided = loop[track]
+            chain = history + decided
             for lane in range(lanes):
-                chain = history + list(loop[track, :lane])
-                own_sum = sum(int(own_taps[i - 1]) * level(chain[-i]) for i in range(1, 5))
-                if track == 0:
-                    if substitute:
-                        pattern_series = [self.pattern[(lane - j) % 4] for j in range(3)]
-                        below = pattern_series
-                    else:
-                        below = k_series[lane:lane + 3][::-1] if k_in_use else None
+                own_sum = (own[0] * (2 * chain[lane + 3] - 1) + own[1] * (2 * chain[lane + 2] - 1)
+                           + own[2] * (2 * chain[lane + 1] - 1) + own[3] * (2 * chain[lane] - 1))
+                if track == 0 and substitute:
+                    below = [pattern[(lane - j) % 4] for j in range(3)]
+                elif series is None:
+                    below = None
                 else:
-                    series = list(self.below_history[track]) + list(below_loop)
-                    below = series[lane:lane + 3][::-1]
-                iti_sum = (0 if below is None else
-                           sum(int(iti_taps[j]) * level(below[j]) for j in range(3)))
-                ideal = 64 * level(loop[track, lane]) + own_sum + iti_sum
-                error[track, lane] = sat_eq((2 * z[track, lane] - ideal + 1) >> 1)
-            below_loop = loop[track]
+                    below = [series[lane + 2], series[lane + 1], series[lane]]
+                iti_sum = 0
+                if below is not None:
+                    iti_sum = (iti[0] * (2 * below[0] - 1) + iti[1] * (2 * below[1] - 1)
+                               + iti[2] * (2 * below[2] - 1))
+                ideal = 64 * (2 * decided[lane] - 1) + own_sum + iti_sum
+                error[track][lane] = sat_eq((2 * z[track][lane] - ideal + 1) >> 1)
+            below_loop = decided
 
         # Histories move only on valid words
         for track in (1, 2):
-            self.below_history[track] = np.concatenate([self.below_history[track],
-                                                        loop[track - 1]])[-2:]
-        self.loop_history = np.concatenate([self.loop_history, loop], axis=1)[:, -4:]
+            self.below_history[track] = np.array(loop[track - 1][-2:], dtype=np.int64)
+        self.loop_history = np.array([(self.loop_history[track].tolist() + loop[track])[-4:]
+                                      for track in range(3)], dtype=np.int64)
 
         # LMS, scheduled to take effect 12 + 2t cycles later
         for track in range(3):
             if not (seq["active"] and not seq["preamble"] and not inputs["hold"]
                     and detected(mode, track) and (track or k_in_use)):
                 continue
-            product = int(error[track, 0]) * windows[0]
+            product = error[track][0] * windows[:, 0, :]
             self.pending[track].append((self.cycle + 12 + 2 * track, product))
 
         # Variance and MSE
@@ -247,15 +244,14 @@ class Equalizer:
                 continue
             if track == 0 and not (k_in_use or substitute):
                 continue
-            q = int(np.minimum(error[track] ** 2, 65535).sum()) >> 2
+            q = sum(min(value * value, 65535) for value in error[track]) >> 2
             self.stat_pending.append((self.cycle + 12 + 2 * track, track, q, bool(seq["data"])))
 
+        words = np.array([z, sliced, error], dtype=np.int64)
         for track in range(3):
             if not detected(mode, track):
-                z[track] = 0
-                sliced[track] = 0
-                error[track] = 0
-        return {"sample": z, "decision": sliced, "error": error}
+                words[:, track] = 0
+        return {"sample": words[0], "decision": words[1], "error": words[2]}
 
     def _emit(self, word, out, statistics=None):
         """Outputs of this cycle: the word of 14 cycles ago and the statistics."""

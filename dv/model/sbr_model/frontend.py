@@ -10,6 +10,9 @@ LAGRANGE = np.array([
     [-16, 144, 144, -16], [-15, 126, 162, -17], [-14, 107, 179, -16], [-12, 89, 195, -16],
     [-10, 70, 210, -14], [-8, 52, 224, -12], [-5, 34, 236, -9], [-3, 17, 247, -5]])
 
+# The same rows as int tuples for the per-lane sums
+LAGRANGE_ROWS = [tuple(int(value) for value in row) for row in LAGRANGE]
+
 LATENCY = 7
 GAIN_RESET = 1 << 20
 HISTORY = 24
@@ -69,14 +72,14 @@ class Frontend:
                          for r in range(3)]
             word["y"] = []
             for r in range(3):
-                self.v_history[r] = (self.v_history[r] + word["v"][r])[-HISTORY:]
-                history = self.v_history[r]
-                delay = word["delay_int"][r]
-                row = LAGRANGE[word["delay_frac"][r]]
+                history = (self.v_history[r] + word["v"][r])[-HISTORY:]
+                self.v_history[r] = history
+                c0, c1, c2, c3 = LAGRANGE_ROWS[word["delay_frac"][r]]
                 samples = []
                 for lane in range(4):
-                    newest = len(history) - 4 + lane
-                    total = sum(int(row[j]) * history[newest - delay - j] for j in range(4))
+                    newest = HISTORY - 4 + lane - word["delay_int"][r]
+                    total = (c0 * history[newest] + c1 * history[newest - 1]
+                             + c2 * history[newest - 2] + c3 * history[newest - 3])
                     samples.append(sat((total + 128) >> 8, 10))
                 word["y"].append(samples)
 

@@ -147,6 +147,7 @@ class Recording:
     axi_ar: list
     axi_r: list
     apr: list
+    clear: list = field(default_factory=list)   # cycles with the datapath clear high
 
 
 def load(folder):
@@ -154,4 +155,5 @@ def load(folder):
     adc = np.array([[int(value) for value in row] for row in rows(folder / "adc.txt")],
                    dtype=np.int64)
     return Recording(adc, rows(folder / "apb.txt"), rows(folder / "axi_ar.txt"),
-                     rows(folder / "axi_r.txt"), rows(folder / "apr.txt"))
+                     rows(folder / "axi_r.txt"), rows(folder / "apr.txt"),
+                     [int(row[0]) for row in rows(folder / "clear.txt")])

@@ -19,6 +19,7 @@ from .params import FULL
 from .timing import Timing
 
 MAX_ROUNDS = 40
+SOFT_RESET = 1 << 1
 FETCH_VISIBLE = 2
 BEAT_BITS = 128
 
@@ -75,6 +76,7 @@ def _sectors(commands):
                              command.nbr_enable, zone["preamble_len"], zone["sync_len"],
                              zone["sync_pattern"], zone["sync_tolerance"], zone["sync_window"])
         sector.index = index
+        sector.push = command.cycle
         sectors.append(sector)
     return sectors
 
@@ -99,16 +101,39 @@ def _enable(total, ctrl):
     return enable
 
 
-CHECKPOINT = 4096
+def _drain_and_epoch(total, ctrl, clears, resets):
+    """o_drain from the cycle after a soft-reset write through its clear, and
+    the epoch, which steps at the end of every clear and is 0 after reset."""
+    drain = np.zeros(total, dtype=np.int64)
+    for cycle, value in ctrl:
+        if value & SOFT_RESET:
+            later = [clear for clear in clears if clear > cycle]
+            drain[cycle + 1:(later[0] + 1 if later else total)] = 1
+    epoch = np.zeros(total, dtype=np.int64)
+    value = 0
+    for cycle in range(total):
+        epoch[cycle] = value
+        if cycle in resets:
+            value = 0
+        elif cycle in clears:
+            value = (value + 1) % 4
+    return drain, epoch
+
+
+CHECKPOINT = 1024
 
 
 class _Replay:
     """Unit states along the run, kept every CHECKPOINT cycles so that a later
     round restarts at the first cycle whose sequencer or defect input changed."""
 
-    def __init__(self, adc, commands, fetches, enable, nbr_complete, package):
+    def __init__(self, adc, commands, fetches, enable, nbr_complete, package, clears=(),
+                 drain=None, epoch=None):
         self.adc, self.commands, self.fetches = adc, commands, fetches
         self.enable, self.nbr_complete, self.package = enable, nbr_complete, package
+        self.clears = set(clears)
+        self.drain = drain if drain is not None else np.zeros(len(adc), dtype=np.int64)
+        self.epoch = epoch if epoch is not None else np.zeros(len(adc), dtype=np.int64)
         self.zero_zone = records.empty_zone()
         self.checkpoints = {}
         self.fe_cycles, self.eq_cycles, self.afe = [], [], []
@@ -117,7 +142,7 @@ class _Replay:
         start = max([c for c in self.checkpoints if c <= first_change], default=None)
         if start is None:
             state = {"frontend": Frontend(), "timing": Timing(),
-                     "equalizer": Equalizer(self.package), "zone": self.zero_zone, "popped": 0}
+                     "equalizer": Equalizer(self.package), "zone": self.zero_zone}
             start = 0
         else:
             state = copy.deepcopy(self.checkpoints[start])
@@ -132,30 +157,30 @@ class _Replay:
         frontend, timing, equalizer = state["frontend"], state["timing"], state["equalizer"]
         row = self.adc[cycle]
         rst_n, read_gate, servo_gate = int(row[1]), int(row[2]), int(row[3])
-        if not rst_n:
+        clear = int(cycle in self.clears)
+        if not rst_n or clear:
             state["zone"] = self.zero_zone
-        popped = state["popped"]
-        if cycle and seq[cycle - 1]["pop"] and popped < len(self.commands):
+        if cycle and seq[cycle - 1]["pop"] and seq[cycle - 1]["command"] >= 0:
+            popped = seq[cycle - 1]["command"]
             command = self.commands[popped]
             state["zone"] = command.zone
             kbit, _ = neighbor_store(command, self.fetches.get(popped), self.package)
             equalizer.neighbor = kbit
-            state["popped"] = popped + 1
         zone = state["zone"]
         here = seq[cycle]
         hold, erase, failed, fallback, event, _ = defect_out[cycle]
 
         samples = [[int(value) for value in row[4 + 4 * r:8 + 4 * r]] for r in range(3)]
-        fe = frontend.step({"rst_n": rst_n, "clear": 0, "servo_gate": servo_gate,
+        fe = frontend.step({"rst_n": rst_n, "clear": clear, "servo_gate": servo_gate,
                             "active": here["active"], "data": here["data"], "hold": hold,
                             "failed": failed, "adc": samples}, zone)
         fe_samples = fe["samples"] if fe["known"] else [[0] * 4 for _ in range(3)]
         fe_valid = int(fe["known"] and fe["valid"])
-        self.fe_cycles.append({"rst_n": rst_n, "clear": 0, "active": here["active"],
+        self.fe_cycles.append({"rst_n": rst_n, "clear": clear, "active": here["active"],
                                "fe_valid": fe_valid, "fail_clear": 0,
                                "clip": fe.get("clip", 0), "samples": fe_samples})
 
-        eq = equalizer.step({"rst_n": rst_n, "clear": 0, "fe_valid": fe_valid, "hold": hold,
+        eq = equalizer.step({"rst_n": rst_n, "clear": clear, "fe_valid": fe_valid, "hold": hold,
                              "fallback": fallback, "reader_failed": failed, "seq": here,
                              "fe": fe_samples, "zone": zone})
         decisions = 0
@@ -164,7 +189,7 @@ class _Replay:
                 decisions |= int(eq["decision"][track][lane]) << (4 * track + lane)
         timing_zone = {"kp": zone["kp"], "ki": zone["ki"], "lol_threshold": zone["lol_threshold"],
                        "lol_count": zone["lol_count"], "own": zone["own"][0]}
-        loop = timing.step(cycle, {"rst_n": rst_n, "clear": 0, "active": here["active"],
+        loop = timing.step(cycle, {"rst_n": rst_n, "clear": clear, "active": here["active"],
                                    "preamble": here["preamble"], "hold": hold,
                                    "servo_gate": servo_gate, "fe_valid": fe_valid,
                                    "fe": fe_samples, "eq_valid": int(eq["valid"]),
@@ -172,8 +197,10 @@ class _Replay:
                                    "decisions": decisions & 0xF, "zone": timing_zone})
         self.afe.append((cycle, loop["phase"] % 64, loop["freq"]))
         self.eq_cycles.append({
-            "rst_n": rst_n, "clear": 0, "drain": 0, "enable": int(self.enable[cycle]),
-            "epoch": 0, "read_gate": read_gate, "servo_gate": servo_gate,
+            "rst_n": rst_n, "clear": clear, "drain": int(self.drain[cycle]),
+            "enable": int(self.enable[cycle]), "epoch": int(self.epoch[cycle]),
+            "read_gate": read_gate, "servo_gate": servo_gate,
+            "eq_valid": int(eq["valid"]),
             "lock_lost": loop["lock_lost"], "nbr_complete": int(self.nbr_complete[cycle]),
             "buf_overflow": 0, "reader_failed": failed, "defect_event": event, "erase": erase,
             "decisions": decisions, "var": [int(v) for v in eq["var"]],
@@ -185,14 +212,20 @@ def _first_change(old, new):
     return next((cycle for cycle, (a, b) in enumerate(zip(old, new)) if a != b), None)
 
 
-def run(adc, commands, ctrl, axi_r, package=FULL):
-    """Converged sample path: AFE codes, sync lines and the per-cycle inputs."""
+def run(adc, commands, ctrl, axi_r, package=FULL, clears=()):
+    """Converged sample path: AFE codes, sync lines and the per-cycle inputs.
+
+    clears lists the cycles with the datapath clear high, from the recording.
+    Start and end lines get the command's index in push order appended.
+    """
     total = len(adc)
     fetches = neighbor_fetches(commands, axi_r, package)
+    resets = {cycle for cycle in range(total) if not adc[cycle][1]}
+    drain, epoch = _drain_and_epoch(total, ctrl, set(clears), resets)
     replay = _Replay(adc, commands, fetches, _enable(total, ctrl),
-                     _nbr_complete(total, commands, fetches), package)
+                     _nbr_complete(total, commands, fetches), package, clears, drain, epoch)
     seq = [dict(pop=0, active=0, mode=0, slot=0, preamble=0, data=0, sync_pulse=0,
-                end_pulse=0, nbr_use=0, seed_set=0, step=0) for _ in range(total)]
+                end_pulse=0, nbr_use=0, seed_set=0, step=0, command=-1) for _ in range(total)]
     defect_out = [(0, 0, 0, 0, 0, 0)] * total
 
     change = 0
@@ -209,17 +242,19 @@ def run(adc, commands, ctrl, axi_r, package=FULL):
         seq, defect_out = new_seq, new_defect
     else:
         raise RuntimeError("sample path did not converge")
-    return {"afe": replay.afe, "sync": lines, "cycles": replay.eq_cycles, "fetches": fetches}
+    lines["start"] = [line + (index,) for line, index in zip(lines["start"],
+                                                             lines["start_command"])]
+    lines["end"] = [line + (index,) for line, index in zip(lines["end"], lines["end_command"])]
+    return {"afe": replay.afe, "sync": lines, "cycles": replay.eq_cycles, "fetches": fetches,
+            "frontend": replay.fe_cycles, "defect": defect_out}
 
 
 def _zone_per_cycle(seq, commands, total):
     zones = []
     zone = records.empty_zone()
-    popped = 0
     for cycle in range(total):
-        if cycle and seq[cycle - 1]["pop"] and popped < len(commands):
-            zone = commands[popped].zone
-            popped += 1
+        if cycle and seq[cycle - 1]["pop"] and seq[cycle - 1]["command"] >= 0:
+            zone = commands[seq[cycle - 1]["command"]].zone
         zones.append(zone)
     return zones
 

@@ -6,8 +6,8 @@ from dataclasses import dataclass, field
 from .params import FULL
 
 GATE_DELAY = 21
-RUN_LIMIT = 63
-RUN_DETECT = 32
+PREAMBLE_STEPS = 32
+PREAMBLE_TOLERANCE_MAX = 2
 
 
 def known_bit(step, preamble_len, sync_len, pattern):
@@ -39,6 +39,9 @@ class Sector:
     end: int = None           # eq word z
     status: dict = field(default_factory=dict)
     sync_miss: int = 0
+    dropped: int = None       # first cycle of a drain that dropped the sector
+    index: int = 0            # position in push order
+    push: int = None          # cycle of the CMD_PUSH write, None if queued from the start
 
 
 def run_sync(cycles, commands, package=FULL):
@@ -65,6 +68,10 @@ def run_sync(cycles, commands, package=FULL):
             return 0
         return cycles[source][name]
 
+    def blocked(cycle):
+        """From the cycle after i_drain is seen high the unit sends nothing."""
+        return 0 < cycle <= total and bool(cycles[cycle - 1].get("drain", 0))
+
     def decision(track, step):
         word, lane = divmod(step, 4)
         if word < 0 or word >= total:
@@ -78,19 +85,23 @@ def run_sync(cycles, commands, package=FULL):
     previous_gate = 0
     while word < total:
         if word in resets:
+            # Reset and clear empty the command queue
+            queue = [sector for sector in queue if sector.push is None or sector.push >= word]
             previous_gate = 0
             word += 1
             continue
         read_gate = gate("read_gate", word)
         if read_gate and not previous_gate and word + 3 < total:
             control = cycles[word + 3]
-            if control["enable"] and not control["drain"]:
-                if queue:
-                    sector = queue.pop(0)
+            if control["enable"] and not control.get("drain", 0) and not blocked(word + 3):
+                ready = [sector for sector in queue if sector.push is None or sector.push < word + 3]
+                if ready:
+                    sector = ready[0]
+                    queue.remove(sector)
                     sector.rise = word
                     sector.epoch = control["epoch"]
                     sectors.append(sector)
-                    _search(sector, word, cycles, gate, decision, total, package)
+                    _search(sector, word, cycles, gate, decision, total, package, blocked)
                     if sector.end >= total:
                         break
                     previous_gate = gate("read_gate", sector.end)
@@ -102,24 +113,32 @@ def run_sync(cycles, commands, package=FULL):
     return _lines(cycles, sectors, empty_events, package)
 
 
-def _search(sector, rise, cycles, gate, decision, total, package):
+def _search(sector, rise, cycles, gate, decision, total, package, blocked=lambda cycle: False):
     """Preamble detection, mark search and end word of one sector."""
     tracks = {0: 1, 1: 2}.get(sector.mode, 3)
     bias = package.STEP_BIAS
-    runs = [0] * tracks
+    # Steps before lane 0 of eq word x + 2 count as failed checks
+    fails = [[1] * PREAMBLE_STEPS for _ in range(tracks)]
+    fail_limit = 2 * min(sector.sync_tolerance, PREAMBLE_TOLERANCE_MAX)
     detected_in = [None] * tracks
     limit = None
     length = min(sector.sync_len, 32)
     word = rise + 1
     while word < total:
-        # Preamble runs from lane 0 of word x + 2
+        # A drain drops the sector from the cycle that evaluates this word on
+        if blocked(word + 3):
+            sector.dropped = word + 3
+            sector.end = word - 1
+            return
+
+        # Preamble checks from lane 0 of word x + 2
         if word >= rise + 2:
             for track in range(tracks):
                 for lane in range(4):
                     step = 4 * word + lane
                     differs = decision(track, step) != decision(track, step - 2)
-                    runs[track] = min(runs[track] + 1, RUN_LIMIT) if differs else 0
-                    if runs[track] >= RUN_DETECT and detected_in[track] is None:
+                    fails[track] = fails[track][1:] + [0 if differs else 1]
+                    if sum(fails[track]) <= fail_limit and detected_in[track] is None:
                         detected_in[track] = word
             if sector.detect is None and any(value is not None for value in detected_in):
                 sector.detect = word
@@ -181,8 +200,15 @@ def _lines(cycles, sectors, empty_events, package):
     bias = package.STEP_BIAS
     seq = [dict(pop=0, active=0, mode=0, slot=0, preamble=0, data=0, sync_pulse=0, end_pulse=0,
                 nbr_use=0, seed_set=0, step=0, ev_cmd_empty=0, ev_sync_fail=0, ev_abort=0,
-                ev_overflow=0, drained=0) for _ in range(total)]
+                ev_overflow=0, drained=0, command=-1) for _ in range(total)]
     starts, ends, writes = [], [], []
+    start_commands, end_commands = [], []
+
+    # o_drained from the cycle after i_drain is seen until the clear
+    for cycle in range(1, total):
+        previous = cycles[cycle - 1]
+        if previous.get("drain", 0) and previous["rst_n"] and not previous["clear"]:
+            seq[cycle]["drained"] = 1
 
     # seed_set follows reader_failed of the previous cycle
     for cycle in range(1, total):
@@ -200,13 +226,14 @@ def _lines(cycles, sectors, empty_events, package):
         following = sectors[index + 1].rise + 4 if index + 1 < len(sectors) else total
         if x + 3 < total:
             seq[x + 3]["pop"] = 1
+            seq[x + 3]["command"] = sector.index
         for cycle in range(x + 4, min(following, total)):
             seq[cycle]["mode"] = sector.mode
             seq[cycle]["slot"] = sector.slot
         # active ends the cycle before end_pulse, so it drops between sectors
         for cycle in range(x + 4, min(z + 4, total)):
             seq[cycle]["active"] = 1
-        if z + 4 < total:
+        if z + 4 < total and sector.dropped is None:
             seq[z + 4]["end_pulse"] = 1
         if sector.detect is not None:
             stop = sector.mark + 4 if sector.mark is not None else z + 4
@@ -232,7 +259,7 @@ def _lines(cycles, sectors, empty_events, package):
         # Records and writes
         status = dict(sector.status)
         start_cycle = sector.mark + 8 if sector.mark is not None else z + 15
-        record_cycle = z + 16
+        record_cycle = z + 16 if sector.dropped is None else min(sector.dropped, total)
         overflow_cycle = None
         for cycle in range(start_cycle, min(record_cycle, total)):
             if cycles[cycle]["buf_overflow"]:
@@ -274,7 +301,8 @@ def _lines(cycles, sectors, empty_events, package):
                 edge_post |= known_bit(data_steps + i, sector.preamble_len, sector.sync_len,
                                        sector.sync_pattern) << i
             var_sync = list(cycles[sector.mark]["var"])
-        if start_cycle < total:
+        if start_cycle < (total if sector.dropped is None else min(sector.dropped, total)):
+            start_commands.append(sector.index)
             starts.append((start_cycle, sector.slot, sector.tag, sector.epoch,
                            nbr_in_time if sector.mark is not None else 0, *var_sync,
                            edge_pre, edge_post))
@@ -293,7 +321,8 @@ def _lines(cycles, sectors, empty_events, package):
             var_end = list(cycles[last_data_word]["var"])
             mse = list(cycles[last_data_word]["mse"])
         defects = sum(cycles[c]["defect_event"] for c in range(start_cycle, min(record_cycle, total)))
-        if record_cycle < total:
+        if record_cycle < total and sector.dropped is None:
+            end_commands.append(sector.index)
             failed = cycles[record_cycle - 1]["reader_failed"]
             ends.append((record_cycle, sector.slot, 32 + 4 * writes_made,
                          status.get("sync_fail", 0), status.get("abort_lock", 0),
@@ -306,4 +335,5 @@ def _lines(cycles, sectors, empty_events, package):
             seq[record_cycle]["ev_sync_fail"] = status.get("sync_fail", 0)
             seq[record_cycle]["ev_abort"] = int(any(key.startswith("abort") for key in status))
             seq[record_cycle]["ev_overflow"] = status.get("abort_overflow", 0)
-    return {"seq": seq, "start": starts, "end": ends, "write": writes}
+    return {"seq": seq, "start": starts, "end": ends, "write": writes,
+            "start_command": start_commands, "end_command": end_commands}

@@ -298,10 +298,13 @@ def run(folder, package=None):
             records_done.append((done, words))
 
         # A held sector takes the first retry of its tag that comes after its
-        # last record. The block's own order of events decides closer calls.
+        # last record and before any clear. The block's own order of events
+        # decides closer calls.
         if command.hold:
             retry = next((entry for entry in retries if not entry.used
-                          and entry.tag == command.tag and entry.cycle > done), None)
+                          and entry.tag == command.tag and entry.cycle > done
+                          and not any(done <= clear <= entry.cycle for clear in clears)),
+                         None)
             if retry is not None:
                 retry.used = True
                 if not retry.release_hold:
