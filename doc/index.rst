@@ -18,5 +18,6 @@ Saraburi-TDMR
    sova
    llr
    capture
+   implementation
    verification
    design_review

@@ -1,0 +1,78 @@
+# Full-size synthesis: every distinct unit once, then the top with its units as boxes
+
+SYNTH_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SYNTH_ROOT    := $(abspath $(SYNTH_SYN_DIR)/..)
+
+SYNTH_WORK   ?= $(SYNTH_ROOT)/build/synth
+SYNTH_MODELS := $(SYNTH_WORK)/models
+SYNTH_CORES  ?= 2
+
+synth_sources = $(addprefix $(SYNTH_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
+  -e '/^[-+]/d' $(SYNTH_ROOT)/rtl/sbr_top.f))
+
+# Units in run order, each after the boxes it instantiates
+SYNTH_UNITS ?= sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer sbr_defect \
+  sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu_lane sbr_bmu sbr_top
+
+SYNTH_BOXES_sbr_bmu := sbr_bmu_lane
+
+# The engine repeats its reliability update 240 times, close to the platform's
+# keep threshold. A lower threshold keeps every copy whole, so ABC never gets
+# one path memory of several hundred thousand cells in a single job.
+SYNTH_MIN_KEEP_sbr_sova_engine := 200
+SYNTH_BOXES_sbr_top := sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer \
+  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu
+
+SYNTH_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 \
+  fakeregfile_64x64 fakeregfile_128x64
+
+synth_flow = $(MAKE) -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(SYNTH_SYN_DIR)/synth_config.mk \
+  WORK_HOME=$(SYNTH_WORK)/$(1) \
+  UNIT=$(1) \
+  UNIT_SYN_DIR=$(SYNTH_SYN_DIR) \
+  UNIT_FILES="$(synth_sources)" \
+  UNIT_DEFINES= \
+  SDC_FILE=$(SYNTH_SYN_DIR)/synth_unit.sdc \
+  SYNTH_MACROS="$(SYNTH_MACROS)" \
+  SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
+  $(if $(SYNTH_MIN_KEEP_$(1)),SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_MIN_KEEP_$(1))) \
+  SYNTH_MODELS=$(SYNTH_MODELS) \
+  NUM_CORES=$(SYNTH_CORES) \
+  TMPDIR=/tmp
+
+.PHONY: synth synth-report
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
+	@failed=""; \
+	for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-report; \
+	test -z "$$failed" || { echo "synthesis failed:$$failed"; exit 1; }
+
+# One unit: netlist, then timing and its model at both corners
+synth-sbr_%:
+	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
+	@mkdir -p $(SYNTH_WORK)/sbr_$* $(SYNTH_MODELS)
+	@rm -f $(SYNTH_MODELS)/sbr_$*.summary
+	@echo "synthesizing sbr_$*"
+	@start=$$(date +%s); \
+	$(call synth_flow,sbr_$*) do-yosys-canonicalize do-yosys > $(SYNTH_WORK)/sbr_$*/yosys.log 2>&1 \
+	  || { tail -20 $(SYNTH_WORK)/sbr_$*/yosys.log; exit 1; }; \
+	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_$* || exit 1; \
+	echo "seconds $$(( $$(date +%s) - start ))" >> $(SYNTH_MODELS)/sbr_$*.summary
+
+# Timing of a unit already synthesized
+synth-timing-sbr_%:
+	@mkdir -p $(SYNTH_MODELS)
+	@$(call synth_flow,sbr_$*) run OPENROAD_EXE=$$(command -v sta) \
+	  RUN_SCRIPT=$(SYNTH_SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing \
+	  > $(SYNTH_WORK)/sbr_$*/timing.log 2>&1; \
+	grep -q '^SYNTH_DONE ' $(SYNTH_WORK)/sbr_$*/timing.log \
+	  || { grep -E '^Error' $(SYNTH_WORK)/sbr_$*/timing.log; exit 1; }
+	@grep -E '^corner ' $(SYNTH_WORK)/sbr_$*/timing.log
+
+synth-report:
+	@tclsh $(SYNTH_SYN_DIR)/synth_report.tcl $(SYNTH_MODELS) $(SYNTH_UNITS)
