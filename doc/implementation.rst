@@ -173,6 +173,14 @@ machine, which was heavily loaded, so it is an upper figure.
      - +6.1
      - 0
      - 886
+   * - ``sbr_scheduler``
+     - 1
+     - 68,078
+     - 145
+     - -5,758.5
+     - +3.0
+     - 3,488
+     - 446
    * - ``sbr_llr``
      - 1
      - 273,337
@@ -182,10 +190,10 @@ machine, which was heavily loaded, so it is an upper figure.
      - 29
      - 1,768
 
-The units above add up to 1,028,239 standard cells and 368 macros, in
-2 hours 41 minutes of run time.
+The units above add up to 1,096,317 standard cells and 513 macros, in
+2 hours 49 minutes of run time.
 
-Two units fail setup, and both are reported to their owners as RTL fixes
+Three units fail setup, and all are reported to their owners as RTL fixes
 (pipelining), with the clock left at 533 MHz.
 
 * ``sbr_axi``: from the burst queue read side through the slot selects of
@@ -197,6 +205,13 @@ Two units fail setup, and both are reported to their owners as RTL fixes
   request compare and grant of ``u_apr`` into ``grant_addr_r`` (36 cells,
   1,738 ps of logic after the 375 ps input budget).
 
+* ``sbr_scheduler``: from the lane arbiter of ``u_decisions`` into the
+  decision store. The logic is short (460 ps), but one INVx1 drives the
+  enable of all 145 macros of the store (148 loads, 4,652 ps), because the
+  RAM wrapper is kept as its own module and ABC never buffers its port. Layout
+  would buffer this net, yet a path that fans out to 145 macros in one cycle
+  needs a register near the macros, so it is counted as a failure.
+
 The worst paths of the other units have at least 165 ps to spare. The worst
 of them is in the equalizer, from the zone coefficients ``i_zone`` into the
 noise variance accumulator of track 0 (28 cells). The negative hold slacks
@@ -206,11 +221,10 @@ a minimum input delay of zero.
 Not run
 -------
 
-The run was cut short by the end of the session and by the memory of the
-shared machine. These parts of ``make synth`` have not run on the current
-RTL:
+These parts of ``make synth`` have not run on the current RTL, because the
+run was stopped for time and for the memory of the shared machine:
 
-* ``sbr_scheduler``, ``sbr_defect``, ``sbr_bmu_lane`` and ``sbr_bmu``.
+* ``sbr_defect``, ``sbr_bmu_lane`` and ``sbr_bmu``.
 * ``sbr_sova_engine``. Its full-size figure comes from the engine's own
   ``make synth-unit`` run and is not repeated here.
 * ``sbr_top``, so the paths between units have not been timed through the
@@ -220,6 +234,8 @@ RTL:
   engine and BMU lane, ten instances each, are most of the block.
 * ``sbr_regs`` and ``sbr_axi`` were run on older RTL, before the capture
   changes and the ``sbr_axi`` fix, and with the unit flattened whole.
+* ``sbr_llr`` was run before the a-priori grant was changed to select an
+  address formed ahead of the grant, the fix for its failing path.
 
 No layout has been run on the full-size design. Wires, the clock tree and
 the reset tree are therefore not in these figures.

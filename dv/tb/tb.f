@@ -5,5 +5,6 @@ dv/tb/tb_axi_mem.sv
 dv/tb/tb_decoder.sv
 dv/tb/tb_monitor.sv
 dv/tb/tb_checks.sv
+dv/tb/tb_trace.sv
 dv/tb/tb_script.sv
 dv/tb/tb_top.sv

@@ -71,9 +71,6 @@ module tb_monitor
   int b_file;
   longint cycle = 0;
 
-  // Equalizer output of T0, from the top's wiring, with +trace_eq only
-  int eq_file = 0;
-
   function automatic int open_record(string folder, string name, string header);
     int handle = $fopen({folder, "/", name}, "w");
     if (handle == 0) $fatal(1, "cannot open %s/%s", folder, name);
@@ -96,12 +93,9 @@ module tb_monitor
     aw_file = open_record(folder, "axi_aw.txt", "cycle id addr len size burst");
     w_file = open_record(folder, "axi_w.txt", "cycle data strb last");
     b_file = open_record(folder, "axi_b.txt", "cycle id resp");
-    if ($test$plusargs("trace_eq"))
-      eq_file = open_record(folder, "eq.txt", "cycle valid active preamble data d0..d3 z0..z3");
   end
 
   final begin
-    if (eq_file != 0) $fclose(eq_file);
     $fclose(adc_file);
     $fclose(afe_file);
     $fclose(apb_file);
@@ -118,7 +112,6 @@ module tb_monitor
     llr_user_t llr_user;
     apr_user_t apr_user;
     logic signed [ADC_W-1:0] code;
-    logic signed [EQ_W-1:0] eq_value;
 
     // Sample path, every cycle
     $fwrite(adc_file, "%0d %0d %0d %0d", cycle, i_rst_n, i_read_gate, i_servo_gate);
@@ -167,19 +160,6 @@ module tb_monitor
     end
     if (i_bvalid && i_bready) begin
       $fdisplay(b_file, "%0d %0d %0d", cycle, i_bid, i_bresp);
-    end
-
-    if (eq_file != 0 && tb_top.u_dut.eq_valid) begin
-      $fwrite(eq_file, "%0d %0d %0d %0d %0d", cycle, tb_top.u_dut.eq_valid,
-              tb_top.u_dut.seq.active, tb_top.u_dut.seq.preamble, tb_top.u_dut.seq.data);
-      for (int lane = 0; lane < LANES; lane++) begin
-        $fwrite(eq_file, " %0d", tb_top.u_dut.eq_decision[0][lane]);
-      end
-      for (int lane = 0; lane < LANES; lane++) begin
-        eq_value = tb_top.u_dut.eq_sample[0][lane];
-        $fwrite(eq_file, " %0d", eq_value);
-      end
-      $fwrite(eq_file, "\n");
     end
 
     cycle <= cycle + 1;

@@ -192,15 +192,15 @@ class Records:
         return sectors
 
 
-def run(script, name, timeout=600, plusargs=(), defines=()):
+def run(script, name, timeout=600, plusargs=(), defines=(), trace=True):
     binary = build(defines)
     folder = RUNS / name
     folder.mkdir(parents=True, exist_ok=True)
     for old in folder.glob("*.txt"):
         old.unlink()
     (folder / "script.txt").write_text(script.text())
-    if os.environ.get("SBR_TB_TRACE_EQ") == "1":
-        plusargs = (*plusargs, "trace_eq")
+    if trace:
+        plusargs = (*plusargs, "trace_units")
     result = conftest.run_sim(binary, [f"script={folder / 'script.txt'}", f"outdir={folder}",
                                        *plusargs], timeout=timeout)
     assert "TB PASS" in result.stdout, result.stdout[-3000:]
@@ -220,9 +220,15 @@ EVENT_CMD_EMPTY = 0
 EVENT_SYNC_FAIL = 1
 
 
+# Shortest preambles the block supports (timing document, preamble length). The
+# first sector after a reset or clear has no FIR seeds until its pop and needs more.
+MIN_PREAMBLE = 160
+FIRST_SECTOR_PREAMBLE = 224
+
+
 @dataclass
 class Format:
-    preamble_len: int = 320
+    preamble_len: int = MIN_PREAMBLE
     sync_pattern: int = 0xA3B5
     sync_len: int = 16
     sync_tolerance: int = 1
@@ -236,7 +242,7 @@ class Loops:
     agc_shift: int = 4
     agc_target: int = 160
     timing_kp_shift: int = 1
-    timing_ki_shift: int = 7
+    timing_ki_shift: int = 2
     lms_shift: int = 15
     var_shift: int = 6
 
@@ -296,6 +302,43 @@ def zone_words(mode, fmt=Format(), loops=Loops(), snr_db=20.0):
 def program_zone(script, zone, words):
     for word, value in enumerate(words):
         script.write_expect(0x2000 + 1024 * zone + 4 * word, value)
+
+
+# Command preparation as the register interface specifies it: the zone load
+# takes 160 cycles, and K comes in 128-bit beats, one every 4 cycles from the
+# memory model at its default latency. An APB transfer takes 3 cycles with the
+# tests' idle cycle.
+ZONE_LOAD_CYCLES = 160
+BEAT_BITS = 128
+BEAT_CYCLES = 4
+APB_CYCLES = 3
+COMMAND_WRITES = 6
+
+
+def prepare_gap_bits(data_len):
+    """Gap laid ahead of a sector whose command is pushed after it is laid.
+
+    The gap covers the push and CTRL writes, the zone load and K's fetch, so the
+    command is prepared and K is in before the read gate rises. The handshakes
+    in between are covered by the preamble, because K is needed only at sync.
+    """
+    beats = -(-data_len // BEAT_BITS)
+    cycles = COMMAND_WRITES * APB_CYCLES + ZONE_LOAD_CYCLES + beats * BEAT_CYCLES
+    return 4 * cycles
+
+
+def sequence_gap_bits(previous_len, data_len, fmt=Format()):
+    """Gap between two sectors whose commands are already queued.
+
+    The next command is prepared once the sequencer has popped this one, which
+    is 24 cycles after this sector's read gate rises, and the pop of the next
+    one comes as long after its own rise. So the rises must be a zone load and
+    K's fetch apart. At least two words of gap are left so that read gate falls.
+    """
+    beats = -(-data_len // BEAT_BITS)
+    rises = 4 * (ZONE_LOAD_CYCLES + beats * BEAT_CYCLES)
+    span = fmt.preamble_len + fmt.sync_len + previous_len + fmt.postamble_len
+    return max(rises - span, 8)
 
 
 def media_format(script, fmt, data_len):
@@ -393,3 +436,124 @@ def model_top():
 
 def positions(records):
     return [(int(r[0]), float(r[1])) for r in _rows(records.folder / "position.txt")]
+
+
+# Unit boundaries of the sample path against the model, from a +trace_units run
+
+SEQ_FIELDS = ("pop", "active", "mode", "slot", "preamble", "data", "sync_pulse", "end_pulse",
+              "nbr_use", "seed_set", "step")
+# The scheduler hands out the lowest free slot, which depends on when earlier
+# sectors finish, and the model numbers slots in turn. Slots are left out.
+SLOT_FIELD = 1
+START_FIELDS = 10
+END_FIELDS = 19
+WRITE_FIELDS = 16
+
+
+def _table(records, name):
+    return [[int(x) for x in r] for r in _rows(records.folder / name)]
+
+
+def _first(pairs):
+    """First (cycle, what, block, model) where block and model differ."""
+    for cycle, what, got, want in pairs:
+        if got != want:
+            return cycle, what, got, want
+    return None
+
+
+def _fe_pairs(rows, model):
+    for row in rows:
+        cycle = row[0]
+        if cycle >= len(model):
+            return
+        want = model[cycle]
+        yield cycle, "fe valid", row[1], want["fe_valid"]
+        if row[1] and want["fe_valid"]:
+            yield cycle, "fe samples", row[2:14], [v for reader in want["samples"] for v in reader]
+
+
+def _eq_pairs(rows, model):
+    for row in rows:
+        cycle = row[0]
+        if cycle >= len(model):
+            return
+        want = model[cycle]
+        yield cycle, "eq valid", row[1], want["eq_valid"]
+        if row[1] and want["eq_valid"]:
+            yield cycle, "eq decisions", row[2], want["decisions"]
+            yield cycle, "eq samples", row[3:15], [v for track in want["samples"] for v in track]
+            yield cycle, "eq var", row[15:18], want["var"]
+            yield cycle, "eq mse", row[18:21], want["mse"]
+        yield cycle, "lock_lost", row[21], want["lock_lost"]
+
+
+def _seq_pairs(rows, model):
+    for row in rows:
+        cycle = row[0]
+        if cycle >= len(model):
+            return
+        for name, got in zip(SEQ_FIELDS, row[1:]):
+            if name != "slot":
+                yield cycle, f"seq.{name}", got, model[cycle][name]
+
+
+def _defect_pairs(rows, model):
+    for row in rows:
+        cycle = row[0]
+        if cycle >= len(model):
+            return
+        yield cycle, "defect hold erase failed fallback event", row[1:6], list(model[cycle][:5])
+
+
+def _record_pairs(got, want, what, width):
+    for index in range(max(len(got), len(want))):
+        g = list(got[index][:width]) if index < len(got) else None
+        w = list(want[index][:width]) if index < len(want) else None
+        for line in (g, w):
+            if line is not None:
+                line[SLOT_FIELD] = None
+        cycle = (g or w)[0]
+        yield cycle, f"{what} {index}", g, w
+
+
+def unit_differences(records, package=None):
+    """First difference at every unit boundary of the sample path, earliest
+    first. The earliest one is where block and model part."""
+    from sbr_model import records as model_records
+    from sbr_model import sample_path
+    package = package or _package()
+    recording = model_records.load(records.folder)
+    commands, ctrl, _ = model_records.decode_apb(recording.apb)
+    path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package,
+                           recording.clear)
+    lines = path["sync"]
+    sector_rows = list(_rows(records.folder / "sector.txt"))
+    starts = [[int(x) for x in r[1:]] for r in sector_rows if r[0] == "S"]
+    ends = [[int(x) for x in r[1:]] for r in sector_rows if r[0] == "E"]
+    afe = [(c, (p, f)) for c, p, f in records.afe()]
+    model_afe = dict((c, (p, f)) for c, p, f in path["afe"])
+    found = [
+        _first((c, "afe phase freq", list(v), list(model_afe[c])) for c, v in afe
+               if c in model_afe),
+        _first(_fe_pairs(_table(records, "fe.txt"), path["frontend"])),
+        _first(_eq_pairs(_table(records, "eq.txt"), path["cycles"])),
+        _first(_seq_pairs(_table(records, "seq.txt"), lines["seq"])),
+        _first(_defect_pairs(_table(records, "defect.txt"), path["defect"])),
+        _first(_record_pairs(starts, lines["start"], "start record", START_FIELDS)),
+        _first(_record_pairs(ends, lines["end"], "end record", END_FIELDS)),
+        _first(_record_pairs(_table(records, "write.txt"), lines["write"], "write", WRITE_FIELDS)),
+    ]
+    return sorted((entry for entry in found if entry), key=lambda entry: entry[0])
+
+
+def describe_differences(records):
+    """Text of unit_differences for a failure message."""
+    try:
+        found = unit_differences(records)
+    except (OSError, ValueError, KeyError, IndexError) as error:
+        return f"unit boundaries not compared: {error!r}"
+    if not found:
+        return "every unit boundary of the sample path agrees with the model"
+    return "\n".join(f"first difference at cycle {cycle}, {what}: block {got}, model {want}"
+                     for cycle, what, got, want in found)

@@ -322,6 +322,8 @@ module tb_top;
       .i_rready    (rready)
   );
 
+  tb_trace u_trace (.i_clk(clk));
+
   tb_script u_script (.i_clk(clk));
 
 endmodule

@@ -9,7 +9,7 @@ from conftest import ROOT
 
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 import tb_run  # noqa: E402
-from tb_run import Format, Script  # noqa: E402
+from tb_run import FIRST_SECTOR_PREAMBLE, Format, Script, prepare_gap_bits  # noqa: E402
 
 DATA_LEN = 36864
 LATENCY_LIMIT = 2000
@@ -23,8 +23,9 @@ if tb_run.stub_mode():
                    reason=f"units not yet in rtl/: {', '.join(tb_run.missing_units())}",
                    run=True)
 @pytest.mark.xfail(
-    reason="known issue: the 4 KB one-track sector does not yet come through, so the "
-    "latency target is not measured", run=True, strict=False)
+    reason="known issue: the 4 KB one-track sector is not yet shown to come through at full "
+    "size with the minimum preamble, so the latency target is not measured", run=True,
+    strict=False)
 @pytest.mark.long
 def test_top_latency_4k_one_track():
     fmt = Format()
@@ -33,7 +34,8 @@ def test_top_latency_4k_one_track():
     tb_run.program_zone(s, 0, tb_run.zone_words(0, fmt))
     # The sector is laid before its command so that K is in memory when the
     # block fetches it, far enough ahead for the zone load and the fetch
-    s.set("nbr_addr", f"{NBR_ADDR:x}").set("gap", 8000)
+    s.set("nbr_addr", f"{NBR_ADDR:x}").set("gap", prepare_gap_bits(DATA_LEN))
+    s.set("preamble", FIRST_SECTOR_PREAMBLE)
     s.add("sector")
     tb_run.push_command(s, 0x4B, DATA_LEN, nbr_addr=NBR_ADDR)
     s.write_expect(0x0000, 0x1)
