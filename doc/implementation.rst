@@ -80,7 +80,9 @@ one unbuffered net to every flip-flop of the unit, so its delay says nothing
 about the layout, where the reset tree is built and timed.
 
 The timing is taken before placement. It holds gate delays with the buffering
-that ABC adds, no wires, and an ideal clock. Setup is checked at the slow
+that ABC adds, no wires, and an ideal clock. ABC buffers only within one
+module, so a net that fans out to many pins inside a kept submodule can show a
+delay that layout would partly remove. Setup is checked at the slow
 corner (``WC``: SS, 0.63 V, 100 C) and hold at the fast corner (``BC``: FF,
 0.77 V, 25 C). Before clock tree synthesis, hold only fails where an input
 port reaches a flip-flop with almost no logic, and hold buffers are added in
