@@ -62,7 +62,7 @@ README.
      - The channel term is clipped to C_MAX and each bit's a-priori cost to
        A_MAX, so the sum never clips. The LLR lane subtracts the clipped
        a-priori actually applied.
-     - ``test_llr_lane.py::test_study_example_ties_and_saturated_apriori``, ``test_bmu.py`` (a-priori clipping)
+     - ``test_llr_lane.py::test_study_example_ties_and_saturated_apriori``, ``test_bmu.py`` (a-priori clipping), ``test_model_sector.py`` (iteration with saturated wrong-sign a-priori in the model)
    * - R7
      - serious
      - A dead reader keeps the drop-out span open, so every later LLR is zero
@@ -81,7 +81,8 @@ README.
      - The 200-sector throughput proof alone fills the CI budget.
      - The model is built once per run, top-level tests use short sectors,
        and 4 KB proofs run at full size in the longer tier where needed.
-     - CI times in the README
+     - Every top-level test of a run shares one full-size build (a lock per
+       build in ``dv/tests/conftest.py``). CI times in the README
    * - R10
      - minor
      - First-pass weights from the variance at the first data bit race with
@@ -115,7 +116,9 @@ README.
      - A reduced layout of fewer engines can't get under 40,000 cells.
      - The layout reduces path and reliability depth, lane count and FIR taps
        and keeps the real critical paths.
-     - not yet covered (no layout run)
+     - ``make synth-unit``: full-size BMU lane 43,934 cells, full-size engine
+       425,316 cells (over the review's figure, listed in the README). No
+       layout run yet
    * - S1
      - serious
      - After a soft reset the decoder still sends a-priori data for a sector

@@ -15,13 +15,13 @@ SYNTH_UNITS ?= sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer s
   sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu_lane sbr_bmu sbr_top
 
 SYNTH_BOXES_sbr_bmu := sbr_bmu_lane
+SYNTH_BOXES_sbr_top := sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer \
+  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu
 
 # The engine repeats its reliability update 240 times, close to the platform's
 # keep threshold. A lower threshold keeps every copy whole, so ABC never gets
 # one path memory of several hundred thousand cells in a single job.
 SYNTH_MIN_KEEP_sbr_sova_engine := 200
-SYNTH_BOXES_sbr_top := sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer \
-  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu
 
 SYNTH_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 \
   fakeram7_256x34 fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 \
