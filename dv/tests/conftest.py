@@ -87,16 +87,21 @@ def verilator_build(name, sources, top, defines=(), flags=()):
             args += _expand_filelist(_source(src))
         else:
             args.append(_source(src))
+    # Run-time code at -O1, constructors and initial code at Verilator's -O0.
+    # The full-size top is the exception: each engine's clocked logic is one
+    # C++ function of about 2 MB, which gcc did not finish in 20 minutes at
+    # -O1 and compiles in seconds at -O0.
+    fast_opt = "-O0" if name == "vtb/top" else "-O1"
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-j", JOBS,
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--x-assign", "unique", "--x-initial", "unique",
         "-O2", "--top-module", top, "--Mdir", str(out / "obj"),
         "-o", str(out / top),
-        # Run-time code at -O1. Constructors and initial code, about 40 % of
-        # the C++ of the full-size top, stay at Verilator's -O0 to shorten
-        # the build.
-        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
+        "-MAKEFLAGS", f"OPT_FAST={fast_opt} OPT_GLOBAL=-O1",
+        # Every .cpp file is compiled on its own, so no job gets a group of
+        # several engines' code
+        "--output-groups", "0",
     ]
     cmd += [f"+define+{d}" for d in defines]
     cmd += list(flags) + args
