@@ -143,10 +143,9 @@ def test_top_onetrack_noiseless():
     check_status(tb_run.status_records(records)[0], 0x11, 1008)
 
 
-@known_issue
 @needs_units
 @needs_model
-@pytest.mark.parametrize("snr", [14, 18, 24])
+@pytest.mark.parametrize("snr", [14, pytest.param(18, marks=known_issue), 24])
 def test_top_onetrack_noisy_bitexact(snr):
     s = setup(data_len=512, snr=snr, seed=100 + snr)
     sector(s, 0x20 + snr, 512, first=True)

@@ -109,9 +109,10 @@ These are built and pass their own tests:
   4 KB, with overrun, error and soft-reset handling.
 
 The reference model covers every mode, first passes, global iterations fed
-from the recorded a-priori stream, and retry passes. At the top level the
-one-track path is wired end to end, but it has not yet been shown error-free
-at full size with the current RTL (see Known issues).
+from the recorded a-priori stream, and retry passes. At the top level,
+one-track sectors run through the whole block at full size, and the noisy
+sectors at 14 and 24 dB match the model bit for bit. See Known issues for the
+one-track cases that do not yet pass.
 
 ## Measured results
 
@@ -145,7 +146,7 @@ slack).
 | Scheduler issue and retirement order | `make formal` | bounded to 14 cycles, passes |
 | Buffer segment ownership | `make formal` | bounded to 9 cycles, passes |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 equivalent (waived with reasons in `doc/verification.rst`) |
-| Unit and top-level tests | `make test` | 197 passed, 5 expected failures and 2 unexpected passes among the known issues, long runs deselected |
+| Unit and top-level tests | `make test` | 197 passed, 2 unexpected passes (`test_top_onetrack_noisy_bitexact[14]` and `[24]`, whose marks were then removed), 5 expected failures (known issues), long runs deselected |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out.
@@ -157,24 +158,20 @@ take about 5 minutes each on their workers.
 
 ## Known issues
 
-* One-track sectors are not yet shown error-free at the top level at full
-  size. The zero-phase start now measures the detected preamble run, and the
-  specification's minimum preamble is 160 bits (224 for the first sector after
-  a reset or a datapath clear, whose equalizer has no coefficients before the
-  sector starts). No full-size top-level build of the current RTL finished
-  before this landing, so every test in `dv/tests/test_top_onetrack.py` and the
-  latency test carry the known-failure mark. That includes
-  `test_top_onetrack_noisy_bitexact[14]`, which passed bit-exact with a
-  320-bit preamble and has not yet been seen to pass at the minimum preamble.
-  Closed-loop runs of the model with a 160-bit preamble still show up to 18
-  bit errors in the first 40 data bits for some media seeds, and at 14 dB the
-  mark is often missed with a sync tolerance of 1. Suspected causes: the AGC
-  acquires on the preamble with the data's target, so its gain at the mark is
-  about 0.6 of what data needs, and T0's slicer runs without K for the first
-  80 or so data bits. The 160-bit minimum at 14 dB and ±300 ppm is therefore
-  not demonstrated.
-* The frequency-offset tests use a timing integrator shift of 7, which is too
-  slow for their frequency assertion; a shift of 2 passes in the model.
+* One-track sectors are not yet error-free at the top level at full size in
+  every test. The zero-phase start now measures the detected preamble run, and
+  the specification's minimum preamble is 160 bits (224 for the first sector
+  after a reset or a datapath clear, whose equalizer has no coefficients before
+  the sector starts). With it, `test_top_onetrack_noisy_bitexact[14]` and
+  `[24]` pass, bit-exact with the model. The noiseless, back-to-back and
+  frequency-offset tests sync but end with 1 or 2 bit errors in the first 14
+  data bits, and `test_top_onetrack_noisy_bitexact[18]` fails (not analysed
+  yet), so these carry the known-failure mark, as do the long-tier one-track
+  tests, which have not been run at full size with the new preamble.
+  Suspected causes of the early errors: the AGC acquires on the preamble with
+  the data's target, so its gain at the mark is about 0.6 of what data needs,
+  and T0's slicer runs without K for the first 80 or so data bits. The
+  160-bit minimum at 14 dB and ±300 ppm is therefore not demonstrated.
 * The latency target (last first-pass LLR within 2,000 cycles of the last
   sample of a 4 KB sector) is not measured: `make latency` prints "latency not
   measured" until the 4 KB run comes through.
