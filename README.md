@@ -146,7 +146,7 @@ slack).
 | Scheduler issue and retirement order | `make formal` | bounded to 14 cycles, passes |
 | Buffer segment ownership | `make formal` | bounded to 9 cycles, passes |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 equivalent (waived with reasons in `doc/verification.rst`) |
-| Unit and top-level tests | `make test` | 197 passed, 2 unexpected passes (`test_top_onetrack_noisy_bitexact[14]` and `[24]`, whose marks were then removed), 5 expected failures (known issues), long runs deselected |
+| Unit and top-level tests | `make test` | 199 passed, 5 expected failures (known issues), long runs deselected |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out.
@@ -154,7 +154,8 @@ and taps; `doc/verification.rst` says what the comparison leaves out.
 One run of `bash .ci/run` on an 8-core machine took 686 s in all, with lint
 (198 s), elab (64 s) and test (686 s) side by side. The full-size top level
 builds in about 6 minutes while the unit tests run, and its one-track tests
-take about 5 minutes each on their workers.
+take about 5 minutes each on their workers. A second run with the top-level
+build unchanged, which the test set-up then reuses, took 386 s.
 
 ## Known issues
 
