@@ -6,6 +6,7 @@ import os
 import shutil
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 import pytest
@@ -70,6 +71,11 @@ def _inputs_digest(cmd, depfile):
     return digest.hexdigest()
 
 
+def _machine_lock(name):
+    """Lock file shared by every checkout on this machine for builds of this name."""
+    return Path(tempfile.gettempdir()) / f"sbr-{name.replace('/', '-')}.lock"
+
+
 def verilator_build(name, sources, top, defines=(), flags=()):
     """Build a Verilator binary into build/<name>/ and return its path.
 
@@ -110,13 +116,18 @@ def verilator_build(name, sources, top, defines=(), flags=()):
     binary = out / top
 
     out.parent.mkdir(parents=True, exist_ok=True)
-    with open(out.parent / f".{out.name}.lock", "w") as lock:
+    with open(out.parent / f".{out.name}.lock", "w") as lock, \
+            open(_machine_lock(name), "w") as machine_lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if (binary.exists() and stamp.exists()
                 and stamp.read_text() == _inputs_digest(cmd, depfile)):
             _built[name] = binary
             return binary
 
+        # The full-size top takes a few GB to compile, so only one such
+        # build runs on the machine at a time, whichever checkout it is for.
+        if name == "vtb/top":
+            fcntl.flock(machine_lock, fcntl.LOCK_EX)
         if out.exists():
             shutil.rmtree(out)
         out.mkdir(parents=True)
