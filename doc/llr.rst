@@ -167,16 +167,33 @@ requesters with room in their two-word response FIFO and whose word is in
 the ring. The word reaches the head of the requester's response FIFO three
 cycles after the grant.
 
-Ring space is freed in order as windows finish. The unit keeps, in issue
-order, the windows issued with ``apriori`` set, each with the ring position
-it frees, fixed at issue. That position is the start of data word
-``(core_last + 1 - WIN_WARM - STEP_BIAS) / 16`` of the sector (the first word
-the next window reads), or the end of the sector for a ``last_window``. When
-the oldest window has finished (its ``o_ctx_done``), the ring frees
-everything before its position. Because the ring is freed in issue order, the
-a-priori windows of one sector must all be issued before those of a sector
-whose stream came later, which the scheduler's oldest-sector-first order
-gives.
+Ring space is freed behind the lowest word that is still needed. Two kinds of
+bound hold the release back:
+
+* every running a-priori window holds its first data word,
+  ``(first_step - STEP_BIAS) / 16`` (word 0 when ``first_step`` is below
+  ``STEP_BIAS``), from its issue until its ``o_ctx_done``,
+* every sector with a stream in the ring holds the first word of the next
+  window of each kind it has not issued yet, lower (or the one kind of one- and
+  two-track mode) and, in three-track mode, upper. After a kind's
+  ``last_window`` that bound is the end of the sector.
+
+The release pointer moves to the lowest bound every cycle, one cycle after the
+bounds change, and never moves back. A sector's bounds go when its pass
+completes (``iterations_done`` changes) or its slot is freed.
+
+We can't free in issue order because a three-track pass issues its lower and
+upper windows interleaved, and upper window w starts below lower window
+w + 1. At ``SBR_SMALL`` with L = 576, upper window 0 reads data words 0 to 10
+and is issued after lower window 1, which reads words 4 to 13. If lower
+window 1 finishes first, the ring still keeps word 0 onwards until upper
+window 0 is done. The bounds are kept per window, so a-priori windows of
+different sectors need not be issued in the order of their streams.
+
+A lower window w + 1 needs its whole range in the ring while upper window w,
+issued after it, still holds its first word. That is 61 words of three tracks
+(183 beats) at full size and 13 words (39 beats) at ``SBR_SMALL``, so the ring
+never waits on a window that has not been issued.
 
 The ring holds at least ten window ranges of the widest mode (a three-track
 window reads 34 words of three tracks, 102 beats).

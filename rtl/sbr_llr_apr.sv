@@ -1,8 +1,8 @@
 // A-priori input stream and ring. Beats of the one sector being received are
 // written in arrival order into a ring of two banks, so a read of two
 // adjacent tracks takes one word from each bank. Reads are granted one a cycle
-// to the lane contexts, and ring space is freed in issue order as the windows
-// that read it finish.
+// to the lane contexts, and ring space is freed up to the lowest word that a
+// running window, or the next window of a kind, still reads.
 module sbr_llr_apr
   import sbr_pkg::*;
   import sbr_llr_pkg::*;
@@ -41,11 +41,8 @@ module sbr_llr_apr
   localparam int PTR_W = RING_W + 1;
   localparam int BANK_DEPTH = APR_RING_WORDS / 2;
   localparam int REQ_W = $clog2(NUM_REQ);
-  localparam int LANE_W = ENGINE_W;
   localparam int RESP_DEPTH = 2;
   localparam int RESP_LEVEL_W = $clog2(RESP_DEPTH + 1);
-  localparam int RELEASE_DEPTH = NUM_REQ;
-  localparam int RELEASE_W = $clog2(RELEASE_DEPTH);
   localparam int RESP_W = $bits(apr_word_t);
   localparam logic [WORD_W-1:0] DATA_FIRST_WORD = unsigned'(WORD_W'(STEP_BIAS / WORD_STEPS));
 
@@ -160,7 +157,6 @@ module sbr_llr_apr
   end
 
   // Slot bookkeeping
-  logic release_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -206,7 +202,6 @@ module sbr_llr_apr
   // Ring full, drain and discards
   logic [PTR_W-1:0] write_ptr_nxt;
   logic [PTR_W-1:0] release_ptr_nxt;
-  logic [PTR_W-1:0] release_target;
 
   assign write_ptr_nxt = write_ptr_r + PTR_W'(take);
 
@@ -221,7 +216,7 @@ module sbr_llr_apr
       if (beat) in_packet_r <= !i_apr_tlast;
       o_ev_apr_discard <= beat && !draining_r && !take;
       if (draining_r || i_drain) tready_r <= in_packet_r && !(beat && i_apr_tlast);
-      else tready_r <= write_ptr_nxt - release_ptr_nxt < unsigned'(PTR_W'(APR_RING_WORDS));
+      else tready_r <= write_ptr_nxt - release_ptr_r < unsigned'(PTR_W'(APR_RING_WORDS));
     end
   end
 
@@ -402,90 +397,114 @@ module sbr_llr_apr
 `endif
   end
 
-  // Release queue: a-priori windows in issue order
-  logic [RELEASE_DEPTH-1:0] entry_valid_r;
-  logic [RELEASE_DEPTH-1:0] entry_done_r;
-  logic [RELEASE_DEPTH-1:0][LANE_W-1:0] entry_lane_r;
-  logic [RELEASE_DEPTH-1:0] entry_ctx_r;
-  logic [RELEASE_DEPTH-1:0][PTR_W-1:0] entry_target_r;
-  logic [RELEASE_W-1:0] head_r;
-  logic [RELEASE_W-1:0] tail_r;
+  // Ring release
+  // Lower and upper windows of a three-track pass are issued interleaved, and
+  // upper window w starts below lower window w + 1, so the ring is freed up to
+  // the lowest first word still needed rather than in issue order. That is the
+  // first word of every running a-priori window and of the next window of each
+  // kind of every sector that has a stream in the ring.
+  localparam int NUM_KINDS = 2;
+  localparam int NUM_BOUNDS = NUM_REQ + NUM_SLOTS * NUM_KINDS;
+  localparam int TREE_LEAVES = 1 << $clog2(NUM_BOUNDS);
+
+  logic [NUM_REQ-1:0] live_r;
+  logic [NUM_REQ-1:0][PTR_W-1:0] live_first_r;
+  logic [NUM_SLOTS-1:0][NUM_KINDS-1:0][PTR_W-1:0] next_first_r;
   logic issue_apr;
-  logic [LANE_W-1:0] issue_lane;
+  logic [REQ_W-1:0] issue_req;
+  logic issue_kind;
   logic [WORD_W-1:0] issue_release_word;
   logic [PTR_W-1:0] issue_target;
   logic [STEP_W-1:0] next_first;
 
   always_comb begin
-    issue_lane = '0;
+    issue_req = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (i_issue_valid[lane]) issue_lane = unsigned'(LANE_W'(lane));
+      if (i_issue_valid[lane])
+        issue_req = unsigned'(REQ_W'(lane * NUM_CONTEXTS)) + REQ_W'(i_issue_ctx);
     end
   end
 
   assign issue_apr = |i_issue_valid && i_issue_desc.apriori;
+  assign issue_kind = i_issue_desc.sub == SUB_UPPER;
   assign next_first = i_issue_desc.core_last + 1'b1 - unsigned'(STEP_W'(WIN_WARM));
   assign issue_release_word = (next_first > unsigned'(STEP_W'(STEP_BIAS)))
       ? WORD_W'((next_first - unsigned'(STEP_W'(STEP_BIAS))) >> $clog2(
       WORD_STEPS
   )) : '0;
 
-  // The ring position to free up to is fixed at issue, when the sector's
-  // stream base is known, so a later stream of the same slot can't move it.
+  // The next window's first word is fixed at issue, when the sector's stream
+  // base is known, so a later stream of the same slot can't move it.
   assign issue_target = base_r[i_issue_desc.slot] + times_tracks(
       i_issue_desc.last_window ? data_words[i_issue_desc.slot] : issue_release_word,
       tracks[i_issue_desc.slot]
   );
 
-  assign release_valid = entry_valid_r[head_r] && entry_done_r[head_r];
-  assign release_target = entry_target_r[head_r];
-  assign release_ptr_nxt = release_valid ? release_target : release_ptr_r;
-
-  function automatic logic [RELEASE_W-1:0] bump(input logic [RELEASE_W-1:0] index);
-    return (index == unsigned'(RELEASE_W'(RELEASE_DEPTH - 1))) ? '0 : index + 1'b1;
-  endfunction
-
+  // Running windows, one entry per context
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      entry_valid_r <= '0;
-      entry_done_r  <= '0;
-      head_r        <= '0;
-      tail_r        <= '0;
-      release_ptr_r <= '0;
+      live_r <= '0;
     end else begin
-      release_ptr_r <= release_ptr_nxt;
-      for (int entry = 0; entry < RELEASE_DEPTH; entry++) begin
-        if (entry_valid_r[entry] && i_ctx_done[entry_lane_r[entry]][entry_ctx_r[entry]]) begin
-          entry_done_r[entry] <= 1'b1;
+      for (int req = 0; req < NUM_REQ; req++) begin
+        if (issue_apr && issue_req == unsigned'(REQ_W'(req))) begin
+          live_r[req] <= 1'b1;
+        end else if (i_ctx_done[req/NUM_CONTEXTS][req%NUM_CONTEXTS]) begin
+          live_r[req] <= 1'b0;
         end
-      end
-      if (release_valid) begin
-        entry_valid_r[head_r] <= 1'b0;
-        head_r                <= bump(head_r);
-      end
-      if (issue_apr) begin
-        entry_valid_r[tail_r] <= 1'b1;
-        entry_done_r[tail_r]  <= 1'b0;
-        tail_r                <= bump(tail_r);
       end
     end
   end
 
+  // Windows of one kind are issued in step order, so a window starts where
+  // the previous one of its kind said the next would.
   always_ff @(posedge i_clk) begin
     if (issue_apr) begin
-      entry_lane_r[tail_r]   <= issue_lane;
-      entry_ctx_r[tail_r]    <= i_issue_ctx;
-      entry_target_r[tail_r] <= issue_target;
+      live_first_r[issue_req]                     <= next_first_r[i_issue_desc.slot][issue_kind];
+      next_first_r[i_issue_desc.slot][issue_kind] <= issue_target;
     end
+    if (take && begin_stream) begin
+      next_first_r[match_slot] <= {NUM_KINDS{write_ptr_r}};
+    end
+  end
+
+  // Lowest bound as a distance ahead of the release pointer. Bounds that do
+  // not apply take the write pointer.
+  logic [2*TREE_LEAVES-1:0][PTR_W-1:0] bound_tree;
+  logic [PTR_W-1:0] written_span;
+
+  assign written_span = write_ptr_r - release_ptr_r;
+
+  always_comb begin
+    bound_tree = '0;
+    for (int leaf = 0; leaf < TREE_LEAVES; leaf++) begin
+      bound_tree[TREE_LEAVES+leaf] = written_span;
+    end
+    for (int req = 0; req < NUM_REQ; req++) begin
+      if (live_r[req]) bound_tree[TREE_LEAVES+req] = live_first_r[req] - release_ptr_r;
+    end
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int kind = 0; kind < NUM_KINDS; kind++) begin
+        if (started_r[slot] && !restart[slot] && (kind == 0 || tracks[slot] == 2'd3)) begin
+          bound_tree[TREE_LEAVES+NUM_REQ+NUM_KINDS*slot+kind] =
+              next_first_r[slot][kind] - release_ptr_r;
+        end
+      end
+    end
+    for (int node = TREE_LEAVES - 1; node > 0; node--) begin
+      bound_tree[node] = (bound_tree[2*node] < bound_tree[2*node+1]) ?
+          bound_tree[2*node] : bound_tree[2*node+1];
+    end
+  end
+
+  assign release_ptr_nxt = release_ptr_r + bound_tree[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) release_ptr_r <= '0;
+    else release_ptr_r <= release_ptr_nxt;
   end
 
 `ifndef SYNTHESIS
   // Checks
-  a_release_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    issue_apr |-> !entry_valid_r[tail_r])
-  else $error("a-priori release queue overflow");
-
   a_ring_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     write_ptr_r - release_ptr_r <= unsigned'(PTR_W'(APR_RING_WORDS)))
@@ -497,8 +516,43 @@ module sbr_llr_apr
 
   a_release_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    release_valid |-> release_target - release_ptr_r <= write_ptr_r - release_ptr_r)
+    release_ptr_nxt - release_ptr_r <= written_span)
   else $error("a-priori release beyond the written data");
+
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_live_check
+    a_live_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      live_r[req] |-> live_first_r[req] - release_ptr_r <= written_span)
+    else $error("a-priori ring freed words that window %0d still reads", req);
+  end
+
+  // Every granted read must find its word between the release and write pointers
+  logic [RING_W-1:0] grant_offset;
+
+  assign grant_offset = request_addr[grant_index] - release_ptr_r[RING_W-1:0];
+
+  a_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    grant_any |-> {1'b0, grant_offset} < written_span)
+  else
+    $error(
+        "a-priori read of ring word %0d outside %0d to %0d",
+        request_addr[grant_index],
+        release_ptr_r,
+        write_ptr_r
+    );
+
+  a_issue_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    issue_apr |-> next_first_r[i_issue_desc.slot][issue_kind] == base_r[i_issue_desc.slot] +
+      times_tracks(
+      (i_issue_desc.first_step > unsigned'(STEP_W'(STEP_BIAS))) ?
+          WORD_W'((i_issue_desc.first_step - unsigned'(STEP_W'(STEP_BIAS))) >> $clog2(
+          WORD_STEPS
+      )) : '0,
+      tracks[i_issue_desc.slot]
+  ))
+  else $error("a-priori window of slot %0d issued out of step order", i_issue_desc.slot);
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ STEP_BIAS = 64
 WIN_WARM = 32
 WORD = 16
 RING_WORDS = 64
+NUM_CONTEXTS_SMALL = 2
 MODE_ONE, MODE_TWO, MODE_THREE = range(3)
 SUB_SINGLE, SUB_PAIR, SUB_LOWER, SUB_UPPER = range(4)
 PASS_FIRST, PASS_ITER = 0, 1
@@ -188,7 +189,7 @@ def test_retirement_order_and_packets(unit_binary, tmp_path, seed, ready):
     sent = [v for kind, v in events if kind == "sent"]
     assert sent == [[w.rslot, w.quality()] for w in order]
     assert [v[0] for kind, v in events if kind == "free"] == [w.rslot for w in order]
-    done = sorted(tuple(v) for kind, v in events if kind == "done")
+    done = sorted(tuple(v[:2]) for kind, v in events if kind == "done")
     assert done == sorted((w.lane, w.ctx) for w in order)
     if ready == 100:
         cycles = [v[0] for kind, v in events if kind == "llr"]
@@ -384,3 +385,131 @@ def test_retirement_full_size(tmp_path):
             raise AssertionError(f"beat {position} starts no queued window: {got[position][:10]}")
     assert not first_pass and not later
     assert [v[0] for kind, v in events if kind == "free"] == [w.rslot for w in order]
+
+
+def three_track_windows(data_len, core):
+    """Lower and upper iteration windows of a three-track sector in the scheduler's issue order."""
+    end = STEP_BIAS + data_len
+    lower = [(SUB_LOWER, first, min(first + core, end) - 1)
+             for first in range(STEP_BIAS, end, core)]
+    upper = [(SUB_UPPER, STEP_BIAS, min(STEP_BIAS + core + 48, end) - 1)]
+    first = STEP_BIAS + core + 48
+    while first < end:
+        upper.append((SUB_UPPER, first, min(first + core, end) - 1))
+        first += core
+    # upper window w goes once lower window w + 1 has gone, or every lower one has
+    order = []
+    for index, window in enumerate(lower):
+        order.append(window)
+        if index >= 1 and index - 1 < len(upper):
+            order.append(upper[index - 1])
+    order += upper[len(lower) - 1:]
+    return [(sub, first, last, (sub, first, last) in (lower[-1], upper[-1]))
+            for sub, first, last in order]
+
+
+def test_apriori_release_three_tracks(unit_binary, tmp_path):
+    rng = random.Random(57)
+    data_len = 576
+    words = data_len // WORD
+    tracks = 3
+    sector = Sector(0, 5, 2, MODE_THREE, data_len, 8, apr_pending=True)
+    llrs = {(track, word): [rng.randint(-128, 127) for _ in range(WORD)]
+            for track in range(tracks) for word in range(words)}
+    timeline = Timeline()
+    timeline.add(0, sector.command())
+    for word in range(words):
+        for track in range(tracks):
+            last = word == words - 1 and track == tracks - 1
+            timeline.add(1, apr_beat(5, 2, track, WORD * word, last, llrs[(track, word)]))
+
+    def first_word(window):
+        return max(0, (window.core_first - WIN_WARM - STEP_BIAS) // WORD)
+
+    def next_first(kind_windows, placed):
+        pending = [w for w in kind_windows if w not in placed]
+        return tracks * (first_word(pending[0]) if pending else words)
+
+    # Windows are placed in issue order. Each waits for a free context and
+    # for ring room, which is planned from the ends of the windows already
+    # placed, and then in the harness for the beats it reads.
+    windows = []
+    for index, (sub, core_first, core_last, last) in enumerate(three_track_windows(data_len, 96)):
+        windows.append(Window(rng, 0, 0, sector, PASS_ITER, sub, core_first, core_last,
+                              index % 6, last, apriori=True))
+    contexts = {(lane, ctx): 0 for lane in (0, 1) for ctx in (0, 1)}
+    placed, start_at, end_at = [], {}, {}
+    previous = 100
+    for window in windows:
+        need_step = min(window.core_last + 1 + WIN_WARM, STEP_BIAS + data_len)
+        need = tracks * -(-(need_step - STEP_BIAS) // WORD)
+        (lane, ctx), free = min(contexts.items(), key=lambda item: item[1])
+        start = max(previous + 2, free)
+        while True:
+            running = [w for w in placed if end_at[w] + 40 > start]
+            bounds = [tracks * first_word(w) for w in running]
+            for sub in (SUB_LOWER, SUB_UPPER):
+                bounds.append(next_first([w for w in windows if w.sub == sub], placed))
+            if need - min(bounds) <= RING_WORDS:
+                break
+            start = min(end_at[w] + 40 for w in running)
+        window.lane, window.ctx = lane, ctx
+        # upper window 0 is held back so that it runs after lower window 1 has ended
+        feed = start + 500 if window.sub == SUB_UPPER and window.core_first == STEP_BIAS else None
+        timeline.cycles.setdefault(start, []).insert(0, "await 0 %d" % need_step)
+        req = NUM_CONTEXTS_SMALL * lane + ctx
+        read_from = start + 2 if feed is None else feed
+        first_step = window.core_first - WIN_WARM
+        for word in range(max(first_step // WORD, STEP_BIAS // WORD),
+                          min((window.core_last + WIN_WARM) // WORD,
+                              (STEP_BIAS + data_len) // WORD - 1) + 1):
+            timeline.add(read_from + 2 * max(0, WORD * word - first_step),
+                         "read %d 0 %d %d" % (req, window.track_low, word))
+        end_at[window] = timeline.run_window(rng, window, start, feed=feed)
+        start_at[window] = start
+        contexts[(lane, ctx)] = end_at[window] + 40
+        placed.append(window)
+        previous = start
+    events = simulate(unit_binary, tmp_path, timeline.text([]), 57, 100)
+
+    # the case under test: lower window 1 ends while upper window 0 still reads the start
+    issued = [v for kind, v in events if kind == "issued"]
+    assert [(lane, ctx) for _, lane, ctx in issued] == [(w.lane, w.ctx) for w in windows]
+    done = [v for kind, v in events if kind == "done"]
+    spans = []
+    for (cycle, lane, ctx), window in zip(issued, windows):
+        finish = min(c for l, x, c in done if (l, x) == (lane, ctx) and c > cycle)
+        spans.append((cycle, finish, window))
+    lower_1 = next(s for s in spans if s[2].sub == SUB_LOWER and s[2].core_first == 160)
+    upper_0 = next(s for s in spans if s[2].sub == SUB_UPPER and s[2].core_first == STEP_BIAS)
+    assert lower_1[1] < upper_0[1] and upper_0[0] < lower_1[1]
+    assert "stall" in [kind for kind, _ in events], "the ring never filled"
+
+    # No ring word is freed while a window that reads it runs
+    released, position = [], 0
+    for kind, v in events:
+        if kind == "ring":
+            position += (v[1] - position) % (2 * RING_WORDS)
+            released.append((v[0], position))
+    for first, finish, window in spans:
+        floor = tracks * first_word(window)
+        for cycle, position in released:
+            assert not (first <= cycle <= finish and position > floor), (
+                f"ring freed to {position} at cycle {cycle} while the window of core "
+                f"{window.core_first} reading from {floor} ran ({first} to {finish})")
+    assert released[-1][1] == tracks * words, "ring not freed to the end of the sector"
+
+    for lane in (0, 1):
+        for ctx in (0, 1):
+            req = NUM_CONTEXTS_SMALL * lane + ctx
+            want = []
+            for window in [w for w in windows if (w.lane, w.ctx) == (lane, ctx)]:
+                first_step = window.core_first - WIN_WARM
+                for word in range(max(first_step // WORD, STEP_BIAS // WORD),
+                                  min((window.core_last + WIN_WARM) // WORD,
+                                      (STEP_BIAS + data_len) // WORD - 1) + 1):
+                    track = window.track_low
+                    want.append(llrs[(track, word - 4)] + llrs[(track + 1, word - 4)])
+            got = [v[1:] for kind, v in events if kind == "rdata" and v[0] == req]
+            assert got == want, f"requester {req}"
+    assert llr_beats(events) == [beat for window in windows for beat in window.beats()]

@@ -9,6 +9,7 @@
 //   eng LANE CTX LAST SYMBOL REL0 REL1 REL2 REL3
 //   apr TAG EPOCH TRACK STEP LAST LLR0 .. LLR15     queued for the a-priori stream
 //   read REQ SLOT TRACK WORD                        queued for a requester
+//   await SLOT STEP                                 wait until o_apr_avail[SLOT] >= STEP
 //   drain
 //   clear                                           i_clear for one cycle
 //   reset N                                         i_rst_n low for N cycles, queues emptied
@@ -21,7 +22,9 @@
 //   llr CYCLE TAG EPOCH TRACK PASS ITER STEP FIRST ABORT FINAL LAST LLR0 .. LLR15
 //   sent RSLOT QUALITY
 //   free RSLOT
-//   done LANE CTX
+//   done LANE CTX CYCLE
+//   issued CYCLE LANE CTX
+//   ring CYCLE RELEASE WRITE  ring pointers, on every change of the release
 //   avail SLOT VALUE          on every change
 //   rdata REQ A0_0 .. A0_15 A1_0 .. A1_15
 //   discard
@@ -225,7 +228,7 @@ module sbr_llr_tb;
       if (rslot_free_valid) $fdisplay(out_fd, "free %0d", rslot_free);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
-          if (ctx_done[lane][ctx]) $fdisplay(out_fd, "done %0d %0d", lane, ctx);
+          if (ctx_done[lane][ctx]) $fdisplay(out_fd, "done %0d %0d %0d", lane, ctx, cycle);
         end
       end
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -253,6 +256,25 @@ module sbr_llr_tb;
   end
 
   always @(posedge drained) $fdisplay(out_fd, "drained");
+
+  // Ring pointers are read from inside the unit to check what it frees.
+  logic [15:0] release_seen;
+
+  always @(negedge clk) begin
+    if (rst_n && 16'(u_llr.u_apr.release_ptr_r) != release_seen) begin
+      $fdisplay(out_fd, "ring %0d %0d %0d", cycle, u_llr.u_apr.release_ptr_r,
+                u_llr.u_apr.write_ptr_r);
+    end
+    release_seen <= 16'(u_llr.u_apr.release_ptr_r);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (issue_valid[lane]) $fdisplay(out_fd, "issued %0d %0d %0d", cycle, lane, issue_ctx);
+      end
+    end
+  end
 
   task automatic quiet();
     issue_valid = '0;
@@ -296,6 +318,7 @@ module sbr_llr_tb;
     rdata_pop      = '0;
     llr_tready     = 1'b0;
     apr_avail_seen = '0;
+    release_seen   = '0;
     quiet();
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
@@ -361,6 +384,14 @@ module sbr_llr_tb;
       end else if (command == "read") begin
         for (int index = 0; index < 4; index++) count = $fscanf(fd, "%d", v[index]);
         read_queue[v[0]].push_back('{slot: v[1], track: v[2], word: v[3]});
+      end else if (command == "await") begin
+        for (int index = 0; index < 2; index++) count = $fscanf(fd, "%d", v[index]);
+        for (int wait_cycles = 0; apr_avail[v[0]] < STEP_W'(v[1]); wait_cycles++) begin
+          if (wait_cycles == 100000)
+            $fatal(1, "a-priori of slot %0d never reached %0d", v[0], v[1]);
+          @(negedge clk);
+          quiet();
+        end
       end else if (command == "drain") begin
         drain = 1'b1;
       end else if (command == "clear" || command == "reset") begin
