@@ -178,7 +178,7 @@ bound hold the release back:
   two-track mode) and, in three-track mode, upper. After a kind's
   ``last_window`` that bound is the end of the sector.
 
-The release pointer moves to the lowest bound every cycle, one cycle after the
+The release pointer moves to the lowest bound every cycle, two cycles after the
 bounds change, and never moves back. A sector's bounds go when its pass
 completes (``iterations_done`` changes) or its slot is freed.
 

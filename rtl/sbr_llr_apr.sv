@@ -467,36 +467,84 @@ module sbr_llr_apr
     end
   end
 
-  // Lowest bound as a distance ahead of the release pointer. Bounds that do
-  // not apply take the write pointer.
-  logic [2*TREE_LEAVES-1:0][PTR_W-1:0] bound_tree;
+  // Lowest bound, in two registered stages of the comparison tree. Bounds are
+  // compared as distances ahead of the release pointer and carried as ring
+  // positions. They only ever rise, so the release is one or two cycles late
+  // and never early. Bounds that do not apply take the write pointer.
+  typedef struct packed {
+    logic [PTR_W-1:0] position;
+    logic [PTR_W-1:0] distance;
+  } bound_t;
+
+  function automatic bound_t lower_bound(input bound_t left, input bound_t right);
+    return (right.distance < left.distance) ? right : left;
+  endfunction
+
+  function automatic bound_t make_bound(input logic [PTR_W-1:0] position,
+                                        input logic [PTR_W-1:0] release_ptr);
+    bound_t bound;
+    bound.position = position;
+    bound.distance = position - release_ptr;
+    return bound;
+  endfunction
+
+  localparam int GROUP_LEAVES = 4;
+  localparam int NUM_GROUPS = TREE_LEAVES / GROUP_LEAVES;
+
+  bound_t [TREE_LEAVES-1:0] leaf;
+  bound_t [NUM_GROUPS-1:0] group_min;
+  logic [NUM_GROUPS-1:0][PTR_W-1:0] group_position_r;
+  bound_t [2*NUM_GROUPS-1:0] final_tree;
   logic [PTR_W-1:0] written_span;
 
   assign written_span = write_ptr_r - release_ptr_r;
 
   always_comb begin
-    bound_tree = '0;
-    for (int leaf = 0; leaf < TREE_LEAVES; leaf++) begin
-      bound_tree[TREE_LEAVES+leaf] = written_span;
+    for (int index = 0; index < TREE_LEAVES; index++) begin
+      leaf[index] = make_bound(write_ptr_r, release_ptr_r);
     end
     for (int req = 0; req < NUM_REQ; req++) begin
-      if (live_r[req]) bound_tree[TREE_LEAVES+req] = live_first_r[req] - release_ptr_r;
+      if (live_r[req]) leaf[req] = make_bound(live_first_r[req], release_ptr_r);
     end
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       for (int kind = 0; kind < NUM_KINDS; kind++) begin
         if (started_r[slot] && !restart[slot] && (kind == 0 || tracks[slot] == 2'd3)) begin
-          bound_tree[TREE_LEAVES+NUM_REQ+NUM_KINDS*slot+kind] =
-              next_first_r[slot][kind] - release_ptr_r;
+          leaf[NUM_REQ+NUM_KINDS*slot+kind] = make_bound(next_first_r[slot][kind], release_ptr_r);
         end
       end
     end
-    for (int node = TREE_LEAVES - 1; node > 0; node--) begin
-      bound_tree[node] = (bound_tree[2*node] < bound_tree[2*node+1]) ?
-          bound_tree[2*node] : bound_tree[2*node+1];
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      group_min[group] = lower_bound(
+        lower_bound(
+          leaf[GROUP_LEAVES*group], leaf[GROUP_LEAVES*group+1]
+        ),
+        lower_bound(
+          leaf[GROUP_LEAVES*group+2], leaf[GROUP_LEAVES*group+3])
+      );
     end
   end
 
-  assign release_ptr_nxt = release_ptr_r + bound_tree[1];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      group_position_r <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        group_position_r[group] <= group_min[group].position;
+      end
+    end
+  end
+
+  always_comb begin
+    final_tree = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      final_tree[NUM_GROUPS+group] = make_bound(group_position_r[group], release_ptr_r);
+    end
+    for (int node = NUM_GROUPS - 1; node > 0; node--) begin
+      final_tree[node] = lower_bound(final_tree[2*node], final_tree[2*node+1]);
+    end
+  end
+
+  assign release_ptr_nxt = final_tree[1].position;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) release_ptr_r <= '0;
