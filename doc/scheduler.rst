@@ -268,8 +268,18 @@ Decision store
 --------------
 
 The decision store holds one bit per step of T0 for every slot, in 16-bit
-words of sector words 0 to 2,309 (steps 0 to 36,959). The bits are in one
-``sbr_ram_sp`` of 4 x 2,310 words.
+words of sector words 0 to 2,309 (steps 0 to 36,959). Store address
+``slot * 2,310 + word`` (9,240 words in all) is split into banks of 1,024
+words, each its own ``sbr_ram_sp``, so there are ten banks and the last one
+holds 24 words. At full size a bank of 1,024 words is 16 macros.
+
+Every bank has its own copy of the enable, write enable, address and write
+data, registered one cycle after the write or read is chosen. We added this
+stage because synthesis keeps the RAM wrapper as a module and does not buffer
+its ports, so a single enable or address net into all 145 macros missed the
+clock by several nanoseconds. The stage makes a read one cycle longer. A read
+chosen in cycle t is in the bank in cycle t + 1 and its word is pushed into
+the requester's response FIFO in cycle t + 2.
 
 Every three-track pass starts by clearing the completion state of its slot and
 writing the known words. Bit ``i`` of ``edge_bits.pre`` is step ``30 + i``
@@ -289,7 +299,9 @@ far, and the five edge words have a flag each. A core word is complete when its
 offset in its window is below the window's fill count. For example, sector word
 40 at full size is offset 6 of window 1 (words 34 to 63), and it is complete
 once window 1 has written 7 words. The counts and flags are updated two cycles
-after the RAM write, which keeps the word-to-window step off the write path.
+after the write is chosen (one cycle after the bank writes it), which keeps
+the word-to-window step off the write path. A read can only be chosen after
+the count has moved, so it always comes after the write in the bank.
 
 .. list-table::
    :header-rows: 1

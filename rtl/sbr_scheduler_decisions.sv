@@ -1,7 +1,7 @@
 // Decision store of T0 final decisions for the upper sub-detector. Lanes
 // write one bit a cycle, which is assembled into 16-bit words per context and
-// written to one single-port RAM. A lower window writes its core words in
-// order, so completion is kept as a count of written words per window (a
+// written to a banked single-port store. A lower window writes its core words
+// in order, so completion is kept as a count of written words per window (a
 // watermark) rather than a flag per word. Reads wait per requester until
 // their word is below its window's watermark, and the known edge words are
 // written at the start of every pass.
@@ -52,6 +52,10 @@ module sbr_scheduler_decisions
   localparam int NUM_EDGE = 5;
   localparam int RESP_DEPTH = 2;
   localparam int CREDIT_W = $clog2(RESP_DEPTH + 1);
+  localparam int BANK_WORDS = 1024;
+  localparam int BANK_ADDR_W = $clog2(BANK_WORDS);
+  localparam int NUM_BANKS = (DEPTH + BANK_WORDS - 1) / BANK_WORDS;
+  localparam int BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
 
   // Lower window cores start on word boundaries and hold WIN_WORDS words each
   localparam int WIN_WORDS = WIN_CORE / WORD_STEPS;
@@ -150,11 +154,23 @@ module sbr_scheduler_decisions
   logic                                                           probe_present;
   logic       [         NUM_REQ-1:0]                              req_past_end;
   logic                                                           read_now;
+  logic                                                           read_valid_r;
+  logic       [           REQ_W-1:0]                              read_id_r;
+  logic       [          BANK_W-1:0]                              read_bank_r;
   logic                                                           data_valid_r;
   logic       [           REQ_W-1:0]                              data_id_r;
+  logic       [          BANK_W-1:0]                              data_bank_r;
   logic       [      WORD_STEPS-1:0]                              ram_rdata;
   logic                                                           ram_en;
   logic       [          ADDR_W-1:0]                              ram_addr;
+  logic       [          BANK_W-1:0]                              ram_bank;
+
+  // Store banks
+  logic       [       NUM_BANKS-1:0]                              bank_en_r;
+  logic       [       NUM_BANKS-1:0]                              bank_we_r;
+  logic       [       NUM_BANKS-1:0][BANK_ADDR_W-1:0]             bank_addr_r;
+  logic       [       NUM_BANKS-1:0][ WORD_STEPS-1:0]             bank_wdata_r;
+  logic       [       NUM_BANKS-1:0][ WORD_STEPS-1:0]             bank_rdata;
 
   function automatic logic [ADDR_W-1:0] store_addr(input logic [SLOT_W-1:0] slot,
                                                    input logic [WORD_W-1:0] word);
@@ -355,7 +371,7 @@ module sbr_scheduler_decisions
     end
   end
 
-  // Completion, two cycles behind the RAM write. A lower window's core words
+  // Completion, one cycle behind the bank write. A lower window's core words
   // arrive in order, so its fill count is the number of its words written.
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_post
     assign post_word[slot] = WORD_W'((STEP_W'(STEP_BIAS) + len_r[slot]) >> WORD_SHIFT);
@@ -506,42 +522,83 @@ module sbr_scheduler_decisions
   ) || req_past_end[probe_id_r];
   assign read_now = probe_valid_r && !write_valid && probe_present;
 
+  // A read reaches its bank one cycle after the probe and returns a cycle later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       probe_valid_r <= 1'b0;
       rr_next_r     <= '0;
+      read_valid_r  <= 1'b0;
       data_valid_r  <= 1'b0;
     end else begin
       probe_valid_r <= pick_found;
       if (pick_found) rr_next_r <= (32'(pick) == NUM_REQ - 1) ? '0 : pick + 1'b1;
-      data_valid_r <= read_now;
+      read_valid_r <= read_now;
+      data_valid_r <= read_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (pick_found) probe_id_r <= pick;
-    if (read_now) data_id_r <= probe_id_r;
+    if (read_now) begin
+      read_id_r   <= probe_id_r;
+      read_bank_r <= ram_bank;
+    end
+    if (read_valid_r) begin
+      data_id_r   <= read_id_r;
+      data_bank_r <= read_bank_r;
+    end
   end
 
   // Store, writes first
+  // Every bank of BANK_WORDS has its own copy of the enable, address and write
+  // data, registered one cycle before the RAM. Synthesis keeps the RAM wrapper
+  // as a module and never buffers its ports, so one register cannot reach the
+  // enables and addresses of all 145 macros within a cycle.
   assign ram_en = write_valid || read_now;
   assign ram_addr = write_valid ? store_addr(
       write_word.slot, write_word.word
   ) : store_addr(
       req_slot_r[probe_id_r], req_word_r[probe_id_r]
   );
+  assign ram_bank = BANK_W'(ram_addr >> BANK_ADDR_W);
 
-  sbr_ram_sp #(
-      .WIDTH(WORD_STEPS),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (write_valid),
-      .i_addr (ram_addr),
-      .i_wdata(write_word.bits),
-      .o_rdata(ram_rdata)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      bank_en_r <= '0;
+      bank_we_r <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        bank_en_r[bank] <= ram_en && ram_bank == BANK_W'(bank);
+        bank_we_r[bank] <= write_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_addr_r[bank]  <= BANK_ADDR_W'(ram_addr);
+      bank_wdata_r[bank] <= write_word.bits;
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    localparam int BANK_DEPTH = (bank == NUM_BANKS - 1) ? DEPTH - bank * BANK_WORDS : BANK_WORDS;
+    localparam int BANK_DEPTH_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+
+    sbr_ram_sp #(
+        .WIDTH(WORD_STEPS),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_en_r[bank]),
+        .i_we   (bank_we_r[bank]),
+        .i_addr (bank_addr_r[bank][BANK_DEPTH_W-1:0]),
+        .i_wdata(bank_wdata_r[bank]),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  assign ram_rdata = bank_rdata[data_bank_r];
 
   // Busy slots hold back their next pass
   always_comb begin
