@@ -390,7 +390,15 @@ retries of unknown tags).
 ``dv/formal/sbr_scheduler_order.sby`` checks at ``SBR_SMALL`` that the window
 generators and the issue stage hand out the windows of every slot and kind
 once each and in step order, that retirement repeats the issue order, and
-that no busy context or held retirement slot is given out. The inputs are
-free apart from the rules stated in the harness. The bounded task (14 cycles,
-enough for five windows of one kind) passes. The unbounded task (PDR) did not
-finish within 30 minutes.
+that no busy context or held retirement slot is given out. The same harness
+checks that the issue cannot stall. When a window of a running pass has its
+inputs (buffer words, a-priori or decision words as in the issue table), a
+context and a retirement slot are free and no drain is on, some window appears
+on ``o_issue_valid`` within 3 cycles, and it is repeated on ``o_retire_valid``
+a cycle later. A bound of 2 fails, because the dependency and the issue are
+both registered. The inputs are free apart from the rules stated in the
+harness, one of which is that a pass keeps running while a window of it is
+pending. The bounded task (14 cycles, enough for five windows of one kind)
+passes in about 4 minutes. The unbounded task (PDR) did not finish within 30
+minutes when it was last run, and it was not run again after the stall check
+was added.

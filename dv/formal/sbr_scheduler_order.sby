@@ -1,5 +1,6 @@
-# Windows are issued and handed to retirement once each and in order, at
-# the SBR_SMALL sizes: a bounded check of 14 cycles and an unbounded PDR proof
+# Windows are issued and handed to retirement once each and in order, and a
+# window whose inputs are in is never kept waiting, at the SBR_SMALL sizes: a
+# bounded check of 14 cycles and an unbounded PDR proof
 [tasks]
 bmc
 prove

@@ -1,5 +1,5 @@
 // Formal harness: windows of every slot and kind are issued, and handed to
-// retirement, once each and in step order
+// retirement, once each and in step order, and the issue never stalls
 module sbr_scheduler_order_formal
   import sbr_pkg::*;
 (
@@ -202,6 +202,69 @@ module sbr_scheduler_order_formal
       end
       assert (retire_valid == issue_seen_r);
       if (retire_valid) assert (retire_desc == issue_prev_r);
+    end
+  end
+
+  // Progress: while a window of a running slot has its inputs, a context and a
+  // retirement slot are free and no drain is on, some window is issued within
+  // PROGRESS_BOUND cycles. The count is kept per generator, because an abort
+  // can take a window away after its dependencies were registered. A pass
+  // must not stop running while a window of it is pending, which the sector
+  // table guarantees.
+  localparam int PROGRESS_BOUND = 3;
+
+  logic [  NUM_GEN-1:0]      gen_inputs_in;
+  logic                      resources_free;
+  logic [  NUM_GEN-1:0][3:0] wait_r;
+  logic [NUM_SLOTS-1:0]      run_r;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        int index;
+        logic inputs_in;
+        logic [STEP_W-1:0] data_end;
+        logic [STEP_W-1:0] apr_need;
+        index = 2 * slot + kind;
+        data_end = STEP_W'(STEP_BIAS) + i_data_len[slot];
+        apr_need  = (gen_last_step[index] + 1'b1 < data_end) ? gen_last_step[index] + 1'b1 : data_end;
+        inputs_in = 1'b1;
+        if (kind == 1) begin
+          inputs_in = i_dec_ok[slot] && (gen_all_issued[2*slot] ||
+              32'(gen_issued[2*slot]) >= 32'(gen_issued[index]) + 2);
+        end
+        if (i_pass[slot] == PASS_FIRST && kind == 0) begin
+          inputs_in = i_buf_written[slot] > gen_core_first[index];
+        end
+        if (i_pass[slot] == PASS_ITER) inputs_in = inputs_in && i_apr_avail[slot] >= apr_need;
+        gen_inputs_in[index] = i_run[slot] && gen_pending[index] && inputs_in;
+      end
+    end
+    resources_free = !i_drain && ctx_busy_r != '1 && rslot_held_r != '1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    run_r <= i_run;
+    if (i_rst_n && !init_r) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        assume (!(run_r[slot] && !i_run[slot] && (gen_pending[2*slot] || gen_pending[2*slot+1])));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < NUM_GEN; index++) begin
+      if (!i_rst_n || issue_valid != '0 || !(gen_inputs_in[index] && resources_free)) begin
+        wait_r[index] <= '0;
+      end else if (wait_r[index] != '1) begin
+        wait_r[index] <= wait_r[index] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !init_r) begin
+      for (int index = 0; index < NUM_GEN; index++) assert (32'(wait_r[index]) < PROGRESS_BOUND);
     end
   end
 
