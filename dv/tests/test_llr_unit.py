@@ -26,7 +26,7 @@ STEP_BIAS = 64
 WIN_WARM = 32
 WORD = 16
 RING_WORDS = 64
-NUM_CONTEXTS_SMALL = 2
+NUM_CONTEXTS = 2
 MODE_ONE, MODE_TWO, MODE_THREE = range(3)
 SUB_SINGLE, SUB_PAIR, SUB_LOWER, SUB_UPPER = range(4)
 PASS_FIRST, PASS_ITER = 0, 1
@@ -408,9 +408,20 @@ def three_track_windows(data_len, core):
             for sub, first, last in order]
 
 
-def test_apriori_release_three_tracks(unit_binary, tmp_path):
+# Per build: lanes, window core, ring words, retirement slots and a sector
+# long enough for the ring to wrap in three-track mode
+RELEASE_SIZES = {
+    "small": (2, 96, RING_WORDS, 6, 576),
+    "full": (10, 480, 1024, 24, 6720),
+}
+
+
+@pytest.mark.parametrize("size", sorted(RELEASE_SIZES))
+def test_apriori_release_three_tracks(unit_binary, tmp_path, size):
+    lanes, core, ring_words, retire_slots, data_len = RELEASE_SIZES[size]
+    binary = unit_binary if size == "small" else verilator_build(
+        "lanes/llr_unit_full", SOURCES, "sbr_llr_tb")
     rng = random.Random(57)
-    data_len = 576
     words = data_len // WORD
     tracks = 3
     sector = Sector(0, 5, 2, MODE_THREE, data_len, 8, apr_pending=True)
@@ -434,30 +445,33 @@ def test_apriori_release_three_tracks(unit_binary, tmp_path):
     # for ring room, which is planned from the ends of the windows already
     # placed, and then in the harness for the beats it reads.
     windows = []
-    for index, (sub, core_first, core_last, last) in enumerate(three_track_windows(data_len, 96)):
+    for index, (sub, core_first, core_last, last) in enumerate(three_track_windows(data_len, core)):
         windows.append(Window(rng, 0, 0, sector, PASS_ITER, sub, core_first, core_last,
-                              index % 6, last, apriori=True))
-    contexts = {(lane, ctx): 0 for lane in (0, 1) for ctx in (0, 1)}
+                              index % retire_slots, last, apriori=True))
+    contexts = {(lane, ctx): 0 for lane in range(lanes) for ctx in range(NUM_CONTEXTS)}
     placed, start_at, end_at = [], {}, {}
     previous = 100
-    for window in windows:
+    for index, window in enumerate(windows):
         need_step = min(window.core_last + 1 + WIN_WARM, STEP_BIAS + data_len)
         need = tracks * -(-(need_step - STEP_BIAS) // WORD)
         (lane, ctx), free = min(contexts.items(), key=lambda item: item[1])
         start = max(previous + 2, free)
+        if index >= retire_slots:
+            # its retirement slot must have been sent
+            start = max(start, end_at[windows[index - retire_slots]] + 100)
         while True:
             running = [w for w in placed if end_at[w] + 40 > start]
             bounds = [tracks * first_word(w) for w in running]
             for sub in (SUB_LOWER, SUB_UPPER):
                 bounds.append(next_first([w for w in windows if w.sub == sub], placed))
-            if need - min(bounds) <= RING_WORDS:
+            if need - min(bounds) <= ring_words:
                 break
             start = min(end_at[w] + 40 for w in running)
         window.lane, window.ctx = lane, ctx
         # upper window 0 is held back so that it runs after lower window 1 has ended
-        feed = start + 500 if window.sub == SUB_UPPER and window.core_first == STEP_BIAS else None
+        feed = start + 5 * core if window.sub == SUB_UPPER and window.core_first == STEP_BIAS else None
         timeline.cycles.setdefault(start, []).insert(0, "await 0 %d" % need_step)
-        req = NUM_CONTEXTS_SMALL * lane + ctx
+        req = NUM_CONTEXTS * lane + ctx
         read_from = start + 2 if feed is None else feed
         first_step = window.core_first - WIN_WARM
         for word in range(max(first_step // WORD, STEP_BIAS // WORD),
@@ -470,7 +484,7 @@ def test_apriori_release_three_tracks(unit_binary, tmp_path):
         contexts[(lane, ctx)] = end_at[window] + 40
         placed.append(window)
         previous = start
-    events = simulate(unit_binary, tmp_path, timeline.text([]), 57, 100)
+    events = simulate(binary, tmp_path, timeline.text(["tick 1000"]), 57, 100)
 
     # the case under test: lower window 1 ends while upper window 0 still reads the start
     issued = [v for kind, v in events if kind == "issued"]
@@ -480,7 +494,8 @@ def test_apriori_release_three_tracks(unit_binary, tmp_path):
     for (cycle, lane, ctx), window in zip(issued, windows):
         finish = min(c for l, x, c in done if (l, x) == (lane, ctx) and c > cycle)
         spans.append((cycle, finish, window))
-    lower_1 = next(s for s in spans if s[2].sub == SUB_LOWER and s[2].core_first == 160)
+    lower_1 = next(s for s in spans
+                   if s[2].sub == SUB_LOWER and s[2].core_first == STEP_BIAS + core)
     upper_0 = next(s for s in spans if s[2].sub == SUB_UPPER and s[2].core_first == STEP_BIAS)
     assert lower_1[1] < upper_0[1] and upper_0[0] < lower_1[1]
     assert "stall" in [kind for kind, _ in events], "the ring never filled"
@@ -489,7 +504,7 @@ def test_apriori_release_three_tracks(unit_binary, tmp_path):
     released, position = [], 0
     for kind, v in events:
         if kind == "ring":
-            position += (v[1] - position) % (2 * RING_WORDS)
+            position += (v[1] - position) % (2 * ring_words)
             released.append((v[0], position))
     for first, finish, window in spans:
         floor = tracks * first_word(window)
@@ -499,9 +514,9 @@ def test_apriori_release_three_tracks(unit_binary, tmp_path):
                 f"{window.core_first} reading from {floor} ran ({first} to {finish})")
     assert released[-1][1] == tracks * words, "ring not freed to the end of the sector"
 
-    for lane in (0, 1):
-        for ctx in (0, 1):
-            req = NUM_CONTEXTS_SMALL * lane + ctx
+    for lane in range(lanes):
+        for ctx in range(NUM_CONTEXTS):
+            req = NUM_CONTEXTS * lane + ctx
             want = []
             for window in [w for w in windows if (w.lane, w.ctx) == (lane, ctx)]:
                 first_step = window.core_first - WIN_WARM
