@@ -276,6 +276,14 @@ module sbr_llr_apr
   logic [NUM_REQ-1:0][RING_W-1:0] request_addr;
   logic [NUM_REQ-1:0] request_pair;
 
+  // The word in the ring is tested on the requested word itself, so the grant
+  // and o_apr_rd_ready do not wait for the subtract.
+  logic [NUM_SLOTS-1:0][WORD_W-1:0] word_limit;
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_word_limit
+    assign word_limit[slot] = groups_r[slot] + DATA_FIRST_WORD;
+  end
+
   for (genvar req = 0; req < NUM_REQ; req++) begin : g_eligible
     logic [SLOT_W-1:0] slot;
     logic [WORD_W-1:0] data_word;
@@ -283,7 +291,8 @@ module sbr_llr_apr
     assign slot = i_apr_rd_slot[req];
     assign data_word = i_apr_rd_word[req] - DATA_FIRST_WORD;
     assign eligible[req] = i_apr_rd_valid[req] && started_r[slot] && !restart[slot]
-        && (complete_r[slot] || data_word < groups_r[slot])
+        && (complete_r[slot] || (i_apr_rd_word[req] >= DATA_FIRST_WORD
+            && i_apr_rd_word[req] < word_limit[slot]))
         && {1'b0, resp_level[req]} + {1'b0, in_flight_r[req]} < unsigned'((RESP_LEVEL_W + 1)'(RESP_DEPTH));
     assign request_addr[req] = RING_W'(base_r[slot] + times_tracks(
         data_word, tracks[slot]
