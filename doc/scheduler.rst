@@ -276,8 +276,8 @@ holds 24 words. At full size a bank of 1,024 words is 16 macros.
 Every bank has its own copy of the enable, write enable, address and write
 data, registered one cycle after the write or read is chosen. We added this
 stage because synthesis keeps the RAM wrapper as a module and does not buffer
-its ports, so a single enable or address net into all 145 macros missed the
-clock by several nanoseconds. The stage makes a read one cycle longer. A read
+its ports, so a single enable or address net cannot reach all 145 macros
+within a cycle. The stage makes a read one cycle longer. A read
 chosen in cycle t is in the bank in cycle t + 1 and its word is pushed into
 the requester's response FIFO in cycle t + 2.
 
@@ -334,7 +334,11 @@ edge words 1 and 2.
 A lane reads the store through the ``dec_rd`` ports, which work like the
 buffer's read ports with a two-entry response FIFO per requester. A request
 for a word that is not complete waits until the word is written, without
-blocking the other requesters. Writes have priority over reads. Once an
+blocking the other requesters. Waiting requests are probed in turn, one a
+cycle. A probe looks up whether its word is complete and registers the
+answer, and the read is made from that answer in the next cycle, so the
+lookup and the bank registers are never in the same cycle. Writes have
+priority over reads. Once an
 aborted sector has ended, a request for a word whose first step is at or
 above ``end_step`` is answered without waiting, and its bits are undefined.
 The lane erases those steps anyway, and this way a request made before the

@@ -153,6 +153,11 @@ module sbr_scheduler_decisions
   logic       [           REQ_W-1:0]                              probe_id_r;
   logic                                                           probe_present;
   logic       [         NUM_REQ-1:0]                              req_past_end;
+  logic                                                           check_valid_r;
+  logic       [           REQ_W-1:0]                              check_id_r;
+  logic                                                           check_present_r;
+  logic                                                           check_absent_r;
+  logic       [          ADDR_W-1:0]                              check_addr_r;
   logic                                                           read_now;
   logic                                                           read_valid_r;
   logic       [           REQ_W-1:0]                              read_id_r;
@@ -456,10 +461,10 @@ module sbr_scheduler_decisions
         if (rd_accept[req]) begin
           req_valid_r[req] <= 1'b1;
           blocked_r[req]   <= 1'b0;
-        end else if (read_now && probe_id_r == REQ_W'(req)) begin
+        end else if (read_now && check_id_r == REQ_W'(req)) begin
           req_valid_r[req] <= 1'b0;
-        end else if (probe_valid_r && probe_id_r == REQ_W'(req) && !write_valid &&
-                     !done_valid_r && !probe_present) begin
+        end else if (check_valid_r && check_id_r == REQ_W'(req) && check_absent_r &&
+                     !write_valid && !done_valid_r) begin
           blocked_r[req] <= 1'b1;
         end else if ((done_valid_r && done_slot_r == req_slot_r[req] &&
                       done_word_r == req_word_r[req]) || req_past_end[req]) begin
@@ -506,6 +511,7 @@ module sbr_scheduler_decisions
     logic [  NUM_REQ-1:0] mask;
     mask = req_valid_r & ~blocked_r;
     if (probe_valid_r) mask[probe_id_r] = 1'b0;
+    if (check_valid_r) mask[check_id_r] = 1'b0;
     wide       = {mask, mask};
     pick_found = 1'b0;
     pick       = '0;
@@ -520,17 +526,21 @@ module sbr_scheduler_decisions
   assign probe_present = complete(
       req_slot_r[probe_id_r], req_loc_r[probe_id_r]
   ) || req_past_end[probe_id_r];
-  assign read_now = probe_valid_r && !write_valid && probe_present;
+  assign read_now = check_valid_r && check_present_r && !write_valid;
 
-  // A read reaches its bank one cycle after the probe and returns a cycle later
+  // The completion lookup of a probe is registered, and the read is made from
+  // that result in the next cycle. A word completed in either cycle does not
+  // block its request, because its unblock event could be missed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       probe_valid_r <= 1'b0;
+      check_valid_r <= 1'b0;
       rr_next_r     <= '0;
       read_valid_r  <= 1'b0;
       data_valid_r  <= 1'b0;
     end else begin
       probe_valid_r <= pick_found;
+      check_valid_r <= probe_valid_r;
       if (pick_found) rr_next_r <= (32'(pick) == NUM_REQ - 1) ? '0 : pick + 1'b1;
       read_valid_r <= read_now;
       data_valid_r <= read_valid_r;
@@ -539,8 +549,14 @@ module sbr_scheduler_decisions
 
   always_ff @(posedge i_clk) begin
     if (pick_found) probe_id_r <= pick;
+    if (probe_valid_r) begin
+      check_id_r      <= probe_id_r;
+      check_present_r <= probe_present;
+      check_absent_r  <= !probe_present && !done_valid_r;
+      check_addr_r    <= store_addr(req_slot_r[probe_id_r], req_word_r[probe_id_r]);
+    end
     if (read_now) begin
-      read_id_r   <= probe_id_r;
+      read_id_r   <= check_id_r;
       read_bank_r <= ram_bank;
     end
     if (read_valid_r) begin
@@ -554,12 +570,8 @@ module sbr_scheduler_decisions
   // data, registered one cycle before the RAM. Synthesis keeps the RAM wrapper
   // as a module and never buffers its ports, so one register cannot reach the
   // enables and addresses of all 145 macros within a cycle.
-  assign ram_en = write_valid || read_now;
-  assign ram_addr = write_valid ? store_addr(
-      write_word.slot, write_word.word
-  ) : store_addr(
-      req_slot_r[probe_id_r], req_word_r[probe_id_r]
-  );
+  assign ram_en   = write_valid || read_now;
+  assign ram_addr = write_valid ? store_addr(write_word.slot, write_word.word) : check_addr_r;
   assign ram_bank = BANK_W'(ram_addr >> BANK_ADDR_W);
 
   always_ff @(posedge i_clk) begin
