@@ -33,6 +33,8 @@ module tb_decoder
   int ready_off = 0;
   longint hold_until = 0;
   int apr_gap_percent = 0;
+  int apr_period = 1;
+  longint apr_next_cycle = 0;
 
   apr_beat_t apr_queue[$];
   longint cycle = 0;
@@ -102,6 +104,7 @@ module tb_decoder
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       apr_queue.delete();
+      apr_next_cycle = 0;
       o_apr_tvalid <= 1'b0;
       o_apr_tdata  <= '0;
       o_apr_tlast  <= 1'b0;
@@ -114,9 +117,11 @@ module tb_decoder
         void'(apr_queue.pop_front());
       end
       if (!o_apr_tvalid || sent) begin
-        if (apr_queue.size() > 0 && cycle + 1 >= apr_queue[0].release_cycle && draw(
+        if (apr_queue.size() > 0 && cycle + 1 >= apr_queue[0].release_cycle &&
+            cycle + 1 >= apr_next_cycle && draw(
                 100
             ) >= apr_gap_percent) begin
+          apr_next_cycle = cycle + 1 + longint'(apr_period);
           o_apr_tvalid <= 1'b1;
           o_apr_tdata  <= apr_queue[0].data;
           o_apr_tlast  <= apr_queue[0].last;

@@ -83,6 +83,7 @@ module tb_script
       "axi_lat_max":    tb_top.u_mem.latency_max = value.atoi();
       "axi_ready":      tb_top.u_mem.ready_percent = value.atoi();
       "apr_gap":        tb_top.u_decoder.apr_gap_percent = value.atoi();
+      "apr_period":     tb_top.u_decoder.apr_period = value.atoi();
       "apb_gap":        tb_top.u_apb.gap = value.atoi();
       default:          fail($sformatf("unknown setting %s", key));
     endcase

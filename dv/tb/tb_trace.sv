@@ -12,6 +12,7 @@ module tb_trace
   int sector_file = 0;
   int write_file = 0;
   int clear_file = 0;
+  int engine_file = 0;
   longint cycle = 0;
 
   function automatic int open_record(string folder, string name, string header);
@@ -49,10 +50,17 @@ module tb_trace
       );
       write_file = open_record(folder, "write.txt", "cycle slot step erase z0..z11");
     end
+
+    // Engine contexts stay apart from the unit records so that long runs can keep them alone
+    if ($test$plusargs("trace_engines")) begin
+      engine_file =
+          open_record(folder, "engine.txt", "cycle I lane ctx slot pass, cycle D lane ctx");
+    end
   end
 
   final begin
     $fclose(clear_file);
+    if (engine_file != 0) $fclose(engine_file);
     if (fe_file != 0) begin
       $fclose(fe_file);
       $fclose(eq_file);
@@ -71,6 +79,21 @@ module tb_trace
     buf_write_t write;
 
     if (tb_top.u_dut.clear) $fdisplay(clear_file, "%0d", cycle);
+
+    // Context issue and done
+    if (engine_file != 0) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (tb_top.u_dut.issue_valid[lane]) begin
+          $fdisplay(engine_file, "%0d I %0d %0d %0d %0d", cycle, lane, tb_top.u_dut.issue_ctx,
+                    tb_top.u_dut.issue_desc.slot, tb_top.u_dut.issue_desc.pass);
+        end
+        for (int ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin
+          if (tb_top.u_dut.ctx_done[lane][ctx]) begin
+            $fdisplay(engine_file, "%0d D %0d %0d", cycle, lane, ctx);
+          end
+        end
+      end
+    end
 
     if (fe_file != 0) begin
       // Front end
