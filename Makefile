@@ -15,7 +15,7 @@ include syn/unit.mk
 
 .PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
         lint-slang-full lint-slang-small format-check test test-long tb-build latency accuracy \
-        elab elab-full elab-small formal mutants clean
+        elab elab-full elab-small formal formal-prove mutants clean
 
 all: lint test elab
 
@@ -123,8 +123,13 @@ elab-small:
 
 # Bounded proofs at reduced size, outside CI (each takes several minutes)
 formal:
-	cd dv/formal && sby -f -d ../../$(BUILD)/formal/scheduler_order sbr_scheduler_order.sby
-	cd dv/formal && sby -f -d ../../$(BUILD)/formal/buffer_segments sbr_sample_buffer_segments.sby
+	cd dv/formal && sby -f -d ../../$(BUILD)/formal/scheduler_order sbr_scheduler_order.sby bmc
+	cd dv/formal && sby -f -d ../../$(BUILD)/formal/buffer_segments sbr_sample_buffer_segments.sby bmc
+
+# Unbounded proofs of the same properties (PDR), which do not finish yet
+formal-prove:
+	cd dv/formal && sby -f -d ../../$(BUILD)/formal/scheduler_order_prove sbr_scheduler_order.sby prove
+	cd dv/formal && sby -f -d ../../$(BUILD)/formal/buffer_segments_prove sbr_sample_buffer_segments.sby prove
 
 # Mutants of dv/mutants/mutants.tsv, each on a copy of rtl/ (outside CI)
 mutants:

@@ -676,6 +676,10 @@ command names it. Signed fields are two's complement.
      - 15:12
      - var_shift
      -
+   * - 5
+     - 25:16
+     - agc_pre_target
+     - AGC target on the preamble (see :doc:`frontend`)
    * - 6
      - 11:0
      - lol_threshold

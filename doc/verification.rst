@@ -44,7 +44,8 @@ file, which the test compares with the model.
        wrong-sign a-priori.
    * - ``test_llr_unit.py``
      - Retirement order, packets and TUSER, the a-priori ring and its discard
-       rule, drain and clear, reset in mid-traffic.
+       rule, the ring's release with interleaved three-track windows, drain
+       and clear, reset in mid-traffic.
    * - ``test_llr_model.py``
      - The model against the worked examples of the documents and the study.
    * - ``test_model_sector.py``

@@ -176,6 +176,7 @@ package sbr_pkg;
     logic [3:0] dc_shift;
     logic [3:0] agc_shift;
     logic [FE_W-1:0] agc_target;
+    logic [FE_W-1:0] agc_pre_target;
     logic [3:0] timing_kp_shift;
     logic [3:0] timing_ki_shift;
     logic [3:0] lms_shift;

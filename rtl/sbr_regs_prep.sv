@@ -164,6 +164,7 @@ module sbr_regs_prep
     zone.timing_ki_shift   = word_r[5][7:4];
     zone.lms_shift         = word_r[5][11:8];
     zone.var_shift         = word_r[5][15:12];
+    zone.agc_pre_target    = word_r[5][16+:FE_W];
     zone.lol_threshold     = word_r[6][11:0];
     zone.lol_count         = word_r[6][23:16];
     zone.ta_threshold      = word_r[7][11:0];

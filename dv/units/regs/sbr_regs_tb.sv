@@ -331,6 +331,7 @@ module sbr_regs_tb
     value.timing_ki_shift   = zone_words[zone][5][7:4];
     value.lms_shift         = zone_words[zone][5][11:8];
     value.var_shift         = zone_words[zone][5][15:12];
+    value.agc_pre_target    = zone_words[zone][5][25:16];
     value.lol_threshold     = zone_words[zone][6][11:0];
     value.lol_count         = zone_words[zone][6][23:16];
     value.ta_threshold      = zone_words[zone][7][11:0];

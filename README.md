@@ -59,6 +59,7 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `make latency` | latency of a 4 KB one-track sector, prints the measured figure |
 | `make accuracy` | fixed-point model against floating-point Max-Log-MAP on the study's channel, every mode, prints the SNR at BER 1e-3 and the gap |
 | `make formal` | bounded SymbiYosys checks of the scheduler order and the buffer segments (outside CI) |
+| `make formal-prove` | unbounded (PDR) runs of the same properties, which do not finish in 30 minutes yet (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the committed `rtl/` and runs its test (outside CI) |
 | `make synth` | synthesizes the full-size design unit by unit on ASAP7 and times it at 533 MHz through unit timing models (outside CI, needs `FLOW_HOME`; not yet run to the end, see Known issues) |
 | `make synth-unit UNIT=<module> FILELIST=<file> [SMALL=1]` | synthesizes and times one module alone on ASAP7 (outside CI, needs `FLOW_HOME`) |
