@@ -94,6 +94,10 @@ context needs 1,088 cycles for a 544-step window.
    * - LLR output at two tracks, two passes
      - 16 LLRs a cycle during data, above 98 % of the port
 
+The latency of a sector is counted from the cycle in which the ADC word that
+carries its last data bit is sampled to the cycle in which its last
+first-pass LLR beat leaves. It must be 2,000 cycles or less.
+
 Number formats
 --------------
 

@@ -87,9 +87,12 @@ already buffered is never overwritten.
 * The first a-priori beat of a sector arrives at most 7,000 cycles after the
   sector's last first-pass LLR beat has left.
 * From then on a-priori data arrives at no less than 8 LLRs a cycle, sustained.
-* ``i_llr_tready`` is low for fewer cycles a sector than the sector format's
-  non-data length (preamble, sync mark and postamble) less a margin of 64
-  cycles.
+* ``i_llr_tready`` is low for fewer cycles a sector than the sector's
+  non-data time less a margin of 16 cycles. The non-data time is
+  (``preamble_len`` + ``sync_len`` + ``postamble_len``) / 4 cycles plus the
+  cycles of low read gate before the next sector. At the minimum format
+  (160, 16 and 32 bits) with one low ADC word between sectors this allows
+  fewer than 37 cycles a sector.
 * ``i_llr_tready`` never waits on ``o_apr_tready``.
 
 The 7,000-cycle bound follows from the sample buffer's two spare segments. A
