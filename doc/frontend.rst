@@ -74,26 +74,68 @@ AGC
 
 gain_acc is a 24-bit unsigned accumulator, and the gain g = gain_acc >>> 10 is
 14 bits with 12 fraction bits (0 to 3.9998). It resets to 2^20, which is a gain
-of 0.25. For word a the unit registers A = |v0| + |v1| + |v2| + |v3| in cycle
-a + 5 and E = 4 × ``agc_target`` − A in cycle a + 6 (``agc_target`` unsigned,
-in front-end LSBs). When the update is enabled in cycle a + 6:
+of 0.25. The loop has two targets. ``agc_target`` is the mean |v| wanted on
+data, and ``agc_pre_target`` is the amplitude wanted on the 2T preamble when
+the gain is right for data. Both are unsigned, in front-end LSBs, and the
+firmware computes both for the zone's channel.
 
-    gain_acc ← clamp(gain_acc + ((E × 1024) >>> s), 0, 2^24 − 1)
+For word a the unit registers two amplitudes in cycle a + 5:
 
-where s is ``agc_shift`` while ``seq.data`` is high (tracking) and
-max(``agc_shift`` − 2, 0) otherwise (acquisition on the preamble). The new gain
-is first used by word a + 5, so the loop delay is five words. The loop drives
-the mean of |v| towards ``agc_target``. For example, with ``agc_target`` 256
-(8.0) a preamble whose samples average 16 ADC LSBs in magnitude settles at a
-gain of 0.5.
+    A = |v0| + |v1| + |v2| + |v3|
 
-Note that the preamble uses the same target as the data. A 2T preamble reads
-back larger than random data, by about 1.65 times in mean |y| on the read
-sensitivity matrix of the shingled-recording study, so the gain reached on
-the preamble is about 0.6 of what the data needs. The loop keeps the faster
-shift until ``seq.data`` rises, about 72 bits into the data, and makes up most
-of the difference there. Tentative decisions over the mark and the first data
-words are made at the lower gain.
+    P = pair(v0, v1) + pair(v2, v3)
+
+where pair(p, q) = max(h, h − (h >>> 3) + (l >>> 1)) with h = max(|p|, |q|)
+and l = min(|p|, |q|). In cycle a + 6 it registers E = 4 × ``agc_target`` − A
+and E\ :sub:`P` = 2 × ``agc_pre_target`` − P, each with the target as it
+stands in cycle a + 5. In the update cycle a + 6, when the update is enabled
+(see below), the loop does one of three things:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Condition in cycle a + 6
+     - Update
+   * - ``seq.data`` high (tracking)
+     - gain_acc ← clamp(gain_acc + ((E × 1024) >>> ``agc_shift``), 0, 2^24 − 1)
+   * - ``seq.data`` low, word a is a preamble word
+     - gain_acc ← clamp(gain_acc + ((E\ :sub:`P` × 1024) >>> s), 0, 2^24 − 1),
+       with s = max(``agc_shift`` − 2, 0)
+   * - ``seq.data`` low, any other word
+     - gain_acc keeps its value
+
+Word a is a preamble word when 4k + 80 ≤ ``preamble_len``. The count k is 0
+in the first cycle after a reset or clear and in every cycle that follows a
+cycle with ``seq.active`` low, and otherwise one more than in the cycle before
+(it stops at 1023). The first update of a sector is made in the cycle in
+which ``seq.active`` rises, on the word that holds preamble bits 76 to 79, so
+the preamble words are exactly the words that lie wholly inside the
+preamble. The new gain is first used by word a + 5, so the loop delay is five
+words.
+
+Normal operation runs like this. The loop acquires on the preamble from bit
+76 with the faster shift and the preamble target, holds its gain over the end
+of the preamble, the mark and the data before sync, and tracks with the data
+target from the cycle ``seq.data`` rises. Because the preamble target already
+gives the data's gain, nothing moves at the mark. For example, with
+``agc_target`` 160 on the study's read sensitivity matrix the mean |y| of
+random data is 1.107 media units (over the 512 patterns of the 3 × 3
+neighbourhood) and the preamble amplitude is 2.553, so the firmware sets
+``agc_pre_target`` to 160 × 2.553 × 0.9938 / 1.107 = 367.
+
+We use a separate preamble target for two reasons. A 2T preamble reads back
+larger than random data (mean |y| 1.81 against 1.11 when sampled at the bit
+centres), so acquiring with the data target would leave the gain at about 0.6
+of what data needs. And mean |v| on a 2T tone changes with the sampling phase
+by up to 1.41 times. The samples of a period-4 preamble with v[n + 2] = −v[n]
+form an exact sampled sinusoid, so any two neighbours p, q satisfy p² + q² =
+amplitude², and pair() estimates that root within −3.0 % and +0.8 % at every
+phase. Its mean over the phase is
+0.9938 of the amplitude, which is the factor in the example. Note that the
+loop acquires only on bits 76 to ``preamble_len`` − 1, so ``preamble_len``
+must not exceed the preamble actually written. A longer written preamble is
+harmless, because the loop holds through it.
 
 Loop hold
 ---------
