@@ -26,26 +26,51 @@ module sbr_frontend
   assign unused = ^{i_eq_decision, i_eq_error, i_eq_valid, i_zone, i_seq};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Preamble words of the AGC
+  // The first loop update of a sector, in the cycle seq.active rises, is on
+  // the word holding preamble bits 76 to 79, and every later cycle moves on
+  // by one word.
+  localparam int FIRST_UPDATE_BIT = 76;
+  localparam int ACTIVE_COUNT_W = 10;
+  localparam int BIT_W = ACTIVE_COUNT_W + 3;
+
+  logic [ACTIVE_COUNT_W-1:0] active_count_r;
+  logic [BIT_W-1:0] word_end;
+  logic preamble_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_seq.active) begin
+      active_count_r <= '0;
+    end else if (active_count_r != '1) begin
+      active_count_r <= active_count_r + 1'b1;
+    end
+  end
+
+  assign word_end      = BIT_W'(FIRST_UPDATE_BIT + 4) + {1'b0, active_count_r, 2'b00};
+  assign preamble_word = word_end <= BIT_W'(i_zone.preamble_len);
+
   for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_reader
     logic loop_enable;
 
     assign loop_enable = i_seq.active && !i_hold && !i_reader_failed[reader];
 
     sbr_frontend_lane u_lane (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_clear      (i_clear),
-        .i_adc        (i_adc_sample[reader]),
-        .i_servo_gate (i_servo_gate),
-        .i_loop_enable(loop_enable),
-        .i_tracking   (i_seq.data),
-        .i_dc_shift   (i_zone.dc_shift),
-        .i_agc_shift  (i_zone.agc_shift),
-        .i_agc_target (i_zone.agc_target),
-        .i_delay_int  (i_zone.delay_int[reader]),
-        .i_delay_frac (i_zone.delay_frac[reader]),
-        .o_sample     (o_sample[reader]),
-        .o_clip       (o_clip[reader])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_clear         (i_clear),
+        .i_adc           (i_adc_sample[reader]),
+        .i_servo_gate    (i_servo_gate),
+        .i_loop_enable   (loop_enable),
+        .i_tracking      (i_seq.data),
+        .i_preamble_word (preamble_word),
+        .i_dc_shift      (i_zone.dc_shift),
+        .i_agc_shift     (i_zone.agc_shift),
+        .i_agc_target    (i_zone.agc_target),
+        .i_agc_pre_target(i_zone.agc_pre_target),
+        .i_delay_int     (i_zone.delay_int[reader]),
+        .i_delay_frac    (i_zone.delay_frac[reader]),
+        .o_sample        (o_sample[reader]),
+        .o_clip          (o_clip[reader])
     );
   end
 
@@ -66,6 +91,9 @@ module sbr_frontend
   // Assertions
   a_valid_after_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_valid);
+
+  a_count_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_seq.active |=> active_count_r == '0);
 `endif
 
 endmodule

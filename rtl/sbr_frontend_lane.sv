@@ -13,9 +13,11 @@ module sbr_frontend_lane
     input  logic                        i_servo_gate,
     input  logic                        i_loop_enable,
     input  logic                        i_tracking,
+    input  logic                        i_preamble_word,
     input  logic [      3:0]            i_dc_shift,
     input  logic [      3:0]            i_agc_shift,
     input  logic [ FE_W-1:0]            i_agc_target,
+    input  logic [ FE_W-1:0]            i_agc_pre_target,
     input  logic [      3:0]            i_delay_int,
     input  logic [      3:0]            i_delay_frac,
     output logic [LANES-1:0][ FE_W-1:0] o_sample,
@@ -214,19 +216,62 @@ module sbr_frontend_lane
     magnitude = $unsigned((wide < 0) ? -wide : wide);
   endfunction
 
+  // Preamble amplitude and error
+  // Two neighbouring samples of a 2T tone lie 90 degrees apart, so
+  // max(h, 7h/8 + l/2) of their magnitudes tracks the tone's amplitude at any
+  // sampling phase, where the sum of magnitudes would swing by 41 %.
+  logic [AMP_W-1:0] pre_amplitude_r;
+  logic signed [ERR_W-1:0] pre_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (reset) begin
+      pre_amplitude_r <= '0;
+      pre_error_r     <= '0;
+    end else begin
+      pre_amplitude_r <= pair_amplitude(
+          scaled_r[0], scaled_r[1]
+      ) + pair_amplitude(
+          scaled_r[2], scaled_r[3]
+      );
+      pre_error_r <= $signed(ERR_W'({i_agc_pre_target, 1'b0}) - ERR_W'(pre_amplitude_r));
+    end
+  end
+
+  function automatic logic [AMP_W-1:0] pair_amplitude(input logic signed [V_W-1:0] first,
+                                                      input logic signed [V_W-1:0] second);
+    logic [AMP_W-1:0] high;
+    logic [AMP_W-1:0] low;
+    logic [AMP_W-1:0] blend;
+    high = magnitude(first);
+    low  = magnitude(second);
+    if (low > high) begin
+      high = magnitude(second);
+      low  = magnitude(first);
+    end
+    blend          = high - (high >> 3) + (low >> 1);
+    pair_amplitude = (blend > high) ? blend : high;
+  endfunction
+
   // AGC loop update
+  // Before sync the gain moves only on preamble words and holds over the mark
+  // and the first data, because neither target fits a mix of the two.
   logic [3:0] agc_shift;
+  logic signed [ERR_W-1:0] gain_error;
   logic signed [ERR_W+9:0] gain_step;
   logic signed [GAIN_ACC_W+1:0] gain_next;
+  logic gain_update;
 
   assign agc_shift = i_tracking ? i_agc_shift : ((i_agc_shift > 4'd2) ? i_agc_shift - 4'd2 : 4'd0);
-  assign gain_step = $signed({gain_error_r, 10'b0}) >>> agc_shift;
+  assign gain_error = i_tracking ? gain_error_r : pre_error_r;
+  assign gain_step = $signed({gain_error, 10'b0}) >>> agc_shift;
   assign gain_next = $signed({2'b0, gain_acc_r}) + (GAIN_ACC_W + 2)'(gain_step);
+  assign gain_update = i_loop_enable && present_r[6] && !servo_r[6] &&
+                       (i_tracking || i_preamble_word);
 
   always_ff @(posedge i_clk) begin
     if (reset) begin
       gain_acc_r <= GAIN_RESET;
-    end else if (i_loop_enable && present_r[6] && !servo_r[6]) begin
+    end else if (gain_update) begin
       if (gain_next < 0) begin
         gain_acc_r <= '0;
       end else if (gain_next > (GAIN_ACC_W + 2)'(2 ** GAIN_ACC_W - 1)) begin

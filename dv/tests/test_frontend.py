@@ -8,8 +8,8 @@ from sbr_model import frontend, stimulus
 
 SOURCES = ["rtl/sbr_frontend.f", "dv/units/frontend/sbr_frontend_tb.sv"]
 
-BASE_ZONE = {"dc_shift": 6, "agc_shift": 8, "agc_target": 256,
-             "delay_int": [0, 3, 7], "delay_frac": [0, 5, 12]}
+BASE_ZONE = {"dc_shift": 6, "agc_shift": 8, "agc_target": 256, "agc_pre_target": 587,
+             "preamble_len": 160, "delay_int": [0, 3, 7], "delay_frac": [0, 5, 12]}
 
 
 @pytest.fixture(scope="module")
@@ -57,6 +57,7 @@ def test_gates_holds_and_failed_reader(harness, tmp_path):
 
 
 def test_clear_and_extremes(harness, tmp_path):
-    extreme = dict(BASE_ZONE, dc_shift=0, agc_shift=0, agc_target=1023)
+    extreme = dict(BASE_ZONE, dc_shift=0, agc_shift=0, agc_target=1023, agc_pre_target=1023,
+                   preamble_len=4095)
     run(harness, tmp_path, 3, {0: extreme}, clear_at=250, amplitude=40,
         dc_offset=(30, -40, 0))

@@ -61,7 +61,8 @@ def write_stimulus(path, stim):
     zone = stim["zone"]
     values = [zone["dc_shift"], zone["agc_shift"], zone["agc_target"]]
     values += zone["delay_int"] + zone["delay_frac"]
-    lines = ["zone " + " ".join(str(v) for v in values)]
+    lines = ["zone " + " ".join(str(v) for v in values),
+             f"preamble {zone['preamble_len']} {zone['agc_pre_target']}"]
     for cycle in range(len(stim["rst"])):
         fields = [stim["rst"][cycle], 0, stim["servo"][cycle], stim["active"][cycle],
                   stim["data"][cycle], stim["hold"][cycle], stim["failed"][cycle]]
@@ -70,11 +71,26 @@ def write_stimulus(path, stim):
     path.write_text("\n".join(lines) + "\n")
 
 
+def pair(first, second):
+    high, low = max(abs(first), abs(second)), min(abs(first), abs(second))
+    return max(high, high - (high >> 3) + (low >> 1))
+
+
+def preamble_words(stim):
+    """Per cycle, whether the AGC update of that cycle is on a preamble word."""
+    cycles = len(stim["rst"])
+    count = np.zeros(cycles, dtype=int)
+    for cycle in range(RESET_CYCLES + 1, cycles):
+        count[cycle] = min(count[cycle - 1] + 1, 1023) if stim["active"][cycle - 1] else 0
+    return 4 * count + 80 <= stim["zone"]["preamble_len"]
+
+
 def model(stim):
     """Samples, clip flags and valid per cycle. Words before reset ends are zero."""
     zone = stim["zone"]
     cycles = len(stim["rst"])
     first = RESET_CYCLES
+    preamble = preamble_words(stim)
     samples = np.zeros((cycles, READERS, LANES), dtype=int)
     clips = np.zeros((cycles, READERS, LANES), dtype=int)
     valid = np.zeros(cycles, dtype=int)
@@ -99,9 +115,16 @@ def model(stim):
                 step = (sum(corrected[word]) * 256) >> zone["dc_shift"]
                 dc_acc[cycle + 1] = sat(int(dc_acc[cycle]) + step, 21)
             word = cycle - 6
-            if word >= first and enabled(cycle) and not stim["servo"][word]:
-                error = 4 * zone["agc_target"] - sum(abs(int(v)) for v in scaled[word])
-                shift = zone["agc_shift"] if stim["data"][cycle] else max(zone["agc_shift"] - 2, 0)
+            tracking = stim["data"][cycle]
+            if (word >= first and enabled(cycle) and not stim["servo"][word]
+                    and (tracking or preamble[cycle])):
+                v = [int(value) for value in scaled[word]]
+                if tracking:
+                    error = 4 * zone["agc_target"] - sum(abs(value) for value in v)
+                    shift = zone["agc_shift"]
+                else:
+                    error = 2 * zone["agc_pre_target"] - pair(v[0], v[1]) - pair(v[2], v[3])
+                    shift = max(zone["agc_shift"] - 2, 0)
                 gain_acc[cycle + 1] = min(max(int(gain_acc[cycle]) + ((error * 1024) >> shift), 0),
                                           (1 << 24) - 1)
             word = cycle - 1
@@ -135,11 +158,11 @@ def parse(path):
 
 ZONES = {
     "aligned": dict(dc_shift=8, agc_shift=6, agc_target=256, delay_int=[0, 0, 0],
-                    delay_frac=[0, 0, 0]),
+                    delay_frac=[0, 0, 0], preamble_len=400, agc_pre_target=700),
     "delays": dict(dc_shift=10, agc_shift=7, agc_target=300, delay_int=[15, 3, 7],
-                   delay_frac=[5, 8, 15]),
+                   delay_frac=[5, 8, 15], preamble_len=160, agc_pre_target=600),
     "fast": dict(dc_shift=2, agc_shift=0, agc_target=480, delay_int=[1, 9, 0],
-                 delay_frac=[1, 12, 3]),
+                 delay_frac=[1, 12, 3], preamble_len=4095, agc_pre_target=1023),
 }
 
 
@@ -160,3 +183,45 @@ def test_frontend_unit(frontend, tmp_path, name):
     assert mismatch.size == 0, f"first sample mismatch at cycle {mismatch[0][0] + start}"
     # The AGC must have acted: the output is neither flat nor at the rails
     assert 50 < np.mean(np.abs(got_samples[-500:])) < 500
+
+
+def tone_stimulus(cycles, phases, zone):
+    """A clean 2T tone per reader at its own sampling phase, acquired with seq.data low."""
+    steps = np.arange(cycles * LANES)
+    adc = np.zeros((cycles, READERS, LANES), dtype=int)
+    for reader, phase in enumerate(phases):
+        wave = 30 * np.sin(np.pi / 2 * (steps + phase))
+        adc[:, reader, :] = np.round(wave).astype(int).reshape(cycles, LANES)
+    rst = np.ones(cycles, dtype=int)
+    rst[:RESET_CYCLES] = 0
+    active = np.zeros(cycles, dtype=int)
+    active[20:] = 1
+    zeros = np.zeros(cycles, dtype=int)
+    return dict(rst=rst, servo=zeros, active=active, data=zeros, hold=zeros, failed=zeros,
+                adc=adc, zone=zone)
+
+
+def test_frontend_preamble_gain(frontend, tmp_path):
+    """On a 2T preamble the loop settles at the preamble target whatever the
+    sampling phase. Two neighbouring output samples of the tone are 90 degrees
+    apart, so their root sum of squares is the tone's amplitude at the output."""
+    target = 400
+    zone = dict(dc_shift=8, agc_shift=4, agc_target=100, delay_int=[0, 0, 0],
+                delay_frac=[0, 0, 0], preamble_len=4095, agc_pre_target=target)
+    stim = tone_stimulus(1200, (0.0, 0.25, 0.5), zone)
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    write_stimulus(stim_path, stim)
+    run_sim(frontend, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    samples, _, _ = parse(out_path)
+    want_samples, _, _ = model(stim)
+    assert np.array_equal(samples[RESET_CYCLES + LATENCY:], want_samples[RESET_CYCLES + LATENCY:])
+    tail = samples[-200:].astype(float)
+    amplitudes = []
+    for reader in range(READERS):
+        flat = tail[:, reader, :].reshape(-1)
+        amplitudes.append(np.mean(np.hypot(flat[:-1], flat[1:])))
+    # pair() reads the amplitude within -3.0 % and +0.8 %; one LSB of rounding each side
+    for amplitude in amplitudes:
+        assert target / 1.008 - 1 <= amplitude <= target / 0.970 + 1, amplitudes
+    assert max(amplitudes) / min(amplitudes) < 1.04, amplitudes

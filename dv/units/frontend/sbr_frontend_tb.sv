@@ -2,6 +2,7 @@
 //
 // Stimulus (+stim=<file>), whitespace-separated decimal:
 //   zone <dc_shift> <agc_shift> <agc_target> <delay_int x3> <delay_frac x3>
+//   preamble <preamble_len> <agc_pre_target>
 //   cycle <rst_n> <clear> <servo_gate> <active> <data> <hold> <failed mask>
 //         <adc r0 l0> .. <adc r2 l3>
 // A zone line is applied as soon as it is read, so it is already in force at
@@ -86,6 +87,10 @@ module sbr_frontend_tb;
           zone.delay_int[reader]  = 4'(value[3+reader]);
           zone.delay_frac[reader] = 4'(value[6+reader]);
         end
+      end else if (keyword == "preamble") begin
+        for (int index = 0; index < 2; index++) void'($fscanf(stim, "%d", value[index]));
+        zone.preamble_len   = 12'(value[0]);
+        zone.agc_pre_target = FE_W'(value[1]);
       end else if (keyword == "cycle") begin
         for (int index = 0; index < 7; index++) void'($fscanf(stim, "%d", field[index]));
         for (int reader = 0; reader < NUM_READERS; reader++) begin
