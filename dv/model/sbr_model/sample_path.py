@@ -48,6 +48,7 @@ def neighbor_fetches(commands, axi_r, package=FULL):
             errors[first:first + span] = resp != 0
         complete = taken[-1][0] + FETCH_VISIBLE if len(taken) == count else None
         fetches[index] = {"bits": bits, "errors": errors, "complete": complete,
+                          "first_beat": taken[0][0] if taken else None,
                           "error_bits": int(errors.sum())}
     return fetches
 
@@ -82,14 +83,24 @@ def _sectors(commands):
 
 
 def _nbr_complete(total, commands, fetches):
-    """o_nbr_complete per cycle, slots handed out in turn."""
+    """o_nbr_complete per cycle, slots handed out in turn.
+
+    A slot's bit drops when the next fetch on it is accepted. Commands can be
+    queued long before they are prepared, so we take the next fetch's first R
+    beat instead of its push. That fetch is accepted only once an older sector
+    has ended, so the syncs that read the bit see the block's value, unless a
+    sector's own fetch has no beat in by its sync.
+    """
     mask = np.zeros(total, dtype=np.int64)
     for index, command in enumerate(commands):
         fetch = fetches.get(index)
         if fetch is None or fetch["complete"] is None:
             continue
-        later = [c.cycle for c in commands[index + 1:] if c.nbr_enable][3:4]
-        stop = later[0] if later else total
+        stop = total
+        later = [i for i in range(index + 4, len(commands), 4) if commands[i].nbr_enable][:1]
+        if later:
+            following = fetches[later[0]]["first_beat"]
+            stop = following if following is not None else commands[later[0]].cycle
         mask[fetch["complete"]:stop] |= 1 << (index % 4)
     return mask
 
