@@ -26,12 +26,20 @@ needs_units = pytest.mark.xfail(
 needs_model = pytest.mark.xfail(
     tb_run.model_top() is None, reason="top-level run of the reference model not there yet",
     run=True)
-# Listed in the README's known issues: these have not yet been seen to pass at
-# full size with the 160-bit minimum preamble (the last full-size runs, with a
-# 320-bit preamble, ended in sync failures or single bit errors).
+
+
+# Listed in the README's known issues. The control tests carry the general
+# mark and the tests below name their fault. Block and model agree on each of
+# those faults, so it lies in the sample path's specification.
 known_issue = pytest.mark.xfail(
     reason="known issue: one-track sectors not yet shown error-free at full size with the "
     "minimum preamble", run=True, strict=False)
+
+
+def known_fault(reason):
+    return pytest.mark.xfail(reason=f"known issue: {reason}", run=True, strict=False)
+
+
 # The per-landing tier keeps the runs that prove the one-track path. Errors,
 # resets and stalls run in make test-long.
 long_run = pytest.mark.long
@@ -132,7 +140,7 @@ def compare_ports(records, epoch=None):
     assert tb_run.status_records(records) == [tuple(r) for r in result.status]
 
 
-@known_issue
+@known_fault("data bit 10 is wrong, in block and model alike")
 @needs_units
 def test_top_onetrack_noiseless():
     s = setup(data_len=1008)
@@ -145,7 +153,13 @@ def test_top_onetrack_noiseless():
 
 @needs_units
 @needs_model
-@pytest.mark.parametrize("snr", [14, pytest.param(18, marks=known_issue), 24])
+@pytest.mark.parametrize("snr", [
+    14,
+    pytest.param(18, marks=known_fault(
+        "the first sector reads four mark bits wrong just after its phase jump and ends in "
+        "sync_fail, in block and model alike")),
+    24,
+])
 def test_top_onetrack_noisy_bitexact(snr):
     s = setup(data_len=512, snr=snr, seed=100 + snr)
     sector(s, 0x20 + snr, 512, first=True)
@@ -155,7 +169,8 @@ def test_top_onetrack_noisy_bitexact(snr):
     compare_with_model(records)
 
 
-@known_issue
+@known_fault("the first four sectors have wrong bits within their first 17 data bits, "
+             "in block and model alike")
 @needs_units
 def test_top_onetrack_back_to_back_short():
     lengths = [64, 16, 128, 48, 256]
@@ -186,7 +201,7 @@ def test_top_onetrack_back_to_back_short():
         compare_with_model(records)
 
 
-@known_issue
+@known_fault("data bit 1, and 14 at +300 ppm, is wrong, in block and model alike")
 @needs_units
 @pytest.mark.parametrize("ppm", [-300, 300])
 def test_top_onetrack_frequency_offset(ppm):
