@@ -274,17 +274,20 @@ def zone_words(mode, fmt=Format(), loops=Loops(), snr_db=20.0):
                 | loops.agc_target << 16)
     words[4] = 0
     words[5] = (loops.timing_kp_shift | loops.timing_ki_shift << 4 | loops.lms_shift << 8
-                | loops.var_shift << 12)
+                | loops.var_shift << 12 | design.preamble_target(loops.agc_target) << 16)
     # Loss of lock off (count 0), asperity and drop-out detection out of reach
     words[6] = 0
     words[7] = 0xFFF
     words[8] = 0xFF
     words[9] = 0xFFFF
 
+    # One lead for every track and seed set, because the FIR has the same
+    # alignment on every track and a fallback switches seed sets mid-sector
+    taps = _package().FIR_TAPS
     seed_sets = [(1, 1, 1), (0, 1, 1), (1, 0, 1), (1, 1, 0)]
     for seed_set, mask in enumerate(seed_sets):
-        zone = design.design_zone(tracks, snr_db=snr_db, fir_taps=_package().FIR_TAPS,
-                                  reader_mask=mask)
+        zone = design.design_zone(tracks, snr_db=snr_db, fir_taps=taps, reader_mask=mask,
+                                  lead=taps // 2 + 1)
         own, iti, fir = design.quantize_zone(zone, fe_scale=fe_scale)
         if seed_set == 0:
             for track in range(3):

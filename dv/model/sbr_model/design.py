@@ -6,12 +6,14 @@ the media model with AWGN. Statistics are exact (no simulation): with y = H x
 + n and a target vector a = S x, R = H H^T + sigma^2 I, T = H S^T and A = I.
 """
 
+import itertools
 from dataclasses import dataclass
 
 import numpy as np
 from scipy import linalg
 
 from . import media
+from .frontend import pair
 from .params import FULL
 
 # Rows of the band model (see media.py)
@@ -144,3 +146,28 @@ def quantize_zone(designs, fe_scale=1.0, package=FULL):
         iti[track] = fixed(design.iti, package.TAP_W, package.TAP_FRAC)
         fir[track] = fixed(design.fir / fe_scale, package.COEF_W, package.COEF_FRAC)
     return own, iti, fir
+
+
+def preamble_target(agc_target, h=media.STUDY_H):
+    """agc_pre_target that gives the data's gain on the 2T preamble.
+
+    The AGC brings mean |v| on data to agc_target, and the amplitude of the
+    preamble tone then scales by the same gain. The front end estimates that
+    amplitude from two neighbouring samples with pair(), whose mean over the
+    sampling phase we take here.
+    """
+    data = np.mean([abs(float(np.sum(h * np.reshape(levels, (3, 3)))))
+                    for levels in itertools.product((-1.0, 1.0), repeat=9)])
+
+    # Every track carries the same 2T pattern, so a reader sees the column sums
+    column = h.sum(axis=0)
+    pattern = [1, 1, -1, -1]
+    tone = [sum(column[down] * pattern[(k + 1 - down) % 4] for down in range(3)) for k in (0, 1)]
+    amplitude = float(np.hypot(*tone))
+
+    # pair() in fixed point at a large scale is the continuous estimate
+    scale = 1 << 20
+    phases = np.linspace(0.0, 2 * np.pi, 4096, endpoint=False)
+    pair_mean = np.mean([pair(int(scale * np.cos(phase)), int(scale * np.sin(phase)))
+                         for phase in phases]) / scale
+    return int(np.floor(agc_target * amplitude * pair_mean / data + 0.5))

@@ -16,6 +16,7 @@ LAGRANGE_ROWS = [tuple(int(value) for value in row) for row in LAGRANGE]
 LATENCY = 7
 GAIN_RESET = 1 << 20
 HISTORY = 24
+COUNT_MAX = 1023
 
 
 def sat(value, bits):
@@ -23,11 +24,19 @@ def sat(value, bits):
     return max(min(value, top), -top - 1)
 
 
+def pair(p, q):
+    """Amplitude estimate of two neighbouring samples of a 2T tone."""
+    high, low = max(abs(p), abs(q)), min(abs(p), abs(q))
+    return max(high, high - (high >> 3) + (low >> 1))
+
+
 class Frontend:
     """step(cycle_inputs, zone) -> outputs present in that cycle.
 
     Inputs: rst_n, clear, servo_gate, active, data, hold, failed (mask), adc
-    (3 x 4). Zone: dc_shift, agc_shift, agc_target, delay_int[3], delay_frac[3].
+    (3 x 4). Zone: dc_shift, agc_shift, agc_target, agc_pre_target, preamble_len,
+    delay_int[3], delay_frac[3]. A zone without the last two preamble fields
+    reads them as 0, as a harness that does not drive them.
     Outputs: valid, clip (mask, bit 4r + l), samples (3 x 4), and known (False
     while the pipeline fills, when the sample and clip fields mean nothing).
     """
@@ -35,9 +44,12 @@ class Frontend:
     def __init__(self):
         self.cycle = -1
         self.previous_target = 0
+        self.previous_pre_target = 0
         self.reset()
 
     def reset(self):
+        self.count = 0
+        self.previous_active = 0
         self.dc = [0, 0, 0]
         self.gain = [GAIN_RESET] * 3
         self.words = {}
@@ -50,6 +62,7 @@ class Frontend:
         if not inputs["rst_n"] or inputs["clear"]:
             self.reset()
             self.previous_target = zone["agc_target"]
+            self.previous_pre_target = zone.get("agc_pre_target", 0)
             return out
 
         # Word of this cycle enters; registered stages run for older words
@@ -85,6 +98,9 @@ class Frontend:
 
         # Loop updates at the end of this cycle
         enabled = inputs["active"] and not inputs["hold"]
+        self.count = min(self.count + 1, COUNT_MAX) if self.previous_active else 0
+        self.previous_active = inputs["active"]
+        preamble_word = 4 * self.count + 80 <= zone.get("preamble_len", 0)
         word = self.words.get(cycle - 3)
         if word is not None and enabled and not word["servo"]:
             for r in range(3):
@@ -92,18 +108,27 @@ class Frontend:
                     continue
                 total = sum(word["u"][r])
                 self.dc[r] = sat(self.dc[r] + ((total * 256) >> zone["dc_shift"]), 21)
+
+        # Tracking on data, acquisition on whole preamble words, hold otherwise
         word = self.words.get(cycle - 6)
-        if word is not None and enabled and not word["servo"]:
-            shift = zone["agc_shift"] if inputs["data"] else max(zone["agc_shift"] - 2, 0)
+        tracking = inputs["data"]
+        if (word is not None and enabled and not word["servo"]
+                and (tracking or preamble_word)):
+            shift = zone["agc_shift"] if tracking else max(zone["agc_shift"] - 2, 0)
             for r in range(3):
                 if (inputs["failed"] >> r) & 1:
                     continue
-                # E is registered in cycle a + 6, so it saw the target of cycle a + 5
-                error = 4 * self.previous_target - sum(abs(v) for v in word["v"][r])
+                # E and E_P are registered in cycle a + 6, so they saw the targets of cycle a + 5
+                v = word["v"][r]
+                if tracking:
+                    error = 4 * self.previous_target - sum(abs(value) for value in v)
+                else:
+                    error = 2 * self.previous_pre_target - pair(v[0], v[1]) - pair(v[2], v[3])
                 self.gain[r] = min(max(self.gain[r] + ((error * 1024) >> shift), 0),
                                    (1 << 24) - 1)
         self.words.pop(cycle - LATENCY, None)
         self.previous_target = zone["agc_target"]
+        self.previous_pre_target = zone.get("agc_pre_target", 0)
         return out
 
     def _output(self, origin):

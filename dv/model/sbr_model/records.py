@@ -50,6 +50,7 @@ def decode_zone(words):
         "ki": field_of(words[5], 4, 4),
         "lms_shift": field_of(words[5], 8, 4),
         "var_shift": field_of(words[5], 12, 4),
+        "agc_pre_target": field_of(words[5], 16, 10),
         "lol_threshold": field_of(words[6], 0, 12),
         "lol_count": field_of(words[6], 16, 8),
         "ta_threshold": field_of(words[7], 0, 12),

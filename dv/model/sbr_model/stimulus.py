@@ -593,6 +593,9 @@ def write_frontend_stimulus(path, entries, zones):
                                              [zone["dc_shift"], zone["agc_shift"],
                                               zone["agc_target"], *zone["delay_int"],
                                               *zone["delay_frac"]]))
+            # Zones without the preamble fields leave them at 0 in the harness
+            if "agc_pre_target" in zone:
+                lines.append(f"preamble {int(zone['preamble_len'])} {int(zone['agc_pre_target'])}")
         fields = [entry["rst_n"], entry["clear"], entry["servo_gate"], entry["active"],
                   entry["data"], entry["hold"], entry["failed"]]
         fields += [value for reader in entry["adc"] for value in reader]
