@@ -453,8 +453,15 @@ END_FIELDS = 19
 WRITE_FIELDS = 16
 
 
+# The record of cycle 0 holds the flops' values from before the first edge, at
+# which the synchronous reset first acts. From a random initial state they are
+# random, so comparisons start at cycle 1.
+FIRST_COMPARED_CYCLE = 1
+
+
 def _table(records, name):
-    return [[int(x) for x in r] for r in _rows(records.folder / name)]
+    return [[int(x) for x in r] for r in _rows(records.folder / name)
+            if int(r[0]) >= FIRST_COMPARED_CYCLE]
 
 
 def _first(pairs):
@@ -531,10 +538,11 @@ def unit_differences(records, package=None):
     path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package,
                            recording.clear)
     lines = path["sync"]
-    sector_rows = list(_rows(records.folder / "sector.txt"))
+    sector_rows = [r for r in _rows(records.folder / "sector.txt")
+                   if int(r[1]) >= FIRST_COMPARED_CYCLE]
     starts = [[int(x) for x in r[1:]] for r in sector_rows if r[0] == "S"]
     ends = [[int(x) for x in r[1:]] for r in sector_rows if r[0] == "E"]
-    afe = [(c, (p, f)) for c, p, f in records.afe()]
+    afe = [(c, (p, f)) for c, p, f in records.afe() if c >= FIRST_COMPARED_CYCLE]
     model_afe = dict((c, (p, f)) for c, p, f in path["afe"])
     found = [
         _first((c, "afe phase freq", list(v), list(model_afe[c])) for c, v in afe

@@ -136,7 +136,8 @@ def compare_ports(records, epoch=None):
         assert len(got[key]) == len(want[key]), f"{key}: beat count"
     afe = {c: (p, f) for c, p, f in records.afe()}
     for cycle, phase, freq in result.afe:
-        assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
+        if cycle >= tb_run.FIRST_COMPARED_CYCLE:
+            assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
     assert tb_run.status_records(records) == [tuple(r) for r in result.status]
 
 
