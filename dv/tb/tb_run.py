@@ -274,17 +274,20 @@ def zone_words(mode, fmt=Format(), loops=Loops(), snr_db=20.0):
                 | loops.agc_target << 16)
     words[4] = 0
     words[5] = (loops.timing_kp_shift | loops.timing_ki_shift << 4 | loops.lms_shift << 8
-                | loops.var_shift << 12)
+                | loops.var_shift << 12 | design.preamble_target(loops.agc_target) << 16)
     # Loss of lock off (count 0), asperity and drop-out detection out of reach
     words[6] = 0
     words[7] = 0xFFF
     words[8] = 0xFF
     words[9] = 0xFFFF
 
+    # One lead for every track and seed set, because the FIR has the same
+    # alignment on every track and a fallback switches seed sets mid-sector
+    taps = _package().FIR_TAPS
     seed_sets = [(1, 1, 1), (0, 1, 1), (1, 0, 1), (1, 1, 0)]
     for seed_set, mask in enumerate(seed_sets):
-        zone = design.design_zone(tracks, snr_db=snr_db, fir_taps=_package().FIR_TAPS,
-                                  reader_mask=mask)
+        zone = design.design_zone(tracks, snr_db=snr_db, fir_taps=taps, reader_mask=mask,
+                                  lead=taps // 2 + 1)
         own, iti, fir = design.quantize_zone(zone, fe_scale=fe_scale)
         if seed_set == 0:
             for track in range(3):
@@ -450,8 +453,15 @@ END_FIELDS = 19
 WRITE_FIELDS = 16
 
 
+# The record of cycle 0 holds the flops' values from before the first edge, at
+# which the synchronous reset first acts. From a random initial state they are
+# random, so comparisons start at cycle 1.
+FIRST_COMPARED_CYCLE = 1
+
+
 def _table(records, name):
-    return [[int(x) for x in r] for r in _rows(records.folder / name)]
+    return [[int(x) for x in r] for r in _rows(records.folder / name)
+            if int(r[0]) >= FIRST_COMPARED_CYCLE]
 
 
 def _first(pairs):
@@ -528,10 +538,11 @@ def unit_differences(records, package=None):
     path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package,
                            recording.clear)
     lines = path["sync"]
-    sector_rows = list(_rows(records.folder / "sector.txt"))
+    sector_rows = [r for r in _rows(records.folder / "sector.txt")
+                   if int(r[1]) >= FIRST_COMPARED_CYCLE]
     starts = [[int(x) for x in r[1:]] for r in sector_rows if r[0] == "S"]
     ends = [[int(x) for x in r[1:]] for r in sector_rows if r[0] == "E"]
-    afe = [(c, (p, f)) for c, p, f in records.afe()]
+    afe = [(c, (p, f)) for c, p, f in records.afe() if c >= FIRST_COMPARED_CYCLE]
     model_afe = dict((c, (p, f)) for c, p, f in path["afe"])
     found = [
         _first((c, "afe phase freq", list(v), list(model_afe[c])) for c, v in afe
