@@ -3,38 +3,123 @@ timing, sync failure, an empty command queue, resets in mid-traffic."""
 
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_ADDR, NBR_IN_TIME,  # noqa: F401
-                               PREPARED, SYNC_FAIL, check_sector, check_status,
-                               compare_with_model, finish_sectors, known_issue, long_run,
-                               nbr_addr, needs_model, needs_units, sector, setup, tb_run)
-from tb_run import (APB_CYCLES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script,  # noqa: F401
-                    prepare_gap_bits, sequence_gap_bits)
+from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_IN_TIME, PREPARED,
+                               check_sector, check_status, compare_with_model, finish_sectors,
+                               long_run, nbr_addr, needs_units, sector, setup, tb_run)
+from tb_run import Format, prepare_gap_bits
+
+IRQ_STATUS = 0x0020
+IRQ_ENABLE = 0x0024
+IRQ_CLEAR = 0x0028
+IRQ_EVENT = [1 << (1 + e) for e in range(8)]
+IRQ_SOFT_RESET_DONE = 1 << 9
+READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
+TREADY_MARGIN = 64
+
+# The 160-bit minimum format leaves the decoder no TREADY-low allowance at all,
+# so the backpressure sectors carry a 1024-bit preamble, which allows 211 cycles.
+BACKPRESSURE_FORMAT = Format(preamble_len=1024)
 
 
-@known_issue
+def early_errors(bits):
+    return pytest.mark.xfail(
+        reason=f"known issue: the sample path detects {bits} of the sector wrong, block and "
+        "model agree", run=True, strict=False)
+
+
+soft_reset_status = pytest.mark.xfail(
+    reason="known issue: the model lists the status record of the sector whose record the "
+    "soft reset's clear empties, and data bits 5 to 18 of the next sector are detected wrong "
+    "(block and model agree)", run=True, strict=False)
+drain_waits_for_k = pytest.mark.xfail(
+    reason="known issue: the soft reset never ends, because the scheduler stays busy with "
+    "windows that wait for K's beats, which the AXI manager throws away during the drain",
+    run=True, strict=False)
+
+
+def tready_low_allowance(fmt):
+    """Most cycles a sector that the decoder contract lets TREADY stay low: fewer
+    than the format's non-data length, at four bits a cycle, less the margin."""
+    non_data_bits = fmt.preamble_len + fmt.sync_len + fmt.postamble_len
+    return non_data_bits // 4 - TREADY_MARGIN - 1
+
+
+def first_word_cycle(records, bit):
+    """Cycle in which the block samples the ADC word whose lane 0 reaches the bit."""
+    return next(c for c, p in tb_run.positions(records) if p >= bit)
+
+
+def read_rows(records, name):
+    return list(tb_run._rows(records.folder / name))
+
+
+def check_event_interrupt(s, bit):
+    """The sticky event bit is set, drives o_irq once enabled, and clears. It
+    is checked at the end of a run so that the sectors keep their timing."""
+    s.expect(IRQ_STATUS, bit, bit)
+    s.add("irq_expect", 0)
+    s.write_expect(IRQ_ENABLE, bit)
+    s.add("irq_expect", 1)
+    s.write_expect(IRQ_CLEAR, bit)
+    s.add("irq_expect", 0)
+    s.expect(IRQ_STATUS, 0, bit)
+
+
+def lay_sector(s, tag, data_len, preamble):
+    """A sector with K in memory and its command pushed and prepared, as in the
+    one-track helper, but with the given preamble and without waiting for it."""
+    s.set("nbr_addr", f"{nbr_addr(tag):x}")
+    s.set("data_len", data_len)
+    s.set("gap", prepare_gap_bits(data_len))
+    s.set("preamble", preamble)
+    s.add("sector")
+    tb_run.push_command(s, tag, data_len, nbr_addr=nbr_addr(tag))
+    s.write_expect(CTRL, 0x1)
+    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+    s.set("nbr_addr", -1)
+
+
 @long_run
 @needs_units
 def test_top_onetrack_llr_backpressure():
+    fmt = BACKPRESSURE_FORMAT
+    patterns = {
+        "free": (),
+        "random": (READY_RANDOM, 30, 0),
+        "periodic": (READY_PERIODIC, 3, 17),
+        "hold": (READY_HOLD, tready_low_allowance(fmt), 0),
+    }
     runs = {}
-    for name, ready in (("free", ("llr_ready", 0, 0, 0)), ("random", ("llr_ready", 1, 30, 0)),
-                        ("periodic", ("llr_ready", 2, 3, 17))):
-        s = setup(data_len=1008, snr=18, seed=21)
-        s.add(*ready)
-        sector(s, 0x51, 1008, first=True)
+    for name, ready in patterns.items():
+        s = setup(fmt=fmt, data_len=1008, snr=18, seed=21)
+        if name != "hold" and ready:
+            s.add("llr_ready", *ready)
+        lay_sector(s, 0x51, 1008, fmt.preamble_len)
+
+        # The hold starts once the first beat has left, with a packet open
+        if name == "hold":
+            s.add("wait_llr", 1, 40000, 0x51)
+            s.add("llr_ready", *ready)
         finish_sectors(s, 1008 // 16, 1, limit=200000)
         runs[name] = tb_run.run(s, f"onetrack_ready_{name}")
 
-    # Stalls change timing and never values
+    # The hold stopped an open packet for the whole allowance
+    cycles = [b.cycle for b in runs["hold"].llr()]
+    assert max(b - a for a, b in zip(cycles, cycles[1:])) > tready_low_allowance(fmt)
+
+    # Stalls change timing and never values. The random and periodic patterns
+    # go far past the contract's allowance, which one track can absorb.
     reference = [(b.step, b.llrs) for b in runs["free"].llr()]
-    for name in ("random", "periodic"):
-        tb_run.check_packets(runs[name].llr(), 0x51, 0, 0, 1008)
-        assert [(b.step, b.llrs) for b in runs[name].llr()] == reference, name
+    for name, records in runs.items():
+        tb_run.check_packets(records.llr(), 0x51, 0, 0, 1008)
+        check_status(tb_run.status_records(records)[0], 0x51, 1008)
+        assert [(b.step, b.llrs) for b in records.llr()] == reference, name
     if tb_run.model_top() is not None:
         for records in runs.values():
             compare_with_model(records)
 
 
-@known_issue
+@early_errors("data bit 2")
 @long_run
 @needs_units
 @pytest.mark.parametrize("latency, in_time", [(4, True), (2500, False)])
@@ -44,19 +129,38 @@ def test_top_onetrack_neighbor_timing(latency, in_time):
     sector(s, 0x61, 512, first=True)
     finish_sectors(s, 512 // 16, 1, limit=200000)
     records = tb_run.run(s, f"onetrack_nbr_{latency}")
-    check_sector(records, 0, 0x61, 512)
+
+    # One INCR burst of 16-byte beats from the command's address, ID 0
+    ar = read_rows(records, "axi_ar.txt")
+    r = read_rows(records, "axi_r.txt")
+    assert [(int(row[1]), int(row[2], 16), int(row[3]), int(row[4]), int(row[5]))
+            for row in ar] == [(0, nbr_addr(0x61), 512 // 128 - 1, 4, 1)]
+    assert len(r) == 512 // 128
+
+    # The stimulus is early or late as the parameter says: the last beat in
+    # before the sync mark starts, or after the last data word
+    media = records.media()[(0, 1)]
+    mark_start = media["data_start"] - tb_run.Format().sync_len
+    last_beat = int(r[-1][0])
+    if in_time:
+        assert last_beat < first_word_cycle(records, mark_start)
+    else:
+        assert last_beat > first_word_cycle(records, media["data_start"] + 512)
+
     status = tb_run.status_records(records)[0]
     check_status(status, 0x61, 512)
     assert bool(status[0] & NBR_IN_TIME) == in_time
 
-    # The fetch read K's data bits from the address in the command
-    ar = list(tb_run._rows(records.folder / "axi_ar.txt"))
-    assert ar and int(ar[0][2], 16) == nbr_addr(0x61)
+    # A late K stalls detection: no beat leaves before the R beat that
+    # carries K's bit under the beat's last step
+    for beat in records.llr():
+        carrier = (beat.step + 15) // 128
+        assert beat.cycle > int(r[carrier][0]), f"step {beat.step} left before K's beat {carrier}"
     if tb_run.model_top() is not None:
         compare_with_model(records)
+    check_sector(records, 0, 0x61, 512)
 
 
-@known_issue
 @long_run
 @needs_units
 def test_top_onetrack_sync_fail():
@@ -70,15 +174,19 @@ def test_top_onetrack_sync_fail():
     sector(s, 0x72, 256)
     finish_sectors(s, 256 // 16, 2)
     s.expect(ERR_COUNT[1], 1)
+    check_event_interrupt(s, IRQ_EVENT[tb_run.EVENT_SYNC_FAIL])
     records = tb_run.run(s, "onetrack_sync_fail")
+
     assert not [b for b in records.llr() if b.tag == 0x71], "LLRs from a sync-fail sector"
     status = tb_run.status_records(records)
     check_status(status[0], 0x71, 256, sync_fail=True)
     check_status(status[1], 0x72, 256)
+    if tb_run.model_top() is not None:
+        compare_with_model(records)
     check_sector(records, 1, 0x72, 256)
 
 
-@known_issue
+@early_errors("data bits 10 and 11")
 @long_run
 @needs_units
 def test_top_onetrack_empty_command_queue():
@@ -92,17 +200,31 @@ def test_top_onetrack_empty_command_queue():
     s.expect(BLOCK_STATUS, 0, 0xF << 8)
     sector(s, 0x81, 256, first=True)
     finish_sectors(s, 256 // 16, 1)
+    s.expect(ERR_COUNT[0], 1)
+    check_event_interrupt(s, IRQ_EVENT[tb_run.EVENT_CMD_EMPTY])
     records = tb_run.run(s, "onetrack_cmd_empty")
+
     assert all(b.tag == 0x81 for b in records.llr())
+    status = tb_run.status_records(records)
+    assert len(status) == 1
+    check_status(status[0], 0x81, 256)
+    if tb_run.model_top() is not None:
+        compare_with_model(records)
     check_sector(records, 1, 0x81, 256)
 
 
-@known_issue
+def reset_cycles(records):
+    """Cycles with i_rst_n low after the testbench's own reset at the start."""
+    low = [row[0] for row in records.adc() if not row[1]]
+    first_high = next(row[0] for row in records.adc() if row[1])
+    return [c for c in low if c > first_high]
+
+
 @long_run
 @needs_units
 def test_top_onetrack_hw_reset_mid_traffic():
     s = setup(data_len=1008)
-    s.add("llr_ready", 2, 1, 3)
+    s.add("llr_ready", READY_PERIODIC, 1, 3)
     sector(s, 0x91, 1008, first=True)
     s.add("wait_llr", 8, 40000)
     s.reset(5)
@@ -110,21 +232,29 @@ def test_top_onetrack_hw_reset_mid_traffic():
     # First cycle after reset, then a clean sector with the zone still loaded
     s.expect(BLOCK_STATUS, 0)
     s.expect(CTRL, 0)
-    s.add("llr_ready", 0, 0, 0)
+    s.add("llr_ready", READY_ALWAYS, 0, 0)
     sector(s, 0x92, 1008, first=True)
     finish_sectors(s, 1008 // 16, 1, limit=80000, tag=0x92)
     records = tb_run.run(s, "onetrack_hw_reset")
+
+    # Nothing of the first sector leaves after the reset
+    reset = reset_cycles(records)
+    assert reset, "no reset in mid-traffic"
+    assert all(b.cycle < reset[0] for b in records.llr() if b.tag == 0x91)
     after = [b for b in records.llr() if b.tag == 0x92]
     tb_run.check_packets(after, 0x92, 0, 0, 1008)
+    status = tb_run.status_records(records)
+    assert len(status) == 1
+    check_status(status[0], 0x92, 1008)
     check_sector_beats(records, after, 1, 1008)
 
 
-@known_issue
+@soft_reset_status
 @long_run
 @needs_units
 def test_top_onetrack_soft_reset_mid_traffic():
     s = setup(data_len=1008)
-    s.add("llr_ready", 2, 1, 3)
+    s.add("llr_ready", READY_PERIODIC, 1, 3)
     sector(s, 0xA1, 1008, first=True)
     s.add("wait_llr", 8, 40000)
     s.write_expect(CTRL, 0x3)
@@ -132,33 +262,40 @@ def test_top_onetrack_soft_reset_mid_traffic():
 
     # First cycle after the soft reset: new epoch, queues empty
     s.expect(BLOCK_STATUS, 1 << 2)
-    s.add("llr_ready", 0, 0, 0)
+    s.add("llr_ready", READY_ALWAYS, 0, 0)
     sector(s, 0xA2, 1008, first=True)
     finish_sectors(s, 1008 // 16, 1, limit=80000, tag=0xA2)
+    s.expect(CTRL, 0x1)
+    s.expect(IRQ_STATUS, IRQ_SOFT_RESET_DONE, IRQ_SOFT_RESET_DONE)
     records = tb_run.run(s, "onetrack_soft_reset")
 
+    # An extra beat closes the packet only if the last one sent left it open
     beats = records.llr()
     before = [b for b in beats if b.tag == 0xA1]
-    assert before and before[-1].last == 1, "the interrupted packet was not closed"
-    assert before[-1].abort == 1 or before[-1].final == 1
+    assert len(before) >= 8 and all(b.epoch == 0 for b in before)
+    closing = before[-1]
+    assert closing.last == 1, "the interrupted packet was not closed"
+    if closing.abort:
+        assert closing.final == 1 and not any(closing.llrs)
+        assert before[-2].last == 0, "closing beat after a complete packet"
     after = [b for b in beats if b.tag == 0xA2]
     assert all(b.epoch == 1 for b in after)
     tb_run.check_packets(after, 0xA2, 1, 0, 1008)
-    check_sector_beats(records, after, 1, 1008)
     status = tb_run.status_records(records)
-    assert status and status[0][0] & 0xFF == 0xA2 and (status[0][0] >> 8) & 3 == 1
+    assert len(status) == 1
+    assert status[0][0] & 0xFF == 0xA2 and (status[0][0] >> 8) & 3 == 1
     if tb_run.model_top() is not None:
         compare_with_model(records, epoch=1)
+    check_sector_beats(records, after, 1, 1008)
 
 
 def check_sector_beats(records, beats, index, data_len):
     llrs = [x for b in sorted(beats, key=lambda b: b.step) for x in b.llrs]
     bits = records.media()[(index, 1)]["bits"]
     errors = tb_run.bit_errors(llrs[:data_len], bits)
-    assert not errors, f"sector {index}: {len(errors)} bit errors"
+    assert not errors, f"sector {index}: {len(errors)} bit errors, first at {errors[:8]}"
 
 
-@known_issue
 @long_run
 @needs_units
 def test_top_onetrack_random_initial_state():
@@ -167,22 +304,41 @@ def test_top_onetrack_random_initial_state():
     finish_sectors(s, 512 // 16, 1)
     records = tb_run.run(s, "onetrack_rand_init",
                          plusargs=["verilator+rand+reset+2", "verilator+seed+12345"])
+    check_status(tb_run.status_records(records)[0], 0xB1, 512)
+    if tb_run.model_top() is not None:
+        compare_after_first_edge(records)
     check_sector(records, 0, 0xB1, 512)
 
 
-@known_issue
+def compare_after_first_edge(records):
+    """LLR beats, status records and AFE codes against the model, leaving out
+    cycle 0. Its record holds the flops' random initial values, because the
+    synchronous reset takes effect only at that edge."""
+    result = tb_run.model_top().run(records.folder)
+    got = [(b.tag, b.epoch, b.track, b.pass_, b.iteration, b.step, b.first, b.abort, b.final,
+            b.last, list(b.llrs)) for b in records.llr()]
+    assert got == [tuple(beat[:10]) + (list(beat[10]),) for beat in result.llr]
+    afe = {cycle: (phase, freq) for cycle, phase, freq in records.afe()}
+    for cycle, phase, freq in result.afe:
+        if cycle > 0:
+            assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
+    assert tb_run.status_records(records) == [tuple(r) for r in result.status]
+
+
+@drain_waits_for_k
 @long_run
 @needs_units
 def test_top_onetrack_soft_reset_fetch_outstanding():
     # Slow memory so that K's fetch is still open when the soft reset starts,
     # and an a-priori packet arriving during the drain
     s = setup(data_len=1008, seed=45)
+    s.set("max_cycles", 20000)
     s.set("axi_lat_min", 150).set("axi_lat_max", 200)
     sector(s, 0xC1, 1008, first=True)
     s.add("apr", 0, 0xC1, 0, 1, 0, 0, 20)
     s.set("apr_gap", 50)
     s.write_expect(CTRL, 0x3)
-    s.add("wait_soft_reset", 40000)
+    s.add("wait_soft_reset", 10000)
     s.expect(BLOCK_STATUS, 1 << 2)
 
     # The next sector must see only its own K
@@ -193,10 +349,10 @@ def test_top_onetrack_soft_reset_fetch_outstanding():
     records = tb_run.run(s, "onetrack_soft_reset_fetch")
 
     # Every burst's data was taken, none was left hanging
-    ar = list(tb_run._rows(records.folder / "axi_ar.txt"))
-    r = list(tb_run._rows(records.folder / "axi_r.txt"))
+    ar = read_rows(records, "axi_ar.txt")
+    r = read_rows(records, "axi_r.txt")
     assert len(r) == sum(int(row[3]) + 1 for row in ar)
-    assert len(list(tb_run._rows(records.folder / "apr.txt"))) == 1008 // 16
+    assert len(read_rows(records, "apr.txt")) == 1008 // 16
 
     after = [b for b in records.llr() if b.tag == 0xC2]
     assert all(b.epoch == 1 for b in after)
@@ -206,7 +362,6 @@ def test_top_onetrack_soft_reset_fetch_outstanding():
     assert status[0][0] & NBR_IN_TIME
 
 
-@known_issue
 @long_run
 @needs_units
 def test_top_onetrack_neighbor_error_response():
@@ -221,7 +376,7 @@ def test_top_onetrack_neighbor_error_response():
     status = tb_run.status_records(records)[0]
     check_status(status, 0xD1, 512)
     assert status[3] & 0xFFFF == 128
-    r = list(tb_run._rows(records.folder / "axi_r.txt"))
+    r = read_rows(records, "axi_r.txt")
     assert int(r[1][3]) == 2
     tb_run.check_packets(records.llr(), 0xD1, 0, 0, 512)
     if tb_run.model_top() is not None:
