@@ -15,6 +15,7 @@ IRQ_EVENT = [1 << (1 + e) for e in range(8)]
 IRQ_SOFT_RESET_DONE = 1 << 9
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
 TREADY_MARGIN = 64
+APB_RECORD_DELAY = 3
 
 # The 160-bit minimum format leaves the decoder no TREADY-low allowance at all,
 # so the backpressure sectors carry a 1024-bit preamble, which allows 211 cycles.
@@ -237,9 +238,14 @@ def test_top_onetrack_hw_reset_mid_traffic():
     finish_sectors(s, 1008 // 16, 1, limit=80000, tag=0x92)
     records = tb_run.run(s, "onetrack_hw_reset")
 
-    # Nothing of the first sector leaves after the reset
+    # The read's setup phase is the first cycle after reset, and the record
+    # is taken at its third edge (one wait state)
     reset = reset_cycles(records)
     assert reset, "no reset in mid-traffic"
+    first = next(a for a in records.apb() if a.cycle > reset[-1])
+    assert (first.addr, first.cycle) == (BLOCK_STATUS, reset[-1] + APB_RECORD_DELAY)
+
+    # Nothing of the first sector leaves after the reset
     assert all(b.cycle < reset[0] for b in records.llr() if b.tag == 0x91)
     after = [b for b in records.llr() if b.tag == 0x92]
     tb_run.check_packets(after, 0x92, 0, 0, 1008)
@@ -268,6 +274,12 @@ def test_top_onetrack_soft_reset_mid_traffic():
     s.expect(CTRL, 0x1)
     s.expect(IRQ_STATUS, IRQ_SOFT_RESET_DONE, IRQ_SOFT_RESET_DONE)
     records = tb_run.run(s, "onetrack_soft_reset")
+
+    # The first access starts in the cycle after the clear
+    clear = [int(row[0]) for row in read_rows(records, "clear.txt")]
+    assert len(clear) == 1
+    first = next(a for a in records.apb() if a.cycle > clear[0])
+    assert (first.addr, first.cycle) == (BLOCK_STATUS, clear[0] + APB_RECORD_DELAY)
 
     # An extra beat closes the packet only if the last one sent left it open
     beats = records.llr()
