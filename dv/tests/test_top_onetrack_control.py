@@ -29,9 +29,10 @@ def early_errors(bits):
 
 
 soft_reset_status = pytest.mark.xfail(
-    reason="known issue: the model lists the status record of the sector whose record the "
-    "soft reset's clear empties, and data bits 5 to 18 of the next sector are detected wrong "
-    "(block and model agree)", run=True, strict=False)
+    reason="known issue: the model still lists the interrupted sector's status record, which "
+    "the soft reset's clear empties, and data bits 5 to 18 of the next sector are detected "
+    "wrong (block and model agree)", run=True, strict=False)
+
 drain_waits_for_k = pytest.mark.xfail(
     reason="known issue: the soft reset never ends, because the scheduler stays busy with "
     "windows that wait for K's beats, which the AXI manager throws away during the drain",
