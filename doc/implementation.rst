@@ -34,8 +34,8 @@ after ``sbr_bmu_lane`` and ``sbr_top`` runs last. The work goes to
    * - ``syn/synth.mk``
      - Unit list and order, boxes and keep threshold per unit, the targets
    * - ``syn/synth_config.mk``
-     - Flow configuration: that of ``make synth-unit`` plus the RAM macros,
-       the boxes and the kept hierarchy
+     - Flow configuration of ``make synth-unit`` with the boxes and the kept
+       hierarchy added
    * - ``syn/synth_unit.sdc``
      - The constraints of ``make synth-unit`` plus the reset exception
    * - ``syn/synth_timing.tcl``
@@ -66,8 +66,9 @@ its own module, so a kept submodule is still mapped once per instance.
 
 The RAM wrappers pick ASAP7 fakeram and fakeregfile macros under
 ``SYNTHESIS`` for every array over 4,096 bits, because the flow refuses
-larger memories. All macros the wrappers can pick are listed in
-``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
+larger memories. Every macro the wrappers can pick is listed in
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` by ``syn/unit_config.mk``, so
+``make synth-unit`` handles a unit with RAMs the same way as ``make synth``.
 
 Budgets and corners
 -------------------

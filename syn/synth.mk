@@ -23,10 +23,6 @@ SYNTH_BOXES_sbr_top := sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equ
 # one path memory of several hundred thousand cells in a single job.
 SYNTH_MIN_KEEP_sbr_sova_engine := 200
 
-SYNTH_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 \
-  fakeram7_256x34 fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 \
-  fakeregfile_64x64 fakeregfile_128x64
-
 synth_flow = $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(SYNTH_SYN_DIR)/synth_config.mk \
   WORK_HOME=$(SYNTH_WORK)/$(1) \
@@ -35,7 +31,6 @@ synth_flow = $(MAKE) -C $(FLOW_HOME) \
   UNIT_FILES="$(synth_sources)" \
   UNIT_DEFINES= \
   SDC_FILE=$(SYNTH_SYN_DIR)/synth_unit.sdc \
-  SYNTH_MACROS="$(SYNTH_MACROS)" \
   SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
   $(if $(SYNTH_MIN_KEEP_$(1)),SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_MIN_KEEP_$(1))) \
   SYNTH_MODELS=$(SYNTH_MODELS) \

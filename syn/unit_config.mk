@@ -9,6 +9,14 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export VERILOG_DEFINES    = $(UNIT_DEFINES)
 
+# RAM macros of the platform, so a unit with a RAM wrapper keeps its macros
+UNIT_MACROS ?= fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 \
+  fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS ?= $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS ?= $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
