@@ -19,7 +19,11 @@ the units one after another, in the order of ``SYNTH_UNITS`` in
 report fails when a unit is missing, when a unit fails setup, or when a unit
 was timed with a box that has no model. A unit can
 be rerun alone with ``make synth-<module>`` (for example ``make
-synth-sbr_axi``) and its timing alone with ``make synth-timing-<module>``. A
+synth-sbr_axi``) and its timing alone with ``make synth-timing-<module>``.
+A unit synthesized elsewhere, for example by its designer with ``make
+synth-unit``, is brought in with ``make synth-import-<module>
+SYNTH_NETLIST=<netlist>``, which times it and writes its models. The report
+marks such a unit as imported and leaves it out of the run time. A
 unit with boxes needs the timing models of its boxes, so ``sbr_bmu`` runs
 after ``sbr_bmu_lane`` and ``sbr_top`` runs last. The work goes to
 ``build/synth/<module>/``, and the timing models and unit summaries to

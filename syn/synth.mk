@@ -59,15 +59,28 @@ synth-sbr_%:
 	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_$* || exit 1; \
 	echo "seconds $$(( $$(date +%s) - start ))" >> $(SYNTH_MODELS)/sbr_$*.summary
 
-# Timing of a unit already synthesized
+# Timing of a unit already synthesized. The script rewrites the summary, so
+# the synthesis time of an earlier run is carried over into the new one.
 synth-timing-sbr_%:
 	@mkdir -p $(SYNTH_MODELS)
-	@$(call synth_flow,sbr_$*) run OPENROAD_EXE=$$(command -v sta) \
+	@seconds="$$(grep -s '^seconds ' $(SYNTH_MODELS)/sbr_$*.summary)"; \
+	$(call synth_flow,sbr_$*) run OPENROAD_EXE=$$(command -v sta) \
 	  RUN_SCRIPT=$(SYNTH_SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing \
 	  > $(SYNTH_WORK)/sbr_$*/timing.log 2>&1; \
 	grep -q '^SYNTH_DONE ' $(SYNTH_WORK)/sbr_$*/timing.log \
-	  || { grep -E '^Error' $(SYNTH_WORK)/sbr_$*/timing.log; exit 1; }
+	  || { grep -E '^Error' $(SYNTH_WORK)/sbr_$*/timing.log; exit 1; }; \
+	test -z "$$seconds" || echo "$$seconds" >> $(SYNTH_MODELS)/sbr_$*.summary
 	@grep -E '^corner ' $(SYNTH_WORK)/sbr_$*/timing.log
+
+# A unit whose netlist was made elsewhere, for example by make synth-unit, is
+# only timed and modelled here. Its summary names the netlist instead of a run time.
+synth-import-sbr_%:
+	@test -f "$(SYNTH_NETLIST)" || { echo "set SYNTH_NETLIST to the netlist of sbr_$*"; exit 1; }
+	@mkdir -p $(SYNTH_WORK)/sbr_$*/results/asap7/sbr_$*/base $(SYNTH_MODELS)
+	@rm -f $(SYNTH_MODELS)/sbr_$*.summary
+	@cp $(SYNTH_NETLIST) $(SYNTH_WORK)/sbr_$*/results/asap7/sbr_$*/base/1_2_yosys.v
+	@$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_$*
+	@echo "imported $(abspath $(SYNTH_NETLIST))" >> $(SYNTH_MODELS)/sbr_$*.summary
 
 synth-report:
 	@tclsh $(SYNTH_SYN_DIR)/synth_report.tcl $(SYNTH_MODELS) $(SYNTH_UNITS)

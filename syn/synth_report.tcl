@@ -23,7 +23,8 @@ set done {}
 set missing {}
 foreach unit $units {
   set file [file join $models $unit.summary]
-  if {[file exists $file] && [dict exists [read_summary $file] seconds]} {
+  if {[file exists $file] && ([dict exists [read_summary $file] seconds]
+                              || [dict exists [read_summary $file] imported])} {
     dict set done $unit [read_summary $file]
   } else {
     lappend missing $unit
@@ -74,10 +75,22 @@ dict for {unit fields} $done {
     incr total_macros [expr {$macros * $count}]
     set total_area [expr {$total_area + $area * $count}]
   }
-  incr total_seconds [dict get $fields seconds]
+  if {[dict exists $fields seconds]} {
+    set seconds [dict get $fields seconds]
+    incr total_seconds $seconds
+  } else {
+    set seconds imported
+  }
   puts [format $row $unit $count $cells $macros $block_cells $block_area \
     [dict get $fields setup_wns_WC] [dict get $fields hold_wns_BC] \
-    [dict get $fields setup_failing_endpoints] [dict get $fields seconds]]
+    [dict get $fields setup_failing_endpoints] $seconds]
+}
+
+# Imported netlists were synthesized outside this run, so their time is not in the total
+dict for {unit fields} $done {
+  if {[dict exists $fields imported] && ![dict exists $fields seconds]} {
+    puts "$unit netlist imported from [dict get $fields imported]"
+  }
 }
 
 puts ""
