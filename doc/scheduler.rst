@@ -38,13 +38,15 @@ name different slots.
    * - ``var_end``
      - From ``i_sector_end``.
    * - ``ended``
-     - Set 8 cycles after ``i_sector_end_valid`` for the slot.
+     - Set 8 cycles after ``i_sector_end_valid`` for the slot, or by a drain.
    * - ``aborted``
-     - Set with ``ended`` if the end record has ``sync_fail`` or any abort bit.
+     - Set with ``ended`` if the end record has ``sync_fail`` or any abort bit,
+       and by a drain.
    * - ``end_step``
      - ``STEP_BIAS + data_len + EDGE_STEPS`` until ``ended``. Then the same for
        a sector that was not aborted, and the lower of the recorded
-       ``end_step`` and the buffer's ``o_written`` for an aborted one.
+       ``end_step`` and the buffer's ``o_written`` for an aborted one. 0 from
+       the start of a drain.
    * - ``iterations_done``
      - Number of completed iteration passes.
    * - ``apr_pending``
@@ -369,6 +371,17 @@ Soft reset and clear
 During ``i_drain`` no window is issued and no retry is accepted, while sector
 records, sent windows and decision writes are still taken. ``o_drained`` is
 high when no context is busy and no decision word is waiting to be written.
+
+A drain stops the data that busy contexts may be waiting for. The buffer stops
+writing samples, the AXI manager throws away neighbor beats still on their way,
+and the a-priori stream is dropped. So from the cycle after ``i_drain`` rises,
+every valid slot is ``ended`` and ``aborted`` with ``end_step`` = 0, as after
+an abort, and a sector that starts during the drain is treated the same way.
+The lanes then erase every step of every sector in flight and wait for
+nothing, so each busy context runs to its ``last_step`` and ``o_drained``
+rises. An end record that arrives during the drain changes none of the three
+fields. Passes can complete during the drain and make status records, which
+the clear throws away with the status queue.
 ``i_clear`` returns every slot, context, retirement slot and flag to its reset
 state in one cycle. While ``i_rst_n`` is low, and in the first cycle after it
 rises, ``o_slot_free_valid``, ``o_retry_ready``, ``o_dec_rd_ready`` and every
@@ -388,8 +401,11 @@ below an unsent window, never for a held sector or a pass that is not the
 last) and the decision words read by upper windows. The tests are ``one``,
 ``two`` and ``three`` (one mode each), ``mix`` (random modes, lengths,
 iterations, holds and aborts, some with the buffer stopping short as after an
-overflow) and ``retry`` (held sectors retried in another mode or let go, and
-retries of unknown tags).
+overflow), ``retry`` (held sectors retried in another mode or let go, and
+retries of unknown tags) and ``drain``. The ``drain`` test starts a drain
+while a window runs in a sector that is still being written, and stops the
+buffer, the a-priori source and the sender with it. The drain must end with
+every stand-in context idle, and the clear must free every slot.
 
 ``dv/formal/sbr_scheduler_order.sby`` checks at ``SBR_SMALL`` that the window
 generators and the issue stage hand out the windows of every slot and kind

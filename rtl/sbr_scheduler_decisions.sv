@@ -695,9 +695,7 @@ module sbr_scheduler_decisions
 
   function automatic logic blocked_incomplete();
     for (int req = 0; req < NUM_REQ; req++) begin
-      if (req_valid_r[req] && blocked_r[req] && (complete(
-              req_slot_r[req], req_loc_r[req]
-          ) || req_past_end[req])) begin
+      if (req_valid_r[req] && blocked_r[req] && complete(req_slot_r[req], req_loc_r[req])) begin
         return 1'b0;
       end
     end
@@ -707,6 +705,14 @@ module sbr_scheduler_decisions
   a_blocked_incomplete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) blocked_incomplete())
   else $error("sbr_scheduler_decisions: request waits on a word that is complete");
+
+  // An abort can put a waiting word past the end, and the request goes a cycle later
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_past_end_check
+    a_blocked_past_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      blocked_r[req] && req_past_end[req] |=> !blocked_r[req])
+    else $error("sbr_scheduler_decisions: request %0d waits on a word past the end", req);
+  end
 
   a_window_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

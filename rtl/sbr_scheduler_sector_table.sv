@@ -305,6 +305,17 @@ module sbr_scheduler_sector_table
           end
         end
 
+        // A drain stops the samples, neighbor words and a-priori of every
+        // sector in flight, so each one is ended as aborted at step 0. The
+        // lanes then erase every step and no context waits for data that
+        // will not come. An end record during the drain changes nothing.
+        if (i_drain && (cfg_r[slot].valid ||
+                        (i_sector_start_valid && i_sector_start.slot == SLOT_W'(slot)))) begin
+          cfg_r[slot].ended    <= 1'b1;
+          cfg_r[slot].aborted  <= 1'b1;
+          cfg_r[slot].end_step <= '0;
+        end
+
         // Pass start
         if (pass_start[slot]) begin
           start_pending_r[slot] <= 1'b0;
@@ -443,7 +454,8 @@ module sbr_scheduler_sector_table
 
   a_end_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_sector_end_valid |-> state_r[i_sector_end.slot] == ST_ACTIVE && !cfg_r[i_sector_end.slot].ended)
+    i_sector_end_valid |-> state_r[i_sector_end.slot] == ST_ACTIVE &&
+      (!cfg_r[i_sector_end.slot].ended || i_drain))
   else
     $error(
         "sbr_scheduler_sector_table: sector end on slot %0d without a running sector",

@@ -1,4 +1,4 @@
-"""Window scheduler unit testbench: tiling, issue rules, ordering, releases, status, retry."""
+"""Window scheduler unit testbench: tiling, issue rules, ordering, releases, status, retry, drain."""
 
 import pytest
 
@@ -27,7 +27,7 @@ def binary(request):
 
 
 CASES = [("one", 1), ("two", 1), ("three", 1), ("three", 2), ("mix", 1), ("mix", 2),
-         ("retry", 1), ("retry", 2)]
+         ("retry", 1), ("retry", 2), ("drain", 1), ("drain", 2)]
 
 
 @pytest.mark.parametrize("test,seed", CASES)

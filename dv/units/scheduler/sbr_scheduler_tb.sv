@@ -7,6 +7,7 @@ module sbr_scheduler_tb;
   localparam int MAX_SECTORS = 64;
   localparam int RETRY_PASS = 8;
   localparam int TIMEOUT = 2000000;
+  localparam int DRAIN_LIMIT = 20000;
 
   logic                                            clk;
   logic                                            rst_n;
@@ -184,6 +185,9 @@ module sbr_scheduler_tb;
   int       rejects_expected;
   int       rejects_seen;
   int       windows_total;
+  bit       draining;
+  int       drain_start;
+  int       drain_after;
 
   // Media stand-in
   int       media_sector;
@@ -809,6 +813,9 @@ module sbr_scheduler_tb;
     ctrl             = '0;
     clear            = 1'b0;
     drain            = 1'b0;
+    draining         = 1'b0;
+    drain_start      = 0;
+    drain_after      = $urandom_range(3, 300);
     status_ready     = 1'b0;
     buf_written      = '0;
     apr_avail        = '0;
@@ -849,6 +856,7 @@ module sbr_scheduler_tb;
       if (issue_valid != '0) begin
         int lane;
         lane = $clog2(issue_valid);
+        if (draining) fail("window issued during a drain");
         check_issue(lane, issue_ctx, issue_desc);
         contexts[lane*NUM_CONTEXTS+issue_ctx].busy = 1'b1;
         contexts[lane*NUM_CONTEXTS+issue_ctx].desc = issue_desc;
@@ -860,14 +868,17 @@ module sbr_scheduler_tb;
         for (int word = 0; word < 4096; word++)
         contexts[lane*NUM_CONTEXTS+issue_ctx].have[word] = 0;
       end
-      if (release_valid) check_release(release_slot, release_step);
+      if (release_valid && !draining) check_release(release_slot, release_step);
       if (ev_retry_reject) rejects_seen++;
 
       // Slots leave once their sector is done and released
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (slot_owner[slot] >= 0 && !cfg[slot].valid && sectors[slot_owner[slot]].started) begin
-          if (!sectors[slot_owner[slot]].done) fail("slot freed before its sector was done");
-          if (sectors[slot_owner[slot]].finals != 1) fail("slot freed without a final release");
+          // A drain ends every pass, so slots may go before their sector's passes are done
+          if (!draining && !sectors[slot_owner[slot]].done)
+            fail("slot freed before its sector was done");
+          if (!draining && sectors[slot_owner[slot]].finals != 1)
+            fail("slot freed without a final release");
           slot_owner[slot] = -1;
         end
       end
@@ -879,16 +890,42 @@ module sbr_scheduler_tb;
       for (int slot = 0; slot < NUM_SLOTS; slot++) if (slot_owner[slot] >= 0) all_done = 1'b0;
       if (all_done) break;
 
-      drive_media();
-      drive_apriori();
+      // The drain test starts a soft reset's drain while a context runs in a
+      // sector that is still being written, then stops the buffer, the
+      // a-priori source and the sender, so the context runs into samples that
+      // never come.
+      if (test_name == "drain" && !draining && windows_total >= drain_after) begin
+        for (int index = 0; index < NUM_CTX; index++) begin
+          if (contexts[index].busy && !cfg[contexts[index].desc.slot].ended &&
+              int'(contexts[index].desc.last_step) >= int'(buf_written[contexts[index].desc.slot])) begin
+            draining = 1'b1;
+          end
+        end
+        if (draining) begin
+          drain       = 1'b1;
+          drain_start = cycle;
+        end
+      end
+      if (draining) begin
+        if (drained) break;
+        if (cycle - drain_start > DRAIN_LIMIT) begin
+          fail("drain did not finish");
+          break;
+        end
+      end
+
+      if (!draining) begin
+        drive_media();
+        drive_apriori();
+        drive_sender();
+        drive_retry();
+      end
       drive_contexts();
       note_decisions();
-      drive_sender();
-      drive_retry();
-      status_ready = $urandom_range(0, 3) != 0;
+      status_ready = draining || $urandom_range(0, 3) != 0;
 
       #1;
-      if (status_valid && status_ready) check_status(status);
+      if (status_valid && status_ready && !draining) check_status(status);
       for (int index = 0; index < NUM_CTX; index++) begin
         if (dec_rd_valid[index] && dec_rd_ready[index]) begin
           contexts[index].next_word++;
@@ -909,6 +946,27 @@ module sbr_scheduler_tb;
       end
     end
 
+    // Clear after the drain test, and every slot is free again
+    if (draining && drained) begin
+      int busy_contexts;
+      busy_contexts = 0;
+      for (int index = 0; index < NUM_CTX; index++) busy_contexts += contexts[index].busy;
+      $display("drained %0d cycles after the drain started, %0d contexts busy in the stand-in",
+               cycle - drain_start, busy_contexts);
+      if (busy_contexts != 0) fail("drained while a context was busy");
+      idle_inputs();
+      @(negedge clk);
+      clear = 1'b1;
+      @(negedge clk);
+      clear = 1'b0;
+      drain = 1'b0;
+      @(negedge clk);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (cfg[slot].valid) fail($sformatf("slot %0d still valid after the clear", slot));
+      end
+      if (!slot_free_valid || slot_free != '0) fail("slot 0 not offered after the clear");
+    end
+
     // Drain with nothing in flight, late reject pulses still counted
     idle_inputs();
     drain = 1'b1;
@@ -924,7 +982,7 @@ module sbr_scheduler_tb;
     end
     $display("cycles %0d windows %0d statuses %0d rejects %0d", cycle, windows_total, statuses,
              rejects_seen);
-    if (windows_total < 10) fail("too few windows");
+    if (windows_total < (draining ? drain_after : 10)) fail("too few windows");
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d errors", errors);
     $finish;
