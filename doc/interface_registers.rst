@@ -791,7 +791,10 @@ Writing 1 to ``CTRL.soft_reset`` starts the soft reset, which runs as follows,
 counting from the cycle in which the write completes (cycle 0):
 
 #. From cycle 1 ``o_drain`` is high. The register block takes no new command
-   for a slot, and each datapath unit finishes what it must.
+   for a slot, and each datapath unit finishes what it must. The scheduler
+   ends every sector in flight as aborted at step 0, so engine contexts that
+   wait for samples, neighbor words or a-priori stopped by the drain run out
+   (see :doc:`scheduler`).
 #. In the cycle after the first cycle in which every bit of ``i_drained`` is
    high, ``o_clear`` is high for one cycle.
 #. At the end of that cycle the command and status queues are emptied, a
