@@ -46,7 +46,7 @@ module sbr_sova_engine
   logic column_pair;
   column_t column;
   state_t [NUM_STATES-1:0] ancestor;
-  state_t best;
+  state_t best_state;
   entry_t best_entry;
   rel_vec_t best_relative;
 
@@ -122,7 +122,7 @@ module sbr_sova_engine
   sbr_sova_best u_best (
       .i_clk   (i_clk),
       .i_metric(metric),
-      .o_best  (best)
+      .o_best  (best_state)
   );
 
   // Emit flags alongside the ACS, path and best-state stages
@@ -132,7 +132,7 @@ module sbr_sova_engine
   end
 
   // Output
-  assign best_entry    = column[ancestor[best]];
+  assign best_entry    = column[ancestor[best_state]];
   assign best_relative = {best_entry.rel, rel_t'(0)};
 
   always_ff @(posedge i_clk) begin

@@ -2,9 +2,9 @@
 // state of each context holds the UPDATE_ENTRIES newest entries, and a step
 // writes entry 0 from the survivor and the metric differences and updates the
 // others from all four predecessors. The entry that freezes goes into a
-// per-context column delay line instead of moving along the survivor, and
-// every state keeps pointers to its ancestors, so the output reads the frozen
-// column at the ancestor of the best state.
+// per-context column delay line in a register file instead of moving along the
+// survivor, and every state keeps pointers to its ancestors, so the output
+// reads the frozen column at the ancestor of the best state.
 module sbr_sova_path
   import sbr_pkg::*;
   import sbr_sova_pkg::*;
@@ -33,14 +33,13 @@ module sbr_sova_path
   state_t [NUM_STATES-1:0][ANCESTORS-1:0] ancestor_nxt;
   state_t [NUM_STATES-1:0] oldest_ancestor;
 
-  column_t [NUM_CONTEXTS-1:0][FROZEN_STEPS_PAIR-1:0] frozen_r;
+  frozen_index_t [NUM_CONTEXTS-1:0] frozen_write_r;
+  frozen_index_t frozen_read;
   column_t frozen_in;
-  column_t frozen_out;
 
   logic valid_r;
   logic ctx_r;
   logic pair_r;
-  column_t column_r;
   state_t [NUM_STATES-1:0] ancestor_out_r;
 
   assign path_old     = path_r[i_ctx];
@@ -107,16 +106,37 @@ module sbr_sova_path
                                            : ancestor_old[survivor_pred][FROZEN_STEPS_SINGLE-2];
   end
 
-  assign frozen_out = i_pair ? frozen_r[i_ctx][FROZEN_STEPS_PAIR-1]
-                             : frozen_r[i_ctx][FROZEN_STEPS_SINGLE-1];
-
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       path_r[i_ctx]     <= path_nxt;
       ancestor_r[i_ctx] <= ancestor_nxt;
-      frozen_r[i_ctx]   <= {frozen_r[i_ctx][FROZEN_STEPS_PAIR-2:0], frozen_in};
     end
   end
+
+  // Frozen column delay line
+  // Every context has a ring of FROZEN_RING columns. The column pushed
+  // FROZEN_STEPS_PAIR (or FROZEN_STEPS_SINGLE) steps ago is read in the cycle
+  // that writes the new one, and the two addresses always differ.
+  assign frozen_read = frozen_write_r[i_ctx] -
+      (i_pair ? frozen_index_t'(FROZEN_STEPS_PAIR) : frozen_index_t'(FROZEN_STEPS_SINGLE));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) frozen_write_r <= '0;
+    else if (i_valid) frozen_write_r[i_ctx] <= frozen_write_r[i_ctx] + 1'b1;
+  end
+
+  sbr_ram_1r1w #(
+      .WIDTH($bits(column_t)),
+      .DEPTH(NUM_CONTEXTS * FROZEN_RING)
+  ) u_frozen (
+      .i_clk  (i_clk),
+      .i_we   (i_valid),
+      .i_waddr({i_ctx, frozen_write_r[i_ctx]}),
+      .i_wdata(frozen_in),
+      .i_re   (i_valid),
+      .i_raddr({i_ctx, frozen_read}),
+      .o_rdata(o_column)
+  );
 
   // Output column and pointers
   always_ff @(posedge i_clk) begin
@@ -128,7 +148,6 @@ module sbr_sova_path
     if (i_valid) begin
       ctx_r          <= i_ctx;
       pair_r         <= i_pair;
-      column_r       <= frozen_out;
       ancestor_out_r <= oldest_ancestor;
     end
   end
@@ -136,7 +155,6 @@ module sbr_sova_path
   assign o_valid    = valid_r;
   assign o_ctx      = ctx_r;
   assign o_pair     = pair_r;
-  assign o_column   = column_r;
   assign o_ancestor = ancestor_out_r;
 
 endmodule

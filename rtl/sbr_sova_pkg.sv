@@ -14,6 +14,8 @@ package sbr_sova_pkg;
   localparam int FROZEN_STEPS_PAIR = OUT_ENTRY_PAIR - UPDATE_ENTRIES;
   localparam int FROZEN_STEPS_SINGLE = OUT_ENTRY_SINGLE - UPDATE_ENTRIES;
   localparam int ANCESTORS = FROZEN_STEPS_PAIR - 1;
+  localparam int FROZEN_INDEX_W = $clog2(FROZEN_STEPS_PAIR + 1);
+  localparam int FROZEN_RING = 2 ** FROZEN_INDEX_W;
 
   typedef logic [PM_W-1:0] metric_t;
   typedef logic [REL_W-1:0] rel_t;
@@ -33,6 +35,7 @@ package sbr_sova_pkg;
 
   typedef entry_t [UPDATE_ENTRIES-1:0] path_t;
   typedef entry_t [NUM_STATES-1:0] column_t;
+  typedef logic [FROZEN_INDEX_W-1:0] frozen_index_t;
 
   // Predecessor of a to-state for dropped symbol m
   function automatic state_t pred_pair(input int unsigned state, input int unsigned m);
