@@ -336,7 +336,7 @@ traces back to over the survivors of the last ``j`` steps. The engine uses this
 as follows:
 
 * every state holds entries 0 to ``REL_DEPTH - 2`` of its path,
-* entry ``REL_DEPTH - 1`` of all 16 states (the column that freezes) is pushed
+* entry ``REL_DEPTH - 1`` of all 16 states (the column that freezes) is written
   into a delay line of the context,
 * every state holds pointers to its ancestors 1 to ``j - 1`` steps back, which
   move along the survivor like a path (``anc[s'][1] = ps``, and
@@ -345,21 +345,50 @@ as follows:
   the best state picks its entry through its ancestor pointer.
 
 At full size ``j`` is 15 in two-track mode and 13 in one-track mode, and with
-``SBR_SMALL`` it is 7 and 5. The storage of one context is given below.
+``SBR_SMALL`` it is 7 and 5.
+
+The delay line is a ring of columns in a two-port RAM (``sbr_ram_1r1w``), with
+16 columns a context at full size and 8 with ``SBR_SMALL``, and a write pointer
+per context. A step writes its new column at the pointer and, in the same
+cycle, reads the column written ``j`` steps earlier. The two words always
+differ, because ``j`` is less than the ring length. The read data arrives one
+cycle later, which is when the output stage needs it. At full size the RAM is
+368 bits by 32 words, which the wrapper maps to eight ``fakeregfile_32x46``
+macros in synthesis. The storage of one context is given below.
 
 ======================  =======================  ==========================
 Array                   Full size (bits)         ``SBR_SMALL`` (bits)
 ======================  =======================  ==========================
 path entries            16 x 15 x 23 = 5,520     16 x 7 x 23 = 2,576
 ancestor pointers       16 x 14 x 4 = 896        16 x 6 x 4 = 384
-frozen column delay     15 x 16 x 23 = 5,520     7 x 16 x 23 = 2,576
+frozen column ring      16 x 16 x 23 = 5,888     8 x 16 x 23 = 2,944
+                        (RAM)                    (RAM)
 path metrics            16 x 11 = 176            16 x 11 = 176
 ======================  =======================  ==========================
 
 A register-exchange memory of all ``E`` entries with four reliabilities would
 hold 16 x 30 x 30 = 14,400 bits a context at full size, besides the entry that
-is output. The delay line needs no predecessor select, only the shift enable of
-its context.
+is output.
+
+Clock gates
+~~~~~~~~~~~
+
+A per-context array is written only on a step of its own context, and a
+pipeline register only when its stage holds a step. Rather than a hold mux on
+every bit, these registers are clocked through a clock gate
+(``sbr_clock_gate``) enabled by the step's valid and context:
+
+* path entries and ancestor pointers, one gate per context,
+* path metrics, one gate per context,
+* the ACS stage one and stage two registers,
+* the output registers of the path memory stage (context, mode and ancestor).
+
+Every enable comes from a register of the engine. The input step register and
+the output register keep ordinary enables, because their valid comes from a
+port. In synthesis the wrapper is the ASAP7 integrated clock gate
+(``ICGx1_ASAP7_75t_R``). In simulation it samples the enable on the falling
+clock edge, which behaves like the cell's latch for enables that settle in the
+first half of the cycle and keeps latches out of elaboration.
 
 Synthesis
 ---------

@@ -24,9 +24,10 @@ module sbr_sova_acs
     output metric_t  [NUM_STATES-1:0]                             o_metric
 );
 
-  metric_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0] metric_r;
+  metric_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0] metric_held;
   metric_t [NUM_STATES-1:0] metric_old;
 
+  logic stage1_clk;
   logic stage1_valid_r;
   logic stage1_ctx_r;
   logic stage1_pair_r;
@@ -41,13 +42,14 @@ module sbr_sova_acs
   metric_t [NUM_STATES-1:0] survivor_metric;
   rel_vec_t [NUM_STATES-1:0] delta;
 
+  logic stage2_clk;
   logic stage2_valid_r;
   logic stage2_ctx_r;
   logic stage2_pair_r;
   logic [NUM_STATES-1:0][SYM_W-1:0] survivor_r;
   rel_vec_t [NUM_STATES-1:0] delta_r;
 
-  assign metric_old = metric_r[i_ctx];
+  assign metric_old = metric_held[i_ctx];
 
   // Stage one: add and compare in pairs
   for (genvar state = 0; state < NUM_STATES; state++) begin : g_add
@@ -73,14 +75,18 @@ module sbr_sova_acs
     else stage1_valid_r <= i_valid && !i_clear;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      stage1_ctx_r  <= i_ctx;
-      stage1_pair_r <= i_pair;
-      cand_r        <= cand_nxt;
-      low_r         <= low_nxt;
-      high_r        <= high_nxt;
-    end
+  sbr_clock_gate u_stage1_gate (
+      .i_clk   (i_clk),
+      .i_enable(i_valid),
+      .o_clk   (stage1_clk)
+  );
+
+  always_ff @(posedge stage1_clk) begin
+    stage1_ctx_r  <= i_ctx;
+    stage1_pair_r <= i_pair;
+    cand_r        <= cand_nxt;
+    low_r         <= low_nxt;
+    high_r        <= high_nxt;
   end
 
   // Stage two: select and metric differences
@@ -116,8 +122,24 @@ module sbr_sova_acs
   end
 
   // Path metrics of both contexts
-  always_ff @(posedge i_clk) begin
-    if (stage1_valid_r) metric_r[stage1_ctx_r] <= survivor_metric;
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context
+    logic write_enable;
+    logic write_clk;
+    metric_t [NUM_STATES-1:0] metric_r;
+
+    assign write_enable = stage1_valid_r && stage1_ctx_r == 1'(c);
+
+    sbr_clock_gate u_gate (
+        .i_clk   (i_clk),
+        .i_enable(write_enable),
+        .o_clk   (write_clk)
+    );
+
+    always_ff @(posedge write_clk) begin
+      metric_r <= survivor_metric;
+    end
+
+    assign metric_held[c] = metric_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -125,13 +147,17 @@ module sbr_sova_acs
     else stage2_valid_r <= stage1_valid_r && !i_clear;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (stage1_valid_r) begin
-      stage2_ctx_r  <= stage1_ctx_r;
-      stage2_pair_r <= stage1_pair_r;
-      survivor_r    <= survivor;
-      delta_r       <= delta;
-    end
+  sbr_clock_gate u_stage2_gate (
+      .i_clk   (i_clk),
+      .i_enable(stage1_valid_r),
+      .o_clk   (stage2_clk)
+  );
+
+  always_ff @(posedge stage2_clk) begin
+    stage2_ctx_r  <= stage1_ctx_r;
+    stage2_pair_r <= stage1_pair_r;
+    survivor_r    <= survivor;
+    delta_r       <= delta;
   end
 
   assign o_valid    = stage2_valid_r;
@@ -139,7 +165,7 @@ module sbr_sova_acs
   assign o_pair     = stage2_pair_r;
   assign o_survivor = survivor_r;
   assign o_delta    = delta_r;
-  assign o_metric   = metric_r[stage2_ctx_r];
+  assign o_metric   = metric_held[stage2_ctx_r];
 
 `ifndef SYNTHESIS
   // Survivor is the modulo minimum and one of the candidates

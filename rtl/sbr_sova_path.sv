@@ -24,11 +24,11 @@ module sbr_sova_path
     output state_t   [NUM_STATES-1:0]            o_ancestor
 );
 
-  path_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0] path_r;
+  path_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0] path_held;
   path_t [NUM_STATES-1:0] path_old;
   path_t [NUM_STATES-1:0] path_nxt;
 
-  state_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0][ANCESTORS-1:0] ancestor_r;
+  state_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0][ANCESTORS-1:0] ancestor_held;
   state_t [NUM_STATES-1:0][ANCESTORS-1:0] ancestor_old;
   state_t [NUM_STATES-1:0][ANCESTORS-1:0] ancestor_nxt;
   state_t [NUM_STATES-1:0] oldest_ancestor;
@@ -37,13 +37,14 @@ module sbr_sova_path
   frozen_index_t frozen_read;
   column_t frozen_in;
 
+  logic output_clk;
   logic valid_r;
   logic ctx_r;
   logic pair_r;
   state_t [NUM_STATES-1:0] ancestor_out_r;
 
-  assign path_old     = path_r[i_ctx];
-  assign ancestor_old = ancestor_r[i_ctx];
+  assign path_old     = path_held[i_ctx];
+  assign ancestor_old = ancestor_held[i_ctx];
 
   for (genvar state = 0; state < NUM_STATES; state++) begin : g_state
     // A one-track predecessor is also a two-track one, reached by branch
@@ -106,11 +107,28 @@ module sbr_sova_path
                                            : ancestor_old[survivor_pred][FROZEN_STEPS_SINGLE-2];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      path_r[i_ctx]     <= path_nxt;
-      ancestor_r[i_ctx] <= ancestor_nxt;
+  // Path and ancestor arrays of each context
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context
+    logic write_enable;
+    logic write_clk;
+    path_t [NUM_STATES-1:0] path_r;
+    state_t [NUM_STATES-1:0][ANCESTORS-1:0] ancestor_r;
+
+    assign write_enable = i_valid && i_ctx == 1'(c);
+
+    sbr_clock_gate u_gate (
+        .i_clk   (i_clk),
+        .i_enable(write_enable),
+        .o_clk   (write_clk)
+    );
+
+    always_ff @(posedge write_clk) begin
+      path_r     <= path_nxt;
+      ancestor_r <= ancestor_nxt;
     end
+
+    assign path_held[c]     = path_r;
+    assign ancestor_held[c] = ancestor_r;
   end
 
   // Frozen column delay line
@@ -144,12 +162,16 @@ module sbr_sova_path
     else valid_r <= i_valid && !i_clear;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      ctx_r          <= i_ctx;
-      pair_r         <= i_pair;
-      ancestor_out_r <= oldest_ancestor;
-    end
+  sbr_clock_gate u_output_gate (
+      .i_clk   (i_clk),
+      .i_enable(i_valid),
+      .o_clk   (output_clk)
+  );
+
+  always_ff @(posedge output_clk) begin
+    ctx_r          <= i_ctx;
+    pair_r         <= i_pair;
+    ancestor_out_r <= oldest_ancestor;
   end
 
   assign o_valid    = valid_r;
