@@ -352,7 +352,10 @@ The delay line is a ring of columns in a two-port RAM (``sbr_ram_1r1w``), with
 per context. A step writes its new column at the pointer and, in the same
 cycle, reads the column written ``j`` steps earlier. The two words always
 differ, because ``j`` is less than the ring length. The read data arrives one
-cycle later, which is when the output stage needs it. At full size the RAM is
+cycle later, which is when the output stage needs it. Both addresses are formed
+a cycle earlier, from the step in ACS stage two, and registered, because the
+path stage's context register drives several thousand selects and its
+buffering leaves no time for the pointer arithmetic. At full size the RAM is
 368 bits by 32 words, which the wrapper maps to eight ``fakeregfile_32x46``
 macros in synthesis. The storage of one context is given below.
 
@@ -396,23 +399,31 @@ Synthesis
 The engine is synthesized alone with ``make synth-unit UNIT=sbr_sova_engine
 FILELIST=rtl/sbr_sova_engine.f`` (OpenROAD flow, ASAP7, 533 MHz) and timed
 before placement, so the figures hold gate delays and ABC's buffering but no
-wires.
+wires. The area includes the register-file macros.
 
-===================  ===========  ===========  ==================  ================
-Run                  Cells        Area (um2)   Setup WNS, slow     Hold WNS, fast
-===================  ===========  ===========  ==================  ================
-engine, full size    425,316      52,146       +336.5 ps           +1.6 ps
-===================  ===========  ===========  ==================  ================
+=======================================  =======  ==========  ===============  ==============
+RTL                                      Cells    Area (um2)  Setup WNS, slow  Hold WNS, fast
+=======================================  =======  ==========  ===============  ==============
+frozen column in flip-flops, no gates    425,316  52,146      +336.5 ps        +1.6 ps
+frozen column in RAM, clock gates        346,766  42,339      -213.6 ps        +6.8 ps
+=======================================  =======  ==========  ===============  ==============
 
-The run has 25,242 flip-flops. The worst path is the reliability loop, from
-the context register through the context select, the own-symbol offset and
-slot select, the 8-bit sum and the minimum back into the path memory (1.53 ns
-of the 1.876 ns period).
+The second run has 13,842 flip-flops (against 25,242), 7 clock gates and 8
+``fakeregfile_32x46`` macros. Its worst paths end at the read address of the
+frozen-column RAM. They start at the path stage's context register, which ABC
+buffers for its fanout as a chain of 17 cells (1.2 ns), and go on through the
+pointer select and subtraction. That run was made before the RAM addresses
+were registered, and the RTL with registered addresses has not been
+synthesized at full size. In the first run the worst path was the reliability
+loop, from the context register through the context select, the own-symbol
+offset and slot select, the 8-bit sum and the minimum back into the path
+memory (1.53 ns of the 1.876 ns period).
 
 The plan allows 200,000 cells an engine, and the engine does not meet it. Most
 of the logic is the reliability update, which has 240 copies of
 ``sbr_sova_rel_update`` at full size (15 entries of 16 states), each with 12
 sums and 9 minimum stages of 8 bits. That count is set by the update depth and
-the trellis, so the figure can only come down much further with a narrower
+the trellis. The storage, the context selects and the ACS are small beside it,
+so the figure can only come down much further with a narrower or coarser
 reliability, which changes the LLRs, or with a shorter update. ``SBR_SMALL``
 has not been synthesized with the current RTL.

@@ -19,6 +19,8 @@ module sbr_sova_acs
     output logic                                                  o_valid,
     output logic                                                  o_ctx,
     output logic                                                  o_pair,
+    output logic                                                  o_next_ctx,
+    output logic                                                  o_next_pair,
     output logic     [NUM_STATES-1:0][       SYM_W-1:0]           o_survivor,
     output rel_vec_t [NUM_STATES-1:0]                             o_delta,
     output metric_t  [NUM_STATES-1:0]                             o_metric
@@ -160,12 +162,14 @@ module sbr_sova_acs
     delta_r       <= delta;
   end
 
-  assign o_valid    = stage2_valid_r;
-  assign o_ctx      = stage2_ctx_r;
-  assign o_pair     = stage2_pair_r;
-  assign o_survivor = survivor_r;
-  assign o_delta    = delta_r;
-  assign o_metric   = metric_held[stage2_ctx_r];
+  assign o_valid     = stage2_valid_r;
+  assign o_ctx       = stage2_ctx_r;
+  assign o_pair      = stage2_pair_r;
+  assign o_next_ctx  = stage1_ctx_r;
+  assign o_next_pair = stage1_pair_r;
+  assign o_survivor  = survivor_r;
+  assign o_delta     = delta_r;
+  assign o_metric    = metric_held[stage2_ctx_r];
 
 `ifndef SYNTHESIS
   // Survivor is the modulo minimum and one of the candidates

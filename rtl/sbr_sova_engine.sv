@@ -37,6 +37,8 @@ module sbr_sova_engine
   logic acs_valid;
   logic acs_ctx;
   logic acs_pair;
+  logic acs_next_ctx;
+  logic acs_next_pair;
   logic [NUM_STATES-1:0][SYM_W-1:0] survivor;
   rel_vec_t [NUM_STATES-1:0] delta;
   metric_t [NUM_STATES-1:0] metric;
@@ -87,36 +89,40 @@ module sbr_sova_engine
   end
 
   sbr_sova_acs u_acs (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (i_clear),
-      .i_valid   (step_valid_r),
-      .i_ctx     (step_ctx_r),
-      .i_pair    (step_pair_r),
-      .i_start   (step_start_r),
-      .i_bm      (step_bm_r),
-      .o_valid   (acs_valid),
-      .o_ctx     (acs_ctx),
-      .o_pair    (acs_pair),
-      .o_survivor(survivor),
-      .o_delta   (delta),
-      .o_metric  (metric)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_valid    (step_valid_r),
+      .i_ctx      (step_ctx_r),
+      .i_pair     (step_pair_r),
+      .i_start    (step_start_r),
+      .i_bm       (step_bm_r),
+      .o_valid    (acs_valid),
+      .o_ctx      (acs_ctx),
+      .o_pair     (acs_pair),
+      .o_next_ctx (acs_next_ctx),
+      .o_next_pair(acs_next_pair),
+      .o_survivor (survivor),
+      .o_delta    (delta),
+      .o_metric   (metric)
   );
 
   sbr_sova_path u_path (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (i_clear),
-      .i_valid   (acs_valid),
-      .i_ctx     (acs_ctx),
-      .i_pair    (acs_pair),
-      .i_survivor(survivor),
-      .i_delta   (delta),
-      .o_valid   (column_valid),
-      .o_ctx     (column_ctx),
-      .o_pair    (column_pair),
-      .o_column  (column),
-      .o_ancestor(ancestor)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_valid    (acs_valid),
+      .i_ctx      (acs_ctx),
+      .i_pair     (acs_pair),
+      .i_next_ctx (acs_next_ctx),
+      .i_next_pair(acs_next_pair),
+      .i_survivor (survivor),
+      .i_delta    (delta),
+      .o_valid    (column_valid),
+      .o_ctx      (column_ctx),
+      .o_pair     (column_pair),
+      .o_column   (column),
+      .o_ancestor (ancestor)
   );
 
   sbr_sova_best u_best (

@@ -15,6 +15,8 @@ module sbr_sova_path
     input  logic                                 i_valid,
     input  logic                                 i_ctx,
     input  logic                                 i_pair,
+    input  logic                                 i_next_ctx,
+    input  logic                                 i_next_pair,
     input  logic     [NUM_STATES-1:0][SYM_W-1:0] i_survivor,
     input  rel_vec_t [NUM_STATES-1:0]            i_delta,
     output logic                                 o_valid,
@@ -35,6 +37,9 @@ module sbr_sova_path
 
   frozen_index_t [NUM_CONTEXTS-1:0] frozen_write_r;
   frozen_index_t frozen_read;
+  frozen_address_t frozen_waddr_r;
+  frozen_address_t frozen_raddr_r;
+  logic frozen_ctx;
   column_t frozen_in;
 
   logic output_clk;
@@ -135,12 +140,23 @@ module sbr_sova_path
   // Every context has a ring of FROZEN_RING columns. The column pushed
   // FROZEN_STEPS_PAIR (or FROZEN_STEPS_SINGLE) steps ago is read in the cycle
   // that writes the new one, and the two addresses always differ.
-  assign frozen_read = frozen_write_r[i_ctx] -
-      (i_pair ? frozen_index_t'(FROZEN_STEPS_PAIR) : frozen_index_t'(FROZEN_STEPS_SINGLE));
+  // The addresses are formed a cycle ahead from the ACS stage-one step and
+  // registered, because i_ctx fans out to thousands of selects and its
+  // buffering leaves no time for the pointer arithmetic. The previous step of
+  // the same context has left this stage by then, so the pointer is current.
+  assign frozen_read = frozen_write_r[i_next_ctx] -
+      (i_next_pair ? frozen_index_t'(FROZEN_STEPS_PAIR) : frozen_index_t'(FROZEN_STEPS_SINGLE));
+
+  always_ff @(posedge i_clk) begin
+    frozen_waddr_r <= {i_next_ctx, frozen_write_r[i_next_ctx]};
+    frozen_raddr_r <= {i_next_ctx, frozen_read};
+  end
+
+  assign frozen_ctx = frozen_waddr_r[FROZEN_INDEX_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) frozen_write_r <= '0;
-    else if (i_valid) frozen_write_r[i_ctx] <= frozen_write_r[i_ctx] + 1'b1;
+    else if (i_valid) frozen_write_r[frozen_ctx] <= frozen_waddr_r[FROZEN_INDEX_W-1:0] + 1'b1;
   end
 
   sbr_ram_1r1w #(
@@ -149,10 +165,10 @@ module sbr_sova_path
   ) u_frozen (
       .i_clk  (i_clk),
       .i_we   (i_valid),
-      .i_waddr({i_ctx, frozen_write_r[i_ctx]}),
+      .i_waddr(frozen_waddr_r),
       .i_wdata(frozen_in),
       .i_re   (i_valid),
-      .i_raddr({i_ctx, frozen_read}),
+      .i_raddr(frozen_raddr_r),
       .o_rdata(o_column)
   );
 

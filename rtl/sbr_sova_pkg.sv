@@ -36,6 +36,7 @@ package sbr_sova_pkg;
   typedef entry_t [UPDATE_ENTRIES-1:0] path_t;
   typedef entry_t [NUM_STATES-1:0] column_t;
   typedef logic [FROZEN_INDEX_W-1:0] frozen_index_t;
+  typedef logic [FROZEN_INDEX_W:0] frozen_address_t;
 
   // Predecessor of a to-state for dropped symbol m
   function automatic state_t pred_pair(input int unsigned state, input int unsigned m);
