@@ -140,7 +140,7 @@ module sbr_sova_path
   // Every context has a ring of FROZEN_RING columns. The column pushed
   // FROZEN_STEPS_PAIR (or FROZEN_STEPS_SINGLE) steps ago is read in the cycle
   // that writes the new one, and the two addresses always differ.
-  // The addresses are formed a cycle ahead from the ACS stage-one step and
+  // The addresses are formed a cycle ahead from the step in ACS stage two and
   // registered, because i_ctx fans out to thousands of selects and its
   // buffering leaves no time for the pointer arithmetic. The previous step of
   // the same context has left this stage by then, so the pointer is current.
