@@ -408,7 +408,7 @@ frozen column in flip-flops, no gates    425,316  52,146      +336.5 ps        +
 frozen column in RAM, clock gates        346,766  42,339      -213.6 ps        +6.8 ps
 =======================================  =======  ==========  ===============  ==============
 
-The second run has 13,842 flip-flops (against 25,242), 7 clock gates and 8
+The second run has 13,842 flip-flops (25,242 in the first), 7 clock gates and 8
 ``fakeregfile_32x46`` macros. Its worst paths end at the read address of the
 frozen-column RAM. They start at the path stage's context register, which ABC
 buffers for its fanout as a chain of 17 cells (1.2 ns), and go on through the
