@@ -336,7 +336,7 @@ traces back to over the survivors of the last ``j`` steps. The engine uses this
 as follows:
 
 * every state holds entries 0 to ``REL_DEPTH - 2`` of its path,
-* entry ``REL_DEPTH - 1`` of all 16 states (the column that freezes) is pushed
+* entry ``REL_DEPTH - 1`` of all 16 states (the column that freezes) is written
   into a delay line of the context,
 * every state holds pointers to its ancestors 1 to ``j - 1`` steps back, which
   move along the survivor like a path (``anc[s'][1] = ps``, and
@@ -345,21 +345,53 @@ as follows:
   the best state picks its entry through its ancestor pointer.
 
 At full size ``j`` is 15 in two-track mode and 13 in one-track mode, and with
-``SBR_SMALL`` it is 7 and 5. The storage of one context is given below.
+``SBR_SMALL`` it is 7 and 5.
+
+The delay line is a ring of columns in a two-port RAM (``sbr_ram_1r1w``), with
+16 columns a context at full size and 8 with ``SBR_SMALL``, and a write pointer
+per context. A step writes its new column at the pointer and, in the same
+cycle, reads the column written ``j`` steps earlier. The two words always
+differ, because ``j`` is less than the ring length. The read data arrives one
+cycle later, which is when the output stage needs it. Both addresses are formed
+a cycle earlier, from the step in ACS stage two, and registered, because the
+path stage's context register drives several thousand selects and its
+buffering leaves no time for the pointer arithmetic. At full size the RAM is
+368 bits by 32 words, which the wrapper maps to eight ``fakeregfile_32x46``
+macros in synthesis. The storage of one context is given below.
 
 ======================  =======================  ==========================
 Array                   Full size (bits)         ``SBR_SMALL`` (bits)
 ======================  =======================  ==========================
 path entries            16 x 15 x 23 = 5,520     16 x 7 x 23 = 2,576
 ancestor pointers       16 x 14 x 4 = 896        16 x 6 x 4 = 384
-frozen column delay     15 x 16 x 23 = 5,520     7 x 16 x 23 = 2,576
+frozen column ring      16 x 16 x 23 = 5,888     8 x 16 x 23 = 2,944
+                        (RAM)                    (RAM)
 path metrics            16 x 11 = 176            16 x 11 = 176
 ======================  =======================  ==========================
 
 A register-exchange memory of all ``E`` entries with four reliabilities would
 hold 16 x 30 x 30 = 14,400 bits a context at full size, besides the entry that
-is output. The delay line needs no predecessor select, only the shift enable of
-its context.
+is output.
+
+Clock gates
+~~~~~~~~~~~
+
+A per-context array is written only on a step of its own context, and a
+pipeline register only when its stage holds a step. Rather than a hold mux on
+every bit, these registers are clocked through a clock gate
+(``sbr_clock_gate``) enabled by the step's valid and context:
+
+* path entries and ancestor pointers, one gate per context,
+* path metrics, one gate per context,
+* the ACS stage one and stage two registers,
+* the output registers of the path memory stage (context, mode and ancestor).
+
+Every enable comes from a register of the engine. The input step register and
+the output register keep ordinary enables, because their valid comes from a
+port. In synthesis the wrapper is the ASAP7 integrated clock gate
+(``ICGx1_ASAP7_75t_R``). In simulation it samples the enable on the falling
+clock edge, which behaves like the cell's latch for enables that settle in the
+first half of the cycle and keeps latches out of elaboration.
 
 Synthesis
 ---------
@@ -367,23 +399,31 @@ Synthesis
 The engine is synthesized alone with ``make synth-unit UNIT=sbr_sova_engine
 FILELIST=rtl/sbr_sova_engine.f`` (OpenROAD flow, ASAP7, 533 MHz) and timed
 before placement, so the figures hold gate delays and ABC's buffering but no
-wires.
+wires. The area includes the register-file macros.
 
-===================  ===========  ===========  ==================  ================
-Run                  Cells        Area (um2)   Setup WNS, slow     Hold WNS, fast
-===================  ===========  ===========  ==================  ================
-engine, full size    425,316      52,146       +336.5 ps           +1.6 ps
-===================  ===========  ===========  ==================  ================
+=======================================  =======  ==========  ===============  ==============
+RTL                                      Cells    Area (um2)  Setup WNS, slow  Hold WNS, fast
+=======================================  =======  ==========  ===============  ==============
+frozen column in flip-flops, no gates    425,316  52,146      +336.5 ps        +1.6 ps
+frozen column in RAM, clock gates        346,766  42,339      -213.6 ps        +6.8 ps
+=======================================  =======  ==========  ===============  ==============
 
-The run has 25,242 flip-flops. The worst path is the reliability loop, from
-the context register through the context select, the own-symbol offset and
-slot select, the 8-bit sum and the minimum back into the path memory (1.53 ns
-of the 1.876 ns period).
+The second run has 13,842 flip-flops (25,242 in the first), 7 clock gates and 8
+``fakeregfile_32x46`` macros. Its worst paths end at the read address of the
+frozen-column RAM. They start at the path stage's context register, which ABC
+buffers for its fanout as a chain of 17 cells (1.2 ns), and go on through the
+pointer select and subtraction. That run was made before the RAM addresses
+were registered, and the RTL with registered addresses has not been
+synthesized at full size. In the first run the worst path was the reliability
+loop, from the context register through the context select, the own-symbol
+offset and slot select, the 8-bit sum and the minimum back into the path
+memory (1.53 ns of the 1.876 ns period).
 
 The plan allows 200,000 cells an engine, and the engine does not meet it. Most
 of the logic is the reliability update, which has 240 copies of
 ``sbr_sova_rel_update`` at full size (15 entries of 16 states), each with 12
 sums and 9 minimum stages of 8 bits. That count is set by the update depth and
-the trellis, so the figure can only come down much further with a narrower
+the trellis. The storage, the context selects and the ACS are small beside it,
+so the figure can only come down much further with a narrower or coarser
 reliability, which changes the LLRs, or with a shorter update. ``SBR_SMALL``
 has not been synthesized with the current RTL.

@@ -2,9 +2,9 @@
 // state of each context holds the UPDATE_ENTRIES newest entries, and a step
 // writes entry 0 from the survivor and the metric differences and updates the
 // others from all four predecessors. The entry that freezes goes into a
-// per-context column delay line instead of moving along the survivor, and
-// every state keeps pointers to its ancestors, so the output reads the frozen
-// column at the ancestor of the best state.
+// per-context column delay line in a register file instead of moving along the
+// survivor, and every state keeps pointers to its ancestors, so the output
+// reads the frozen column at the ancestor of the best state.
 module sbr_sova_path
   import sbr_pkg::*;
   import sbr_sova_pkg::*;
@@ -15,6 +15,8 @@ module sbr_sova_path
     input  logic                                 i_valid,
     input  logic                                 i_ctx,
     input  logic                                 i_pair,
+    input  logic                                 i_next_ctx,
+    input  logic                                 i_next_pair,
     input  logic     [NUM_STATES-1:0][SYM_W-1:0] i_survivor,
     input  rel_vec_t [NUM_STATES-1:0]            i_delta,
     output logic                                 o_valid,
@@ -24,27 +26,30 @@ module sbr_sova_path
     output state_t   [NUM_STATES-1:0]            o_ancestor
 );
 
-  path_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0] path_r;
+  path_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0] path_held;
   path_t [NUM_STATES-1:0] path_old;
   path_t [NUM_STATES-1:0] path_nxt;
 
-  state_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0][ANCESTORS-1:0] ancestor_r;
+  state_t [NUM_CONTEXTS-1:0][NUM_STATES-1:0][ANCESTORS-1:0] ancestor_held;
   state_t [NUM_STATES-1:0][ANCESTORS-1:0] ancestor_old;
   state_t [NUM_STATES-1:0][ANCESTORS-1:0] ancestor_nxt;
   state_t [NUM_STATES-1:0] oldest_ancestor;
 
-  column_t [NUM_CONTEXTS-1:0][FROZEN_STEPS_PAIR-1:0] frozen_r;
+  frozen_index_t [NUM_CONTEXTS-1:0] frozen_write_r;
+  frozen_index_t frozen_read;
+  frozen_address_t frozen_waddr_r;
+  frozen_address_t frozen_raddr_r;
+  logic frozen_ctx;
   column_t frozen_in;
-  column_t frozen_out;
 
+  logic output_clk;
   logic valid_r;
   logic ctx_r;
   logic pair_r;
-  column_t column_r;
   state_t [NUM_STATES-1:0] ancestor_out_r;
 
-  assign path_old     = path_r[i_ctx];
-  assign ancestor_old = ancestor_r[i_ctx];
+  assign path_old     = path_held[i_ctx];
+  assign ancestor_old = ancestor_held[i_ctx];
 
   for (genvar state = 0; state < NUM_STATES; state++) begin : g_state
     // A one-track predecessor is also a two-track one, reached by branch
@@ -107,16 +112,65 @@ module sbr_sova_path
                                            : ancestor_old[survivor_pred][FROZEN_STEPS_SINGLE-2];
   end
 
-  assign frozen_out = i_pair ? frozen_r[i_ctx][FROZEN_STEPS_PAIR-1]
-                             : frozen_r[i_ctx][FROZEN_STEPS_SINGLE-1];
+  // Path and ancestor arrays of each context
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context
+    logic write_enable;
+    logic write_clk;
+    path_t [NUM_STATES-1:0] path_r;
+    state_t [NUM_STATES-1:0][ANCESTORS-1:0] ancestor_r;
+
+    assign write_enable = i_valid && i_ctx == 1'(c);
+
+    sbr_clock_gate u_gate (
+        .i_clk   (i_clk),
+        .i_enable(write_enable),
+        .o_clk   (write_clk)
+    );
+
+    always_ff @(posedge write_clk) begin
+      path_r     <= path_nxt;
+      ancestor_r <= ancestor_nxt;
+    end
+
+    assign path_held[c]     = path_r;
+    assign ancestor_held[c] = ancestor_r;
+  end
+
+  // Frozen column delay line
+  // Every context has a ring of FROZEN_RING columns. The column pushed
+  // FROZEN_STEPS_PAIR (or FROZEN_STEPS_SINGLE) steps ago is read in the cycle
+  // that writes the new one, and the two addresses always differ.
+  // The addresses are formed a cycle ahead from the step in ACS stage two and
+  // registered, because i_ctx fans out to thousands of selects and its
+  // buffering leaves no time for the pointer arithmetic. The previous step of
+  // the same context has left this stage by then, so the pointer is current.
+  assign frozen_read = frozen_write_r[i_next_ctx] -
+      (i_next_pair ? frozen_index_t'(FROZEN_STEPS_PAIR) : frozen_index_t'(FROZEN_STEPS_SINGLE));
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      path_r[i_ctx]     <= path_nxt;
-      ancestor_r[i_ctx] <= ancestor_nxt;
-      frozen_r[i_ctx]   <= {frozen_r[i_ctx][FROZEN_STEPS_PAIR-2:0], frozen_in};
-    end
+    frozen_waddr_r <= {i_next_ctx, frozen_write_r[i_next_ctx]};
+    frozen_raddr_r <= {i_next_ctx, frozen_read};
   end
+
+  assign frozen_ctx = frozen_waddr_r[FROZEN_INDEX_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) frozen_write_r <= '0;
+    else if (i_valid) frozen_write_r[frozen_ctx] <= frozen_waddr_r[FROZEN_INDEX_W-1:0] + 1'b1;
+  end
+
+  sbr_ram_1r1w #(
+      .WIDTH($bits(column_t)),
+      .DEPTH(NUM_CONTEXTS * FROZEN_RING)
+  ) u_frozen (
+      .i_clk  (i_clk),
+      .i_we   (i_valid),
+      .i_waddr(frozen_waddr_r),
+      .i_wdata(frozen_in),
+      .i_re   (i_valid),
+      .i_raddr(frozen_raddr_r),
+      .o_rdata(o_column)
+  );
 
   // Output column and pointers
   always_ff @(posedge i_clk) begin
@@ -124,19 +178,21 @@ module sbr_sova_path
     else valid_r <= i_valid && !i_clear;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      ctx_r          <= i_ctx;
-      pair_r         <= i_pair;
-      column_r       <= frozen_out;
-      ancestor_out_r <= oldest_ancestor;
-    end
+  sbr_clock_gate u_output_gate (
+      .i_clk   (i_clk),
+      .i_enable(i_valid),
+      .o_clk   (output_clk)
+  );
+
+  always_ff @(posedge output_clk) begin
+    ctx_r          <= i_ctx;
+    pair_r         <= i_pair;
+    ancestor_out_r <= oldest_ancestor;
   end
 
   assign o_valid    = valid_r;
   assign o_ctx      = ctx_r;
   assign o_pair     = pair_r;
-  assign o_column   = column_r;
   assign o_ancestor = ancestor_out_r;
 
 endmodule
