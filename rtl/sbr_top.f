@@ -15,6 +15,7 @@ rtl/sbr_bmu_weight.sv
 rtl/sbr_capture.sv
 rtl/sbr_capture_fifo.sv
 rtl/sbr_capture_write.sv
+rtl/sbr_clock_gate.sv
 rtl/sbr_defect.sv
 rtl/sbr_defect_reader.sv
 rtl/sbr_defect_span.sv

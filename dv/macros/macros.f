@@ -12,3 +12,4 @@ dv/macros/fakeram7_64x28.sv
 dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
+dv/macros/ICGx1_ASAP7_75t_R.sv
