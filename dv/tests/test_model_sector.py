@@ -193,3 +193,16 @@ def test_model_retry_pass(clean_pair):
     (only,) = top.retry_writes(apb)
     assert (only.cycle, only.tag, only.mode, only.llr_scale, only.release_hold) == (
         100, 0x61, 2, 5, 1)
+
+
+def test_model_status_emptied_by_clear():
+    """A datapath clear empties the status queue, so a record queued before it
+    and not yet popped is never read. Records popped before it, and records
+    still queued at the end of the run, are read in queue order."""
+    status = [(100, ("a",)), (150, ("b",)), (400, ("c",)), (700, ("d",))]
+    apb = [["120", "W", "00000098", "00000001", "f", "0"],
+           ["160", "R", "00000080", "00000000", "0", "0"],
+           ["170", "W", "00000098", "00000001", "f", "1"],
+           ["500", "W", "00000098", "00000001", "f", "0"]]
+    assert top.records_read(status, apb, [300, 301]) == [("a",), ("c",), ("d",)]
+    assert top.records_read(status, apb, []) == [("a",), ("b",), ("c",), ("d",)]

@@ -2,6 +2,7 @@
 and LLR lanes for every pass over a buffered sector."""
 
 import os
+from collections import deque
 from dataclasses import dataclass
 
 import numpy as np
@@ -249,6 +250,7 @@ def run(folder, package=None):
     retries = retry_writes(recording.apb)
 
     beats, status = [], []
+    first_pass_done = 0
     for index, start, end in sector_lines(lines):
         if end is None:
             continue
@@ -286,8 +288,13 @@ def run(folder, package=None):
         passes = detect_sector(tracks, cfg, store, source, command.iterations,
                                command.llr_scale, bool(command.nbr_enable), package)
 
-        # Records of later passes follow the a-priori data they wait for
+        # First-pass windows retire in issue order through one queue, so a
+        # short sector's first pass never completes before the sector ahead of
+        # it. Records of later passes follow the a-priori data they wait for.
         done = max(ready, start[0] + _pass_cycles(passes[0].packets, package))
+        if passes[0].packets:
+            done = max(done, first_pass_done + 1)
+            first_pass_done = done
         records_done = []
         for number, sector_pass in enumerate(passes):
             if number:
@@ -326,7 +333,30 @@ def run(folder, package=None):
     # Records are queued as passes complete, and a pass without windows
     # completes as soon as the sector has ended
     status.sort(key=lambda entry: entry[0])
-    return Result(beats, path["afe"], [words for _, words in status])
+    return Result(beats, path["afe"], records_read(status, recording.apb, clears))
+
+
+def records_read(status, apb, clears):
+    """Status words firmware reads, from (queued cycle, words) in queue order.
+
+    A record leaves the queue with a STATUS_POP write, and a datapath clear
+    empties the queue at the end of its cycle, so a record still queued then
+    is never read. Records left queued at the end of the run are kept.
+    """
+    pops = [int(row[0]) for row in apb
+            if row[1] == "W" and int(row[2], 16) & ~3 == records.STATUS_POP and not int(row[5])]
+    events = sorted([(cycle, 0, words) for cycle, words in status]
+                    + [(cycle, 1, None) for cycle in pops]
+                    + [(cycle, 2, None) for cycle in clears], key=lambda event: event[:2])
+    queue, read = deque(), []
+    for _, kind, words in events:
+        if kind == 0:
+            queue.append(words)
+        elif kind == 1 and queue:
+            read.append(queue.popleft())
+        elif kind == 2:
+            queue.clear()
+    return read + list(queue)
 
 
 @dataclass
