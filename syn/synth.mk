@@ -23,10 +23,6 @@ SYNTH_BOXES_sbr_top := sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equ
 # one path memory of several hundred thousand cells in a single job.
 SYNTH_MIN_KEEP_sbr_sova_engine := 200
 
-SYNTH_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 \
-  fakeram7_256x34 fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 \
-  fakeregfile_64x64 fakeregfile_128x64
-
 synth_flow = $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(SYNTH_SYN_DIR)/synth_config.mk \
   WORK_HOME=$(SYNTH_WORK)/$(1) \
@@ -35,7 +31,6 @@ synth_flow = $(MAKE) -C $(FLOW_HOME) \
   UNIT_FILES="$(synth_sources)" \
   UNIT_DEFINES= \
   SDC_FILE=$(SYNTH_SYN_DIR)/synth_unit.sdc \
-  SYNTH_MACROS="$(SYNTH_MACROS)" \
   SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
   $(if $(SYNTH_MIN_KEEP_$(1)),SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_MIN_KEEP_$(1))) \
   SYNTH_MODELS=$(SYNTH_MODELS) \
@@ -64,15 +59,28 @@ synth-sbr_%:
 	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_$* || exit 1; \
 	echo "seconds $$(( $$(date +%s) - start ))" >> $(SYNTH_MODELS)/sbr_$*.summary
 
-# Timing of a unit already synthesized
+# Timing of a unit already synthesized. The script rewrites the summary, so
+# the synthesis time of an earlier run is carried over into the new one.
 synth-timing-sbr_%:
 	@mkdir -p $(SYNTH_MODELS)
-	@$(call synth_flow,sbr_$*) run OPENROAD_EXE=$$(command -v sta) \
+	@seconds="$$(grep -s '^seconds ' $(SYNTH_MODELS)/sbr_$*.summary)"; \
+	$(call synth_flow,sbr_$*) run OPENROAD_EXE=$$(command -v sta) \
 	  RUN_SCRIPT=$(SYNTH_SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing \
 	  > $(SYNTH_WORK)/sbr_$*/timing.log 2>&1; \
 	grep -q '^SYNTH_DONE ' $(SYNTH_WORK)/sbr_$*/timing.log \
-	  || { grep -E '^Error' $(SYNTH_WORK)/sbr_$*/timing.log; exit 1; }
+	  || { grep -E '^Error' $(SYNTH_WORK)/sbr_$*/timing.log; exit 1; }; \
+	test -z "$$seconds" || echo "$$seconds" >> $(SYNTH_MODELS)/sbr_$*.summary
 	@grep -E '^corner ' $(SYNTH_WORK)/sbr_$*/timing.log
+
+# A unit whose netlist was made elsewhere, for example by make synth-unit, is
+# only timed and modelled here. Its summary names the netlist instead of a run time.
+synth-import-sbr_%:
+	@test -f "$(SYNTH_NETLIST)" || { echo "set SYNTH_NETLIST to the netlist of sbr_$*"; exit 1; }
+	@mkdir -p $(SYNTH_WORK)/sbr_$*/results/asap7/sbr_$*/base $(SYNTH_MODELS)
+	@rm -f $(SYNTH_MODELS)/sbr_$*.summary
+	@cp $(SYNTH_NETLIST) $(SYNTH_WORK)/sbr_$*/results/asap7/sbr_$*/base/1_2_yosys.v
+	@$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_$*
+	@echo "imported $(abspath $(SYNTH_NETLIST))" >> $(SYNTH_MODELS)/sbr_$*.summary
 
 synth-report:
 	@tclsh $(SYNTH_SYN_DIR)/synth_report.tcl $(SYNTH_MODELS) $(SYNTH_UNITS)
