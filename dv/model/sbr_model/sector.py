@@ -54,7 +54,10 @@ def media_sector(mode, data_len, snr_db=None, seed=1, design_snr_db=20.0, packag
     sigma = 0.0 if snr_db is None else media.sigma_for_snr(snr_db)
     readers = media.read_samples(bits, sigma=sigma, rng=rng)
 
-    designs = design.design_zone(mode, snr_db=design_snr_db, fir_taps=package.FIR_TAPS)
+    # One lead for every track, as the tests' zones use, because the FIR has the
+    # same alignment on every track
+    designs = design.design_zone(mode, snr_db=design_snr_db, fir_taps=package.FIR_TAPS,
+                                 lead=package.FIR_TAPS // 2 + 1)
     own, iti, _ = design.quantize_zone(designs, package=package)
     levels = 2 * bits - 1
     samples = np.zeros((3, steps), dtype=np.int64)
