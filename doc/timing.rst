@@ -217,9 +217,17 @@ The first sector after a reset or a datapath clear is the exception. Its FIR
 has no coefficients until the sector loads its seeds in cycle x + 4, so its
 sliced bits mean nothing before eq word x + 18, the earliest detection is eq
 word x + 25, and the jump lands at bit 212. Such a sector needs a preamble of
-at least 224 bits, which keeps the same 12 bits of margin before the mark.
-With a 160-bit preamble it reads its mark with the phase it had before the
-jump, which is only safe when that phase is already close.
+at least 256 bits, which leaves 44 bits (11 words) between the earliest jump
+and the mark. The margin is wider than for later sectors because the first
+sector starts with whatever phase the loop held before, and about 0.4 bit off
+the preamble's sliced bits are noisy enough to delay the detection. In
+closed-loop runs of the model with the first sector at −300 ppm and such a
+phase, the detection came up to 4 words late at 24 dB and up to 12 words late
+at 22 dB. With a 224-bit preamble the jump then landed inside the mark, and
+of 16 first sectors one missed its mark at 24 dB and two at 22 dB. With 256
+bits all 16 found it at both levels. With a 160-bit preamble the sector reads
+its mark with the phase it had before the jump, which is only safe when that
+phase is already close.
 
 Sector spacing
 --------------
