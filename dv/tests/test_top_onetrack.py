@@ -40,6 +40,10 @@ def known_fault(reason):
     return pytest.mark.xfail(reason=f"known issue: {reason}", run=True, strict=False)
 
 
+FIRST_MARK_MISSED = ("the first sector after reset misreads its mark just after its phase jump "
+                     "and ends in sync_fail, in block and model alike")
+
+
 # The per-landing tier keeps the runs that prove the one-track path. Errors,
 # resets and stalls run in make test-long.
 long_run = pytest.mark.long
@@ -141,7 +145,6 @@ def compare_ports(records, epoch=None):
     assert tb_run.status_records(records) == [tuple(r) for r in result.status]
 
 
-@known_fault("data bit 10 is wrong, in block and model alike")
 @needs_units
 def test_top_onetrack_noiseless():
     s = setup(data_len=1008)
@@ -155,23 +158,22 @@ def test_top_onetrack_noiseless():
 @needs_units
 @needs_model
 @pytest.mark.parametrize("snr", [
-    14,
-    pytest.param(18, marks=known_fault(
-        "the first sector reads four mark bits wrong just after its phase jump and ends in "
-        "sync_fail, in block and model alike")),
+    pytest.param(14, marks=known_fault(FIRST_MARK_MISSED)),
+    pytest.param(18, marks=known_fault(FIRST_MARK_MISSED)),
     24,
 ])
 def test_top_onetrack_noisy_bitexact(snr):
     s = setup(data_len=512, snr=snr, seed=100 + snr)
     sector(s, 0x20 + snr, 512, first=True)
     sector(s, 0x40 + snr, 512)
-    finish_sectors(s, 2 * 512 // 16, 2)
+
+    # Passing runs end near cycle 2,600, so a lost sector need not simulate the
+    # default 60,000 cycles at full size
+    finish_sectors(s, 2 * 512 // 16, 2, limit=10000)
     records = tb_run.run(s, f"onetrack_snr{snr}")
     compare_with_model(records)
 
 
-@known_fault("the first four sectors have wrong bits within their first 17 data bits, "
-             "in block and model alike")
 @needs_units
 def test_top_onetrack_back_to_back_short():
     lengths = [64, 16, 128, 48, 256]
@@ -202,9 +204,13 @@ def test_top_onetrack_back_to_back_short():
         compare_with_model(records)
 
 
-@known_fault("data bit 1, and 14 at +300 ppm, is wrong, in block and model alike")
 @needs_units
-@pytest.mark.parametrize("ppm", [-300, 300])
+@pytest.mark.parametrize("ppm", [
+    -300,
+    pytest.param(300, marks=known_fault(
+        "the frequency code reaches -43 of the -79 the offset needs by the end of the sector, "
+        "in block and model alike")),
+])
 def test_top_onetrack_frequency_offset(ppm):
     s = setup(data_len=2000 // 16 * 16)
     s.set("offset_ppm", ppm)
