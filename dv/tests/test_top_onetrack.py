@@ -208,7 +208,7 @@ def test_top_onetrack_back_to_back_short():
 @pytest.mark.parametrize("ppm", [
     -300,
     pytest.param(300, marks=known_fault(
-        "the frequency code reaches -43 of the -79 the offset needs by the end of the sector, "
+        "the frequency code reaches -40 of the -79 the offset needs by the last data bit, "
         "in block and model alike")),
 ])
 def test_top_onetrack_frequency_offset(ppm):
