@@ -223,7 +223,7 @@ EVENT_SYNC_FAIL = 1
 # Shortest preambles the block supports (timing document, preamble length). The
 # first sector after a reset or clear has no FIR seeds until its pop and needs more.
 MIN_PREAMBLE = 160
-FIRST_SECTOR_PREAMBLE = 224
+FIRST_SECTOR_PREAMBLE = 256
 
 
 @dataclass

@@ -40,8 +40,8 @@ def known_fault(reason):
     return pytest.mark.xfail(reason=f"known issue: {reason}", run=True, strict=False)
 
 
-FIRST_MARK_MISSED = ("the first sector after reset misreads its mark just after its phase jump "
-                     "and ends in sync_fail, in block and model alike")
+# At 14 and 18 dB the hard mark search loses some marks to slicer errors
+MARK_MISSED = "{} in sync_fail, the mark misread by T0's sliced bits, in block and model alike"
 
 
 # The per-landing tier keeps the runs that prove the one-track path. Errors,
@@ -158,8 +158,8 @@ def test_top_onetrack_noiseless():
 @needs_units
 @needs_model
 @pytest.mark.parametrize("snr", [
-    pytest.param(14, marks=known_fault(FIRST_MARK_MISSED)),
-    pytest.param(18, marks=known_fault(FIRST_MARK_MISSED)),
+    pytest.param(14, marks=known_fault(MARK_MISSED.format("both sectors end"))),
+    pytest.param(18, marks=known_fault(MARK_MISSED.format("the second sector ends"))),
     24,
 ])
 def test_top_onetrack_noisy_bitexact(snr):
