@@ -14,34 +14,23 @@ IRQ_CLEAR = 0x0028
 IRQ_EVENT = [1 << (1 + e) for e in range(8)]
 IRQ_SOFT_RESET_DONE = 1 << 9
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
-TREADY_MARGIN = 64
+TREADY_MARGIN = 16
 APB_RECORD_DELAY = 3
 
-# The 160-bit minimum format leaves the decoder no TREADY-low allowance at all,
-# so the backpressure sectors carry a 1024-bit preamble, which allows 211 cycles.
+# A 1024-bit preamble gives the decoder a TREADY-low allowance of 259 cycles,
+# far more than the 160-bit minimum format
 BACKPRESSURE_FORMAT = Format(preamble_len=1024)
 
 
-def early_errors(bits):
-    return pytest.mark.xfail(
-        reason=f"known issue: the sample path detects {bits} of the sector wrong, block and "
-        "model agree", run=True, strict=False)
-
-
-soft_reset_status = pytest.mark.xfail(
-    reason="known issue: the model still lists the interrupted sector's status record, which "
-    "the soft reset's clear empties, and data bits 5 to 18 of the next sector are detected "
-    "wrong (block and model agree)", run=True, strict=False)
-
 drain_waits_for_k = pytest.mark.xfail(
-    reason="known issue: the soft reset never ends, because the scheduler stays busy with "
-    "windows that wait for K's beats, which the AXI manager throws away during the drain",
-    run=True, strict=False)
+    reason="known issue: the soft reset never ends when it starts while K's fetch is still "
+    "returning beats and the sector's windows wait for them", run=True, strict=False)
 
 
 def tready_low_allowance(fmt):
-    """Most cycles a sector that the decoder contract lets TREADY stay low: fewer
-    than the format's non-data length, at four bits a cycle, less the margin."""
+    """Most cycles a sector that the decoder contract lets TREADY stay low. The
+    low read gate before the next sector also counts, but no sector follows
+    here, so only the format's non-data time is taken."""
     non_data_bits = fmt.preamble_len + fmt.sync_len + fmt.postamble_len
     return non_data_bits // 4 - TREADY_MARGIN - 1
 
@@ -121,7 +110,6 @@ def test_top_onetrack_llr_backpressure():
             compare_with_model(records)
 
 
-@early_errors("data bit 2")
 @long_run
 @needs_units
 @pytest.mark.parametrize("latency, in_time", [(4, True), (2500, False)])
@@ -188,7 +176,6 @@ def test_top_onetrack_sync_fail():
     check_sector(records, 1, 0x72, 256)
 
 
-@early_errors("data bits 10 and 11")
 @long_run
 @needs_units
 def test_top_onetrack_empty_command_queue():
@@ -256,7 +243,6 @@ def test_top_onetrack_hw_reset_mid_traffic():
     check_sector_beats(records, after, 1, 1008)
 
 
-@soft_reset_status
 @long_run
 @needs_units
 def test_top_onetrack_soft_reset_mid_traffic():
@@ -319,23 +305,8 @@ def test_top_onetrack_random_initial_state():
                          plusargs=["verilator+rand+reset+2", "verilator+seed+12345"])
     check_status(tb_run.status_records(records)[0], 0xB1, 512)
     if tb_run.model_top() is not None:
-        compare_after_first_edge(records)
+        compare_with_model(records)
     check_sector(records, 0, 0xB1, 512)
-
-
-def compare_after_first_edge(records):
-    """LLR beats, status records and AFE codes against the model, leaving out
-    cycle 0. Its record holds the flops' random initial values, because the
-    synchronous reset takes effect only at that edge."""
-    result = tb_run.model_top().run(records.folder)
-    got = [(b.tag, b.epoch, b.track, b.pass_, b.iteration, b.step, b.first, b.abort, b.final,
-            b.last, list(b.llrs)) for b in records.llr()]
-    assert got == [tuple(beat[:10]) + (list(beat[10]),) for beat in result.llr]
-    afe = {cycle: (phase, freq) for cycle, phase, freq in records.afe()}
-    for cycle, phase, freq in result.afe:
-        if cycle > 0:
-            assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
-    assert tb_run.status_records(records) == [tuple(r) for r in result.status]
 
 
 @drain_waits_for_k
