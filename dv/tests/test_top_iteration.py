@@ -5,8 +5,8 @@ import pytest
 
 from test_top_onetrack import ERR_COUNT, compare_with_model, needs_model, needs_units, tb_run
 from test_top_twotrack import (ONE_TRACK, PASS_FIRST, PASS_ITER, RUN_TIMEOUT, TWO_TRACKS,
-                               back_to_back, beats, check_status, check_tracks, known_issue,
-                               finish, long_run, sector, setup)
+                               back_to_back, beats, check_status, check_tracks, finish,
+                               long_run, sector, setup)
 
 APR_DISCARD = ERR_COUNT[5]
 # A-priori clip per trellis, one track and two tracks
@@ -112,7 +112,6 @@ def test_top_iteration_apriori_not_waited_for():
     compare_with_model(records)
 
 
-@known_issue
 @long_run
 @needs_units
 def test_top_iteration_noiseless_signs():

@@ -16,13 +16,13 @@ ABORT_BITS = 0xF << 17
 SYNC_MISS = 0x7 << 24
 READER_FAILED = 0x7 << 28
 
-# Checks against the written bits fail for reasons outside the block: the tests'
-# two-track zones are designed with a different FIR lead for T1 than for T0, and
-# sectors still show the one-track runs' early bit errors and T1 misses the mark
-known_issue = pytest.mark.xfail(
-    reason="known issue: the tests' two-track zones equalize T1 one step early (FIR lead "
-    "differs per track), and at full size sectors still show one or two bit errors in "
-    "their first data bits and T1 misses the mark (sync_miss)", run=True, strict=False)
+# Listed in the README's known issues. Block and model agree on this run, so
+# it is a question for the specification, not an RTL bug.
+variance_issue = pytest.mark.xfail(
+    reason="known issue: after a one-track sector T1's noise variance restarts from zero, "
+    "so the two-track sector's first pass weighs T1 with a variance at sync about ten "
+    "times too low (344 against 4,015 for T0) and a noiseless sector has bit errors",
+    run=True, strict=False)
 long_run = pytest.mark.long
 # Seconds of simulation allowed a run. The full-size top runs a few hundred
 # cycles a second on a loaded machine.
@@ -115,7 +115,6 @@ def check_status(record, tag, data_len, pass_=PASS_FIRST, iteration=0, noiseless
     assert record[1] & 0xFFFF == tb_run.STEP_BIAS + data_len + 32
 
 
-@known_issue
 @long_run
 @needs_units
 def test_top_twotrack_noiseless():
@@ -141,7 +140,6 @@ def test_top_twotrack_noisy_bitexact(snr):
     compare_with_model(records)
 
 
-@known_issue
 @long_run
 @needs_units
 def test_top_twotrack_back_to_back():
@@ -163,7 +161,7 @@ def test_top_twotrack_back_to_back():
         compare_with_model(records)
 
 
-@known_issue
+@variance_issue
 @long_run
 @needs_units
 def test_top_twotrack_mode_change():
