@@ -581,15 +581,17 @@ module sbr_scheduler_decisions
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         bank_en_r[bank] <= ram_en && ram_bank == BANK_W'(bank);
-        bank_we_r[bank] <= write_valid;
+        bank_we_r[bank] <= write_valid && ram_bank == BANK_W'(bank);
       end
     end
   end
 
+  // A bank takes its address and data only when it is chosen. Copies with the
+  // same input would be merged back into one register by synthesis.
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_addr_r[bank]  <= BANK_ADDR_W'(ram_addr);
-      bank_wdata_r[bank] <= write_word.bits;
+      if (ram_en && ram_bank == BANK_W'(bank)) bank_addr_r[bank] <= BANK_ADDR_W'(ram_addr);
+      if (write_valid && ram_bank == BANK_W'(bank)) bank_wdata_r[bank] <= write_word.bits;
     end
   end
 
