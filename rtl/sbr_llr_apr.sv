@@ -276,8 +276,9 @@ module sbr_llr_apr
   logic [NUM_REQ-1:0][RING_W-1:0] request_addr;
   logic [NUM_REQ-1:0] request_pair;
 
-  // The word in the ring is tested on the requested word itself, so the grant
-  // and o_apr_rd_ready do not wait for the subtract.
+  // The requested word is compared with the ring limit of every slot at once,
+  // and the slot only selects a result. The path from the request ports to
+  // the grant and o_apr_rd_ready is the unit's longest.
   logic [NUM_SLOTS-1:0][WORD_W-1:0] word_limit;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_word_limit
@@ -287,12 +288,16 @@ module sbr_llr_apr
   for (genvar req = 0; req < NUM_REQ; req++) begin : g_eligible
     logic [SLOT_W-1:0] slot;
     logic [WORD_W-1:0] data_word;
+    logic [NUM_SLOTS-1:0] word_in;
 
-    assign slot = i_apr_rd_slot[req];
+    assign slot      = i_apr_rd_slot[req];
     assign data_word = i_apr_rd_word[req] - DATA_FIRST_WORD;
+    for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_word_in
+      assign word_in[index] = complete_r[index] || (i_apr_rd_word[req] >= DATA_FIRST_WORD
+          && i_apr_rd_word[req] < word_limit[index]);
+    end
     assign eligible[req] = i_apr_rd_valid[req] && started_r[slot] && !restart[slot]
-        && (complete_r[slot] || (i_apr_rd_word[req] >= DATA_FIRST_WORD
-            && i_apr_rd_word[req] < word_limit[slot]))
+        && word_in[slot]
         && {1'b0, resp_level[req]} + {1'b0, in_flight_r[req]} < unsigned'((RESP_LEVEL_W + 1)'(RESP_DEPTH));
     assign request_addr[req] = RING_W'(base_r[slot] + times_tracks(
         data_word, tracks[slot]
