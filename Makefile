@@ -14,7 +14,7 @@ include syn/unit.mk
 -include syn/synth.mk
 
 .PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
-        lint-slang-full lint-slang-small format-check test test-long tb-build latency accuracy \
+        lint-slang-full lint-slang-small format-check test test-long tb-build latency throughput accuracy \
         elab elab-full elab-small formal formal-prove mutants clean
 
 all: lint test elab
@@ -80,6 +80,16 @@ latency:
 	$(PYTEST) dv/tests/test_top_latency.py --runxfail -s 2>&1 | tee $$log; \
 	status=$${PIPESTATUS[0]}; \
 	echo "---"; grep -E '^latency ' $$log || echo "latency not measured"; \
+	rm -f $$log; exit $$status
+
+# Engine occupancy of 200 back-to-back 4 KB two-track sectors with one global
+# iteration each, printed as measured. About 1.9 million cycles, several hours
+# at full size.
+throughput:
+	@log=$$(mktemp); \
+	$(PYTEST) dv/tests/test_top_throughput.py -s 2>&1 | tee $$log; \
+	status=$${PIPESTATUS[0]}; \
+	echo "---"; grep -E '^throughput ' $$log || echo "throughput not measured"; \
 	rm -f $$log; exit $$status
 
 # Fixed-point against floating-point SNR at BER 1e-3 on the study's channel,

@@ -108,6 +108,19 @@ the known issues. The noisy sector at 14 dB passes with every LLR beat, AFE
 code and status word equal to the model's. Runs of many cycles carry the
 ``long`` mark and run with ``make test-long`` instead of ``make test``.
 
+Throughput
+----------
+
+The throughput target is measured with ``make throughput``
+(``test_top_throughput.py``): 200 back-to-back 4 KB two-track sectors of the
+minimum format, each with one global iteration, with the decoder stand-in at
+the decoder contract's bounds. Engine occupancy is the number of busy
+context-cycles divided by 20 contexts times the cycles from the first window
+issue to the last context done of the run. A context is busy from its
+window's issue (``issue_valid``) until its ``ctx_done`` pulse, and the
+testbench records both with ``+trace_engines``. The target is an occupancy of
+at least 85 % with no overflow, no abort and every sector's LLRs complete.
+
 Accuracy
 --------
 

@@ -57,6 +57,7 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `make test-long` | the long top-level runs and the full accuracy sweep (outside CI) |
 | `make elab` | Yosys elaboration of the full-size design unit by unit with the hierarchy kept, and of the reduced build flat, failing on latches, loops, undriven and multiply driven nets |
 | `make latency` | latency of a 4 KB one-track sector, prints the measured figure |
+| `make throughput` | engine occupancy of 200 back-to-back 4 KB two-track sectors with one global iteration, prints the measured figure (several hours at full size, outside CI) |
 | `make accuracy` | fixed-point model against floating-point Max-Log-MAP on the study's channel, every mode, prints the SNR at BER 1e-3 and the gap |
 | `make formal` | bounded SymbiYosys checks of the scheduler order and the buffer segments (outside CI) |
 | `make formal-prove` | unbounded (PDR) runs of the same properties, which do not finish in 30 minutes yet (outside CI) |
