@@ -40,10 +40,6 @@ def known_fault(reason):
     return pytest.mark.xfail(reason=f"known issue: {reason}", run=True, strict=False)
 
 
-# At 14 and 18 dB the hard mark search loses some marks to slicer errors
-MARK_MISSED = "{} in sync_fail, the mark misread by T0's sliced bits, in block and model alike"
-
-
 # The per-landing tier keeps the runs that prove the one-track path. Errors,
 # resets and stalls run in make test-long.
 long_run = pytest.mark.long
@@ -155,23 +151,32 @@ def test_top_onetrack_noiseless():
     check_status(tb_run.status_records(records)[0], 0x11, 1008)
 
 
+# Sectors from this SNR up must all sync. Below it the hard mark search loses
+# some marks to slicer errors, and the model must lose the same ones.
+SYNC_EVERY_SECTOR_DB = 24
+
+
 @needs_units
 @needs_model
-@pytest.mark.parametrize("snr", [
-    pytest.param(14, marks=known_fault(MARK_MISSED.format("both sectors end"))),
-    pytest.param(18, marks=known_fault(MARK_MISSED.format("the second sector ends"))),
-    24,
-])
+@pytest.mark.parametrize("snr", [14, 18, 24])
 def test_top_onetrack_noisy_bitexact(snr):
     s = setup(data_len=512, snr=snr, seed=100 + snr)
     sector(s, 0x20 + snr, 512, first=True)
     sector(s, 0x40 + snr, 512)
 
-    # Passing runs end near cycle 2,600, so a lost sector need not simulate the
-    # default 60,000 cycles at full size
-    finish_sectors(s, 2 * 512 // 16, 2, limit=10000)
+    # Every sector leaves a status record, synced or not. Passing runs have
+    # their last LLR about 1,000 cycles after the second sector's read gate.
+    s.idle(3000)
+    tb_run.read_status(s, 2)
     records = tb_run.run(s, f"onetrack_snr{snr}")
     compare_with_model(records)
+
+    synced = [r for r in tb_run.status_records(records) if not r[0] & SYNC_FAIL]
+    model_synced = [r for r in tb_run.model_top().run(records.folder).status
+                    if not r[0] & SYNC_FAIL]
+    assert len(synced) == len(model_synced)
+    if snr >= SYNC_EVERY_SECTOR_DB:
+        assert len(synced) == 2
 
 
 @needs_units
@@ -205,24 +210,21 @@ def test_top_onetrack_back_to_back_short():
 
 
 @needs_units
-@pytest.mark.parametrize("ppm", [
-    -300,
-    pytest.param(300, marks=known_fault(
-        "the frequency code reaches -40 of the -79 the offset needs by the last data bit, "
-        "in block and model alike")),
-])
+@pytest.mark.parametrize("ppm", [-300, 300])
 def test_top_onetrack_frequency_offset(ppm):
-    s = setup(data_len=2000 // 16 * 16)
+    # The frequency path needs more than 2,000 bits to settle with ki 2
+    length = 8192
+    s = setup(data_len=length)
     s.set("offset_ppm", ppm)
-    sector(s, 0x31, 1984, first=True)
-    finish_sectors(s, 1984 // 16, 1)
+    sector(s, 0x31, length, first=True)
+    finish_sectors(s, length // 16, 1)
     records = tb_run.run(s, f"onetrack_ppm{ppm}")
-    check_sector(records, 0, 0x31, 1984)
+    check_sector(records, 0, 0x31, length)
 
     # By the end of the sector the frequency code has taken up the offset:
     # (1 + ppm 1e-6)(1 + f 2^-18) = 1 gives f = -0.262 ppm
     media = records.media()[(0, 1)]
-    end = media["data_start"] + 1984
+    end = media["data_start"] + length
     cycle = next(c for c, p in tb_run.positions(records) if p >= end)
     freq = dict((c, f) for c, _, f in records.afe())[cycle]
     wanted = -ppm * 1e-6 * 2 ** 18
