@@ -28,16 +28,10 @@ needs_model = pytest.mark.xfail(
     run=True)
 
 
-# Listed in the README's known issues. The control tests carry the general
-# mark and the tests below name their fault. Block and model agree on each of
-# those faults, so it lies in the sample path's specification.
+# Listed in the README's known issues, for the control tests that import it
 known_issue = pytest.mark.xfail(
     reason="known issue: one-track sectors not yet shown error-free at full size with the "
     "minimum preamble", run=True, strict=False)
-
-
-def known_fault(reason):
-    return pytest.mark.xfail(reason=f"known issue: {reason}", run=True, strict=False)
 
 
 # The per-landing tier keeps the runs that prove the one-track path. Errors,
