@@ -23,8 +23,9 @@ BACKPRESSURE_FORMAT = Format(preamble_len=1024)
 
 
 drain_waits_for_k = pytest.mark.xfail(
-    reason="known issue: the soft reset never ends when it starts while K's fetch is still "
-    "returning beats and the sector's windows wait for them", run=True, strict=False)
+    reason="known issue: at full size the soft reset never ends when it starts while K's "
+    "fetch is still returning beats, because the sample buffer never reports drained",
+    run=True, strict=False)
 
 
 def tready_low_allowance(fmt):
