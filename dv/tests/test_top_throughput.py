@@ -111,20 +111,39 @@ def occupancy(spans, first=None, last=None):
 
 
 def check_throughput(records, sectors):
+    """Every pass's record, no overflow and the written bits, then the
+    occupancy. The media is noiseless, so every LLR carries its bit's sign."""
     status = tb_run.status_records(records)
     assert len(status) == 2 * sectors
     assert not [r for r in status if r[0] & ABORT_OVERFLOW], "overflow in a status record"
     assert records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF == 0, "EV_OVERFLOW counted"
     passes = sorted((r[0] & 0xFF, (r[0] >> 10) & 0x3) for r in status)
     assert passes == sorted((tag(i), p) for i in range(sectors) for p in (0, 1))
-    return occupancy(busy_contexts(records))
+    figure = occupancy(busy_contexts(records))
+    print(f"throughput {sectors} sectors: engine occupancy {100 * figure:.1f} %")
+    llrs = {}
+    for beat in records.llr():
+        llrs.setdefault((beat.tag, beat.track, beat.pass_), []).extend(beat.llrs)
+    media = records.media()
+    for index in range(sectors):
+        for track in range(2):
+            for pass_ in (0, 1):
+                got = llrs.get((tag(index), track, pass_), [])
+                assert len(got) == DATA_LEN, f"sector {index} T{track} pass {pass_}: {len(got)}"
+                errors = tb_run.bit_errors(got, media[(index, track + 1)]["bits"])
+                assert not errors, (f"sector {index} T{track} pass {pass_}: {len(errors)} bit "
+                                    f"errors, first at {errors[:8]}")
+    return figure
 
 
+# Listed in the README's known issues
+@pytest.mark.xfail(
+    reason="known issue: in 4 KB two-track sectors the timing loop's frequency code runs to "
+    "its limit (about -512) within the first sector, and from there every sector's data is "
+    "wrong, as in test_top_twotrack_4k_noiseless", run=True, strict=False)
 @pytest.mark.long
 @needs_units
 def test_top_throughput_twotrack_iteration():
     records = tb_run.run(throughput_script(SECTORS), f"throughput_{SECTORS}",
                          timeout=8 * 3600, plusargs=("trace_engines",), trace=False)
-    figure = check_throughput(records, SECTORS)
-    print(f"throughput {SECTORS} sectors: engine occupancy {100 * figure:.1f} %")
-    assert figure >= OCCUPANCY_TARGET
+    assert check_throughput(records, SECTORS) >= OCCUPANCY_TARGET

@@ -126,6 +126,25 @@ def test_top_twotrack_noiseless():
     check_status(tb_run.status_records(records)[0], 0x12, 1008, noiseless=True)
 
 
+@pytest.mark.xfail(
+    reason="known issue: the timing loop's frequency code drifts from 0 to its limit (about "
+    "-512) from about cycle 2,500 on, and the data after bit 2,967 is about half wrong",
+    run=True, strict=False)
+@long_run
+@needs_units
+def test_top_twotrack_4k_noiseless():
+    # A whole 4 KB sector, long enough for the timing loop's frequency code to
+    # settle or drift
+    s = setup(data_len=36864)
+    sector(s, 0x13, 36864, first=True)
+    finish(s, beats(36864), 1)
+    records = tb_run.run(s, "twotrack_4k_noiseless", timeout=RUN_TIMEOUT)
+    check_tracks(records, 0, 0x13, 36864)
+    check_status(tb_run.status_records(records)[0], 0x13, 36864, noiseless=True)
+    if tb_run.model_top() is not None:
+        compare_with_model(records)
+
+
 @needs_units
 @needs_model
 @pytest.mark.parametrize("snr", [18, pytest.param(24, marks=long_run)])
