@@ -34,6 +34,7 @@ synth_flow = $(MAKE) -C $(FLOW_HOME) \
   SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
   $(if $(SYNTH_MIN_KEEP_$(1)),SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_MIN_KEEP_$(1))) \
   SYNTH_MODELS=$(SYNTH_MODELS) \
+  SYNTH_TOP=sbr_top \
   NUM_CORES=$(SYNTH_CORES) \
   TMPDIR=/tmp
 

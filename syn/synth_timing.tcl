@@ -25,7 +25,32 @@ foreach corner $corners {
   }
 }
 
-read_verilog [file join $::env(RESULTS_DIR) 1_2_yosys.v]
+# The netlist gives every box instance the box's local parameters, which the
+# OpenSTA reader rejects. The RTL overrides no parameter of a box (each box is
+# synthesized once, with its defaults), so they are dropped from a copy.
+set netlist [file join $::env(RESULTS_DIR) 1_2_yosys.v]
+if {[llength $boxes] > 0} {
+  set source [open $netlist]
+  set netlist [file join $::env(RESULTS_DIR) 1_2_yosys_timing.v]
+  set copy [open $netlist w]
+  set cell ""
+  while {[gets $source line] >= 0} {
+    if {$cell ne ""} {
+      if {[regexp {^\s*\) (.+) \($} $line -> instance]} {
+        puts $copy "  $cell $instance ("
+        set cell ""
+      }
+    } elseif {[regexp {^\s*(\S+) #\($} $line -> name] && [lsearch -exact $boxes $name] >= 0} {
+      set cell $name
+    } else {
+      puts $copy $line
+    }
+  }
+  close $source
+  close $copy
+}
+
+read_verilog $netlist
 link_design $design
 read_sdc $::env(SDC_FILE)
 
@@ -109,8 +134,8 @@ report_checks -path_delay max -scenes $slow -group_path_count 5 -endpoint_path_c
   -fields {fanout} -digits 1
 report_checks -path_delay min -scenes [lindex $corners end] -group_path_count 1 -digits 1
 
-# Timing models for the next level up
-foreach corner $corners {
+# Timing models for the next level up, which the top does not have
+foreach corner [expr {$design eq $::env(SYNTH_TOP) ? {} : $corners}] {
   write_timing_model -scene $corner -library_name ${design}_${corner} -cell_name $design \
     [file join $models ${design}_${corner}.lib]
 }
