@@ -105,12 +105,13 @@ against the two budgets.
 Results
 -------
 
-The figures below were measured with ``make synth`` (one ``make
-synth-<module>`` run per unit, full size). Cells are standard cells and
-exclude the RAM macros, which are counted apart. Setup slack is the worst at
-the slow corner and hold slack the worst at the fast corner, both before
-placement. The run time is synthesis and timing of the unit on the shared
-machine, which was heavily loaded, so it is an upper figure.
+The figures below were measured with ``make synth`` on the full-size design,
+one ``make synth-<module>`` run per unit. Cells are standard cells and exclude
+the RAM macros, which are counted apart. Setup slack is the worst at the slow
+corner and hold slack the worst at the fast corner, both before placement.
+The run time is synthesis and timing of the unit on the shared machine. Every
+unit in this table was run on the RTL of the current design, except the
+engine (see below).
 
 .. list-table::
    :header-rows: 1
@@ -126,28 +127,20 @@ machine, which was heavily loaded, so it is an upper figure.
      - Run time (s)
    * - ``sbr_regs``
      - 1
-     - 24,985
+     - 26,621
      - 8
-     - +861.8
-     - -18.7
+     - +698.3
+     - -8.0
      - 0
-     - 157
+     - 127
    * - ``sbr_axi``
      - 1
-     - 30,775
-     - 36
-     - -499.8
-     - -7.9
+     - 36,796
      - 40
-     - 779
-   * - ``sbr_frontend``
-     - 1
-     - 66,771
+     - +550.8
+     - -7.9
      - 0
-     - +238.6
-     - +1.1
-     - 0
-     - 706
+     - 187
    * - ``sbr_timing``
      - 1
      - 17,628
@@ -155,23 +148,23 @@ machine, which was heavily loaded, so it is an upper figure.
      - +558.2
      - +1.1
      - 0
-     - 243
+     - 136
    * - ``sbr_sync``
      - 1
-     - 55,483
+     - 55,196
      - 0
-     - +809.5
+     - +835.1
      - +1.1
      - 0
-     - 323
-   * - ``sbr_equalizer``
+     - 217
+   * - ``sbr_defect``
      - 1
-     - 364,619
+     - 14,502
      - 0
-     - +165.3
+     - +518.0
      - +1.1
      - 0
-     - 4,812
+     - 127
    * - ``sbr_sample_buffer``
      - 1
      - 194,641
@@ -179,70 +172,171 @@ machine, which was heavily loaded, so it is an upper figure.
      - +734.5
      - +6.1
      - 0
-     - 886
-   * - ``sbr_scheduler``
+     - 641
+   * - ``sbr_bmu_lane``
+     - 10
+     - 44,166
+     - 0
+     - +558.6
+     - +4.7
+     - 0
+     - 353
+   * - ``sbr_bmu``
      - 1
+     - 0
+     - 0
+     - +558.6
+     - +4.7
+     - 0
+     - see below
+   * - ``sbr_sova_engine``
+     - 10
+     - 346,758
+     - 8
+     - -213.6
+     - +15.6
+     - 16
+     - imported
+
+``sbr_bmu`` has no cells of its own once its ten lanes are boxes, because it
+only wires the lanes to its ports. Its worst path is the lane's own input to
+output path (``i_sector_cfg`` to ``o_buf_rd_valid``), seen through the lane
+model. Its synthesis takes seconds, but timing it and writing its models took
+16 minutes, because every lane model is large.
+
+The engine row is not a ``make synth`` run. It is the netlist of the engine
+designer's ``make synth-unit`` run, brought in with ``make
+synth-import-sbr_sova_engine`` and timed here. That netlist is of the engine
+RTL just before the frozen-column RAM addresses were registered, and all 16
+failing endpoints are that RAM's read address (from ``u_acs.o_ctx`` through
+26 cells). The registered addresses remove this path in the current RTL, which
+has not been synthesized.
+
+Block total
+-----------
+
+The units measured above add up to 4,254,624 standard cells and 408 macros
+(cells times instances, the engine from the imported netlist). The ten
+engines are 3,467,580 of those cells and the ten BMU lanes 441,660. Four
+units are missing from the total, so it is a lower figure. With their figures
+from the earlier runs below (772,805 cells) it comes to about 5.0 million
+cells. The run time of the units run here is 1,788 s (30 minutes).
+
+The top has no cells of its own either. It was timed through the models of
+eight of its units (``sbr_regs``, ``sbr_axi``, ``sbr_timing``, ``sbr_sync``,
+``sbr_defect``, ``sbr_sample_buffer``, ``sbr_bmu`` and the ten engines) with
+``make synth-timing-sbr_top``. Every path between those units meets setup, the
+worst at +647.2 ps from ``u_axi`` (``o_nbr_written``) into the BMU lanes
+(``i_nbr_written``). The front end, the equalizer, the scheduler and the LLR
+unit have no models yet, so they are black boxes there and the paths into and
+out of them are not timed. The report fails for that reason.
+
+Worst paths
+-----------
+
+The worst setup path of each unit at the slow corner, with its depth in
+cells. Only the engine fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 8 60
+
+   * - Unit
+     - Slack (ps)
+     - Depth
+     - Path
+   * - ``sbr_sova_engine``
+     - -213.6
+     - 26
+     - ``u_acs.o_ctx`` to the frozen-column RAM ``raddr_in[3]``
+   * - ``sbr_defect``
+     - +518.0
+     - 30
+     - ``pre_margin_r[2]`` to ``u_erase_span/remaining_r[0]``
+   * - ``sbr_axi``
+     - +550.8
+     - 23
+     - ``i_stream_start`` to ``u_buffer/read_b_r[17]``
+   * - ``sbr_timing``
+     - +558.2
+     - 20
+     - ``i_zone[3098]`` to ``ideal_table_r[6][9]``
+   * - ``sbr_bmu_lane``
+     - +558.6
+     - 13
+     - ``i_sector_cfg[652]`` to ``o_buf_rd_valid[0]``
+   * - ``sbr_regs``
+     - +698.3
+     - 9
+     - ``i_paddr[14]`` to the zone RAM ``addr_in[0]``
+   * - ``sbr_sample_buffer``
+     - +734.5
+     - 16
+     - ``u_write/o_word_slot[0]`` to ``o_overflow``
+   * - ``sbr_sync``
+     - +835.1
+     - 7
+     - ``i_ctrl[73]`` to ``o_cmd_pop``
+
+The negative hold slacks are input ports that reach a flip-flop directly or
+through a single cell, with a minimum input delay of zero.
+
+Earlier runs
+------------
+
+These units were not run again on the current RTL. Their figures are from
+``make synth`` on older RTL. The front end (AGC preamble target), the
+scheduler (banked decision store) and the LLR unit (a-priori ring release)
+have changed since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 10 16 16 20
+
+   * - Unit
+     - Cells
+     - Macros
+     - Setup WNS (ps)
+     - Hold WNS (ps)
+     - Failing endpoints
+   * - ``sbr_frontend``
+     - 66,771
+     - 0
+     - +238.6
+     - +1.1
+     - 0
+   * - ``sbr_equalizer``
+     - 364,619
+     - 0
+     - +165.3
+     - +1.1
+     - 0
+   * - ``sbr_scheduler``
      - 68,078
      - 145
      - -5,758.5
      - +3.0
      - 3,488
-     - 446
    * - ``sbr_llr``
-     - 1
      - 273,337
      - 44
      - -256.5
      - -7.9
      - 29
-     - 1,768
 
-The units above add up to 1,096,317 standard cells and 513 macros, in
-2 hours 49 minutes of run time.
-
-Three units fail setup, and all are reported to their owners as RTL fixes
-(pipelining), with the clock left at 533 MHz.
-
-* ``sbr_axi``: from the burst queue read side through the slot selects of
-  ``beats_r`` and ``len_r``, the subtract of ``beat_data_left`` and the
-  compare into ``error_count_r`` (19 cells, one of them an AOI21x1 driving 41
-  loads). This run is of the RTL before the fix to the burst head, which has
-  since been made in ``sbr_axi`` and has not been rerun here.
-* ``sbr_llr``: from the a-priori read request ``i_apr_rd_word`` through the
-  request compare and grant of ``u_apr`` into ``grant_addr_r`` (36 cells,
-  1,738 ps of logic after the 375 ps input budget).
-
-* ``sbr_scheduler``: from the lane arbiter of ``u_decisions`` into the
-  decision store. The logic is short (460 ps), but one INVx1 drives the
-  enable of all 145 macros of the store (148 loads, 4,652 ps), because the
-  RAM wrapper is kept as its own module and ABC never buffers its port. Layout
-  would buffer this net, yet a path that fans out to 145 macros in one cycle
-  needs a register near the macros, so it is counted as a failure.
-
-The worst paths of the other units have at least 165 ps to spare. The worst
-of them is in the equalizer, from the zone coefficients ``i_zone`` into the
-noise variance accumulator of track 0 (28 cells). The negative hold slacks
-are input ports that reach a flip-flop directly or through a single cell, with
-a minimum input delay of zero.
+The scheduler and LLR failures were reported to their designer, and both
+units have been reworked for them. Their reruns are not in this table.
 
 Not run
 -------
 
-These parts of ``make synth`` have not run on the current RTL, because the
-run was stopped for time and for the memory of the shared machine:
-
-* ``sbr_defect``, ``sbr_bmu_lane`` and ``sbr_bmu``.
-* ``sbr_sova_engine``. Its full-size figure comes from the engine's own
-  ``make synth-unit`` run and is not repeated here.
-* ``sbr_top``, so the paths between units have not been timed through the
-  models, and no block total (cells times instances) has been measured. The
-  steps that read the models (``sbr_bmu`` and ``sbr_top``) have not been
-  exercised at all yet. The
-  engine and BMU lane, ten instances each, are most of the block.
-* ``sbr_regs`` and ``sbr_axi`` were run on older RTL, before the capture
-  changes and the ``sbr_axi`` fix, and with the unit flattened whole.
-* ``sbr_llr`` was run before the a-priori grant was changed to select an
-  address formed ahead of the grant, the fix for its failing path.
+* ``sbr_frontend``, ``sbr_equalizer``, ``sbr_scheduler`` and ``sbr_llr`` on
+  the current RTL. The synthesis lock of the shared machine was taken by
+  other runs for most of the time available, and the equalizer alone takes
+  about 80 minutes.
+* ``sbr_sova_engine`` on the current RTL, in ``make synth`` or otherwise.
+* The paths from and into the four units above are not timed at the top,
+  because they have no models.
 
 No layout has been run on the full-size design. Wires, the clock tree and
 the reset tree are therefore not in these figures.
