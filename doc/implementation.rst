@@ -2,9 +2,9 @@ Implementation
 ==============
 
 The full-size design is synthesized on ASAP7 and timed at 533 MHz (a period
-of 1,876 ps) with ``make synth``. The block is expected to be about two
-million cells, far more than one Yosys run or one timing run fits on the
-shared machines, so the flow works unit by unit. Every distinct unit is synthesized once with the
+of 1,876 ps) with ``make synth``. The block is several million cells, far
+more than one Yosys run or one timing run fits on the shared machines, so
+the flow works unit by unit. Every distinct unit is synthesized once with the
 stock OpenROAD flow, timed alone against port budgets and turned into a
 timing model. The top level is then synthesized with its units as boxes and
 timed through those models, which checks the paths that cross from one unit
@@ -60,6 +60,12 @@ that reason.
   only the glue between units. Its ten ``sbr_sova_engine`` instances share
   one engine run.
 
+These two are flattened, because they are only glue and the keep pass of the
+flow needs a size for every box. Their netlists give each box instance the
+box's local parameters, which OpenSTA cannot read, so the timing script
+drops them from a copy. The RTL overrides no parameter of a box, and it must
+not, because a box is synthesized once with its defaults.
+
 Inside a unit, the flow keeps the hierarchy of every submodule above 1,000
 NAND2 equivalents (the platform default), so ABC maps one submodule at a time
 and the memory of a run stays small. The engine uses a threshold of 200, so
@@ -111,7 +117,7 @@ the RAM macros, which are counted apart. Setup slack is the worst at the slow
 corner and hold slack the worst at the fast corner, both before placement.
 The run time is synthesis and timing of the unit on the shared machine. Every
 unit in this table was run on the RTL of the current design, except the
-engine (see below).
+engine and the defect monitor (see below).
 
 .. list-table::
    :header-rows: 1
@@ -197,6 +203,11 @@ engine (see below).
      - +15.6
      - 16
      - imported
+
+``sbr_defect`` was run just before the zone field ``agc_pre_target`` was
+added to the package. Its logic is the same, but its ``i_zone`` port is
+narrower than in the current RTL and the later zone fields sit at other bit
+positions, so top-level paths into that port are not exact.
 
 ``sbr_bmu`` has no cells of its own once its ten lanes are boxes, because it
 only wires the lanes to its ports. Its worst path is the lane's own input to
