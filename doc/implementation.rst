@@ -203,6 +203,14 @@ engine and the defect monitor (see below).
      - +15.6
      - 16
      - imported
+   * - ``sbr_frontend``
+     - 1
+     - 68,263
+     - 0
+     - +34.2
+     - -1.9
+     - 0
+     - imported
 
 ``sbr_defect`` was run just before the zone field ``agc_pre_target`` was
 added to the package. Its logic is the same, but its ``i_zone`` port is
@@ -226,21 +234,46 @@ has not been synthesized.
 Block total
 -----------
 
-The units measured above add up to 4,254,624 standard cells and 408 macros
-(cells times instances, the engine from the imported netlist). The ten
-engines are 3,467,580 of those cells and the ten BMU lanes 441,660. Four
-units are missing from the total, so it is a lower figure. With their figures
-from the earlier runs below (772,805 cells) it comes to about 5.0 million
-cells. The run time of the units run here is 1,788 s (30 minutes).
+The units measured above add up to 4,322,887 standard cells and 408 macros
+(cells times instances, the engine and the front end from imported
+netlists). The ten engines are 3,467,580 of those cells and the ten BMU lanes
+441,660. Three units are missing from the total, so it is a lower figure.
+With their figures from the earlier runs below (706,034 cells) it comes to
+about 5.0 million cells. The run time of the units run here is 1,788 s (30 minutes).
 
-The top has no cells of its own either. It was timed through the models of
-eight of its units (``sbr_regs``, ``sbr_axi``, ``sbr_timing``, ``sbr_sync``,
-``sbr_defect``, ``sbr_sample_buffer``, ``sbr_bmu`` and the ten engines) with
-``make synth-timing-sbr_top``. Every path between those units meets setup, the
-worst at +647.2 ps from ``u_axi`` (``o_nbr_written``) into the BMU lanes
-(``i_nbr_written``). The front end, the equalizer, the scheduler and the LLR
-unit have no models yet, so they are black boxes there and the paths into and
-out of them are not timed. The report fails for that reason.
+The top has no cells of its own either. It was timed with ``make
+synth-timing-sbr_top`` through the models of nine of its units: ``sbr_regs``,
+``sbr_axi``, ``sbr_timing``, ``sbr_sync``, ``sbr_defect``,
+``sbr_sample_buffer``, ``sbr_bmu``, the ten engines and the front end. The
+front end model is from its designer's ``make synth-unit`` netlist of the
+current RTL (68,263 cells, +34.2 ps), brought in with ``make
+synth-import-sbr_frontend``. One path between units fails setup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 14 26
+
+   * - Startpoint
+     - Endpoint
+     - Slack (ps)
+     - Split
+   * - ``u_sync/o_seq[21]``
+     - ``u_frontend/i_seq[21]``
+     - -122.1
+     - 553.5 ps in the sync unit, 1,444.6 ps in the front end
+   * - ``u_sync/o_zone[3312]``
+     - ``u_frontend/i_zone[3312]``
+     - +319.5
+     -
+   * - ``u_axi/o_nbr_written[55]``
+     - ``u_bmu/i_nbr_written[55]``
+     - +647.2
+     -
+
+Each of the two units meets its own 375 ps port budget, but together they
+need 1,998 ps, which is what this check is for. The equalizer, the scheduler
+and the LLR unit have no models yet, so they are black boxes at the top and
+the paths into and out of them are not timed.
 
 Worst paths
 -----------
@@ -296,9 +329,8 @@ Earlier runs
 ------------
 
 These units were not run again on the current RTL. Their figures are from
-``make synth`` on older RTL. The front end (AGC preamble target), the
-scheduler (banked decision store) and the LLR unit (a-priori ring release)
-have changed since.
+``make synth`` on older RTL. The scheduler (banked decision store) and the
+LLR unit (a-priori ring release) have changed since.
 
 .. list-table::
    :header-rows: 1
@@ -310,12 +342,6 @@ have changed since.
      - Setup WNS (ps)
      - Hold WNS (ps)
      - Failing endpoints
-   * - ``sbr_frontend``
-     - 66,771
-     - 0
-     - +238.6
-     - +1.1
-     - 0
    * - ``sbr_equalizer``
      - 364,619
      - 0
@@ -341,13 +367,14 @@ units have been reworked for them. Their reruns are not in this table.
 Not run
 -------
 
-* ``sbr_frontend``, ``sbr_equalizer``, ``sbr_scheduler`` and ``sbr_llr`` on
-  the current RTL. The synthesis lock of the shared machine was taken by
+* ``sbr_frontend`` in ``make synth`` (its model comes from an imported
+  netlist), and ``sbr_equalizer``, ``sbr_scheduler`` and ``sbr_llr`` on the
+  current RTL. The synthesis lock of the shared machine was taken by
   other runs for most of the time available, and the equalizer alone takes
   about 80 minutes.
 * ``sbr_sova_engine`` on the current RTL, in ``make synth`` or otherwise.
-* The paths from and into the four units above are not timed at the top,
-  because they have no models.
+* The paths from and into the equalizer, the scheduler and the LLR unit are
+  not timed at the top, because they have no models.
 
 No layout has been run on the full-size design. Wires, the clock tree and
 the reset tree are therefore not in these figures.
