@@ -33,13 +33,16 @@ def iteration_llrs(records, tag, iteration):
 
 @needs_units
 @needs_model
-@pytest.mark.parametrize("mode, values, magnitude", [
-    pytest.param(ONE_TRACK, APR_WRITTEN, 20, marks=long_run, id="onetrack"),
-    pytest.param(TWO_TRACKS, APR_RANDOM, 60, id="twotrack"),
+# The one-track sector runs at 22 dB, because at 18 dB T0's sliced bits can
+# lose a first sector's mark (a known issue of the mark search), and this test
+# needs the sector detected to have an iteration at all
+@pytest.mark.parametrize("mode, values, magnitude, snr", [
+    pytest.param(ONE_TRACK, APR_WRITTEN, 20, 22, marks=long_run, id="onetrack"),
+    pytest.param(TWO_TRACKS, APR_RANDOM, 60, 18, id="twotrack"),
 ])
-def test_top_iteration_bitexact(mode, values, magnitude):
+def test_top_iteration_bitexact(mode, values, magnitude, snr):
     data_len, tag = 512, 0x60 + mode
-    s = setup(data_len=data_len, snr=18, seed=300 + mode, modes=(mode,))
+    s = setup(data_len=data_len, snr=snr, seed=300 + mode, modes=(mode,))
     sector(s, tag, data_len, mode=mode, iterations=1, first=True)
     s.add("wait_llr", beats(data_len, mode), 30000)
     answer(s, 0, tag, mode, values, magnitude)
