@@ -190,12 +190,15 @@ text (white space folded) is mutated instead. The rows were drawn once from a
 fixed seed and are never redrawn, and later draws only add rows. A row is
 removed only when its line no longer builds or is gone from the RTL.
 
-Every row below was run on committed RTL after the last change to its unit,
-one mutant at a time, with the small configuration where the test has one.
-Each named test was first run on the unmodified RTL and passed there. All 30
-rows are killed or shown equivalent. The sync, timing, equalizer and defect
-rows ran on RTL from before the latest sample-path changes (preamble detector,
-zero-phase start, preamble substitution), so they must be run again.
+Every row below was run with ``make mutants`` on the committed RTL of the
+design after the front-end AGC change, the banked decision store and the
+a-priori ring change, one mutant at a time, with the small configuration
+where the test has one. Each named test was first run on the unmodified RTL
+and passed there. All 30 rows are killed or shown equivalent. Every row's
+text still matches exactly one line of its file, so no row was redrawn, and
+ten rows have moved and are applied at their new line. The engine's clock
+gates and register-file delay line and the scheduler's drain rule came
+later, and the rows in those files have not been run on them.
 
 .. list-table::
    :header-rows: 1

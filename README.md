@@ -78,7 +78,8 @@ These are built and pass their own tests:
 * Register block: APB4 with PSTRB and PSLVERR, zone table in a RAM, sector
   command queue with command preparation and neighbor prefetch, status queue,
   error counters, interrupts, datapath soft reset with drain.
-* Reader front end: DC and baseline correction, AGC, clip flags, 4-tap
+* Reader front end: DC and baseline correction, AGC that acquires on the
+  preamble against its own target and tracks on data, clip flags, 4-tap
   fractional-delay interpolator with integer delay.
 * Timing loop: Mueller-Muller phase detector on target values, second-order
   loop, zero-phase start measured on the detected preamble run, hold,
@@ -100,8 +101,8 @@ These are built and pass their own tests:
 * SOVA engine: two contexts through a two-stage ACS, 11-bit modulo metrics,
   4-ary reliability update over 16 steps with three stored reliabilities an
   entry, 32-deep path memory (register exchange for the updated entries, a
-  column delay line with ancestor pointers for the frozen ones), best-state
-  output.
+  column delay line in a register file with ancestor pointers for the frozen
+  ones), clock gates on the per-context arrays, best-state output.
 * LLR unit: bit LLRs from symbol reliabilities, tie rule, extrinsic, scaling
   and saturation, retirement slots, LLR stream, a-priori ring with discard of
   stale beats.
@@ -111,10 +112,15 @@ These are built and pass their own tests:
   4 KB, with overrun, error and soft-reset handling.
 
 The reference model covers every mode, first passes, global iterations fed
-from the recorded a-priori stream, and retry passes. At the top level,
-one-track sectors run through the whole block at full size, and the noisy
-sectors at 14 and 24 dB match the model bit for bit. See Known issues for the
-one-track cases that do not yet pass.
+from the recorded a-priori stream, and retry passes. At the top level and at
+full size, one-track sectors come through the whole block error-free when
+noiseless and at 24 dB, and match the model bit for bit on every LLR beat,
+AFE code and status word at 14, 18 and 24 dB, back to back, at a frequency
+offset of ±300 ppm, under LLR backpressure, with early and late neighbor
+data, and across both resets in mid-traffic. Two-track sectors and global
+iterations of one- and two-track sectors match the model bit for bit too.
+Three-track mode, retry and defects are tested by unit only. See Known issues
+for what does not pass yet.
 
 ## Measured results
 
