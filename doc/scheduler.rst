@@ -387,6 +387,16 @@ state in one cycle. While ``i_rst_n`` is low, and in the first cycle after it
 rises, ``o_slot_free_valid``, ``o_retry_ready``, ``o_dec_rd_ready`` and every
 valid output are low.
 
+Synthesis
+---------
+
+``make synth-sbr_scheduler`` (full size, ASAP7 slow corner, before placement)
+gives 71,400 cells and 144 macros with a worst setup slack of +37.2 ps and
+no failing endpoint. The worst path runs from a window generator through the
+issue choice back to its own count. Before the store was banked the worst
+slack was -5,758.5 ps, almost all of it in the one enable net into every
+macro.
+
 Verification
 ------------
 
