@@ -37,6 +37,8 @@ module sbr_sova_engine
   logic acs_valid;
   logic acs_ctx;
   logic acs_pair;
+  logic acs_next_ctx;
+  logic acs_next_pair;
   logic [NUM_STATES-1:0][SYM_W-1:0] survivor;
   rel_vec_t [NUM_STATES-1:0] delta;
   metric_t [NUM_STATES-1:0] metric;
@@ -46,7 +48,7 @@ module sbr_sova_engine
   logic column_pair;
   column_t column;
   state_t [NUM_STATES-1:0] ancestor;
-  state_t best;
+  state_t best_state;
   entry_t best_entry;
   rel_vec_t best_relative;
 
@@ -87,42 +89,46 @@ module sbr_sova_engine
   end
 
   sbr_sova_acs u_acs (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (i_clear),
-      .i_valid   (step_valid_r),
-      .i_ctx     (step_ctx_r),
-      .i_pair    (step_pair_r),
-      .i_start   (step_start_r),
-      .i_bm      (step_bm_r),
-      .o_valid   (acs_valid),
-      .o_ctx     (acs_ctx),
-      .o_pair    (acs_pair),
-      .o_survivor(survivor),
-      .o_delta   (delta),
-      .o_metric  (metric)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_valid    (step_valid_r),
+      .i_ctx      (step_ctx_r),
+      .i_pair     (step_pair_r),
+      .i_start    (step_start_r),
+      .i_bm       (step_bm_r),
+      .o_valid    (acs_valid),
+      .o_ctx      (acs_ctx),
+      .o_pair     (acs_pair),
+      .o_next_ctx (acs_next_ctx),
+      .o_next_pair(acs_next_pair),
+      .o_survivor (survivor),
+      .o_delta    (delta),
+      .o_metric   (metric)
   );
 
   sbr_sova_path u_path (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (i_clear),
-      .i_valid   (acs_valid),
-      .i_ctx     (acs_ctx),
-      .i_pair    (acs_pair),
-      .i_survivor(survivor),
-      .i_delta   (delta),
-      .o_valid   (column_valid),
-      .o_ctx     (column_ctx),
-      .o_pair    (column_pair),
-      .o_column  (column),
-      .o_ancestor(ancestor)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_valid    (acs_valid),
+      .i_ctx      (acs_ctx),
+      .i_pair     (acs_pair),
+      .i_next_ctx (acs_next_ctx),
+      .i_next_pair(acs_next_pair),
+      .i_survivor (survivor),
+      .i_delta    (delta),
+      .o_valid    (column_valid),
+      .o_ctx      (column_ctx),
+      .o_pair     (column_pair),
+      .o_column   (column),
+      .o_ancestor (ancestor)
   );
 
   sbr_sova_best u_best (
       .i_clk   (i_clk),
       .i_metric(metric),
-      .o_best  (best)
+      .o_best  (best_state)
   );
 
   // Emit flags alongside the ACS, path and best-state stages
@@ -132,7 +138,7 @@ module sbr_sova_engine
   end
 
   // Output
-  assign best_entry    = column[ancestor[best]];
+  assign best_entry    = column[ancestor[best_state]];
   assign best_relative = {best_entry.rel, rel_t'(0)};
 
   always_ff @(posedge i_clk) begin
