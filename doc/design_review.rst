@@ -26,7 +26,7 @@ README.
      - K is used in the sample path only when the whole fetch was in before
        sync. The flag is latched at sync, reported in the status record and
        derived by the model from the recorded response cycles.
-     - ``test_equalizer.py::test_one_track_with_neighbor``. The top-level case ``test_top_onetrack.py::test_top_onetrack_neighbor_timing`` (early and late K, flag in status) exists and is a known failure
+     - ``test_equalizer.py::test_one_track_with_neighbor``, ``test_top_onetrack_control.py::test_top_onetrack_neighbor_timing`` (early and late K, flag in status, bit-exact with the model)
    * - R2
      - serious
      - Upper windows offset by 32 need the last core steps of lower window
@@ -54,7 +54,7 @@ README.
      - A soft reset with every port busy leaves late read data, short write
        bursts, a dropped TVALID or a packet without TLAST.
      - Drain before clearing, as described in :doc:`interface`.
-     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_top_regs.py::test_top_regs_soft_reset``. The top-level case with every port busy (``test_top_onetrack_soft_reset_mid_traffic``) is a known failure
+     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_scheduler.py`` (drain with windows waiting), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack_control.py::test_top_onetrack_soft_reset_mid_traffic``. The soft reset with a neighbor fetch outstanding (``test_top_onetrack_soft_reset_fetch_outstanding``) passes in the reduced build and is a known failure at full size
    * - R6
      - serious
      - A saturated wrong-sign a-priori added before one clip makes both
@@ -62,7 +62,7 @@ README.
      - The channel term is clipped to C_MAX and each bit's a-priori cost to
        A_MAX, so the sum never clips. The LLR lane subtracts the clipped
        a-priori actually applied.
-     - ``test_llr_lane.py::test_study_example_ties_and_saturated_apriori``, ``test_bmu.py`` (a-priori clipping), ``test_model_sector.py`` (iteration with saturated wrong-sign a-priori in the model)
+     - ``test_llr_lane.py::test_study_example_ties_and_saturated_apriori``, ``test_bmu.py`` (a-priori clipping), ``test_model_sector.py`` (iteration with saturated wrong-sign a-priori in the model), ``test_top_iteration.py::test_top_iteration_wrong_apriori_clipped``
    * - R7
      - serious
      - A dead reader keeps the drop-out span open, so every later LLR is zero
@@ -75,7 +75,7 @@ README.
      - A slow decoder makes the buffer overflow or the backlog grow.
      - The decoder contract in :doc:`interface`, and an a-priori ring of ten
        window ranges.
-     - not yet covered (throughput test not written)
+     - ``test_top_throughput.py`` (``make throughput``) is written and has not been run, because 4 KB two-track sectors do not yet decode (README, Known issues). ``test_top_onetrack_control.py::test_top_onetrack_llr_backpressure`` holds TREADY low for the contract's whole allowance
    * - R9
      - serious
      - The 200-sector throughput proof alone fills the CI budget.
@@ -116,9 +116,9 @@ README.
      - A reduced layout of fewer engines can't get under 40,000 cells.
      - The layout reduces path and reliability depth, lane count and FIR taps
        and keeps the real critical paths.
-     - ``make synth-unit``: full-size BMU lane 43,934 cells, full-size engine
-       425,316 cells (over the review's figure, listed in the README). No
-       layout run yet
+     - ``make synth``: full-size BMU lane 44,166 cells; ``make synth-unit``:
+       full-size engine 346,766 cells (over the review's figure, listed in the
+       README). No layout run yet
    * - S1
      - serious
      - After a soft reset the decoder still sends a-priori data for a sector
@@ -126,7 +126,7 @@ README.
        reused tag picks up old LLRs.
      - A-priori beats for a sector and pass not awaiting them are accepted and
        discarded. An epoch field on both streams changes with each soft reset.
-     - ``test_llr_unit.py::test_apriori_ring`` (discards)
+     - ``test_llr_unit.py::test_apriori_ring`` (discards), ``test_top_iteration.py::test_top_iteration_apriori_not_waited_for`` (beats of another sector and of an old epoch)
    * - S2
      - serious
      - A neighbor fetch started at read gate can never finish before sync (288

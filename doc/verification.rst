@@ -96,17 +96,35 @@ watch every port. A cycle watchdog fails a run that hangs.
      - The head, media and AFE models against the interface contract.
    * - ``test_top_onetrack.py``
      - One-track sectors end to end: noiseless, noisy and bit-exact, back to
-       back, frequency offset, backpressure, early and late neighbor data,
-       sync failure, empty queue, both resets in mid-traffic, random initial
+       back, frequency offset.
+   * - ``test_top_onetrack_control.py``
+     - One-track sectors under flow control, errors and resets: TREADY held
+       low for the decoder contract's whole allowance, early and late
+       neighbor data, a neighbor error response, sync failure, an empty
+       command queue, both resets in mid-traffic with an access in the first
+       cycle after, a soft reset with a fetch outstanding, random initial
        state.
+   * - ``test_top_twotrack.py``
+     - Two-track sectors: noiseless (512 bits and 4 KB), noisy and bit-exact,
+       back to back, a one-, two-, one-track mode change.
+   * - ``test_top_iteration.py``
+     - One global iteration of one- and two-track sectors, bit-exact, a-priori
+       saturated with the wrong sign, a-priori beats no pass waits for, signs
+       of a noiseless iteration.
    * - ``test_top_latency.py``
-     - The latency target on a 4 KB sector.
+     - The latency target on a 4 KB sector, and the sector against the model.
+   * - ``test_top_throughput.py``
+     - The throughput target (``make throughput``).
 
-Most one-track tests and the latency test do not pass yet at full size. They
-stay in the suite, marked expected-to-fail, and the README lists them among
-the known issues. The noisy sector at 14 dB passes with every LLR beat, AFE
-code and status word equal to the model's. Runs of many cycles carry the
-``long`` mark and run with ``make test-long`` instead of ``make test``.
+The noisy tests are judged on bit-exactness with the model on every sector
+(LLR beats, AFE codes, status words), because at 14 and 18 dB a sector can
+lose its mark in block and model alike. Error-free detection is checked on the
+noiseless sectors and at 24 dB. Runs of many cycles carry the ``long`` mark
+and run with ``make test-long`` instead of ``make test``. The per-landing tier
+keeps the one-track tests of ``test_top_onetrack.py``, the media, register,
+one two-track and one iteration test. Tests that do not pass yet stay in the
+suite, marked expected-to-fail with their reason, and the README lists them
+among the known issues.
 
 Throughput
 ----------

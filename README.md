@@ -124,27 +124,30 @@ for what does not pass yet.
 
 ## Measured results
 
-Synthesis figures are from `make synth-unit` at 533 MHz on ASAP7 before
-placement (gate delays, no wires), worst setup slack at the slow corner.
+Synthesis figures are at 533 MHz on ASAP7 before placement (gate delays, no
+wires), worst setup slack at the slow corner, from `make synth` (each unit
+synthesized once, `doc/implementation.rst`) unless the table names
+`make synth-unit`. Cells exclude the RAM macros.
 
-| Unit | Build | Cells | Setup slack |
-| --- | --- | --- | --- |
-| `sbr_sova_engine` | full | 425,316 | +336.5 ps |
-| `sbr_bmu_lane` | full | 43,934 | +430.2 ps |
-| `sbr_axi` with capture | full | | +786.1 ps |
-| `sbr_capture` | full | 6,443 | +903.5 ps |
-| `sbr_equalizer` | reduced (`SMALL=1`) | 174,608 | +238 ps |
-| `sbr_timing` | full | | +556 ps |
-| `sbr_frontend` | full | | +63.8 ps |
-| `sbr_sync` | full | | +737 ps |
-| `sbr_defect` | full | | +485 ps |
+| Unit | Instances | Cells | Setup slack | Measured on |
+| --- | --- | --- | --- | --- |
+| `sbr_regs` | 1 | 26,621 | +698.3 ps | current RTL |
+| `sbr_axi` with capture | 1 | 36,796 | +550.8 ps | current RTL |
+| `sbr_frontend` | 1 | 68,263 | +34.2 ps | current RTL, `make synth-unit` |
+| `sbr_timing` | 1 | 17,628 | +558.2 ps | current RTL |
+| `sbr_sync` | 1 | 55,196 | +835.1 ps | current RTL |
+| `sbr_equalizer` | 1 | 364,619 | +165.3 ps | RTL before the exact-match preamble substitution |
+| `sbr_defect` | 1 | 14,502 | +518.0 ps | RTL before the new zone field |
+| `sbr_sample_buffer` | 1 | 194,641 | +734.5 ps | current RTL |
+| `sbr_scheduler` | 1 | 71,400 | +37.2 ps | current RTL |
+| `sbr_llr` | 1 | 278,713 | +10.9 ps | RTL before the a-priori ring's new release |
+| `sbr_bmu_lane` | 10 | 44,166 | +558.6 ps | current RTL |
+| `sbr_sova_engine` | 10 | 346,766 | -213.6 ps | RTL before its registered RAM addresses, `make synth-unit` |
+| `sbr_top` glue, timed through nine unit models | 1 | 0 | -122.1 ps | current RTL |
 
-`make synth` (unit by unit, same corners, `doc/implementation.rst`) has run
-on nine units so far: `sbr_regs` 24,985 cells, `sbr_axi` 30,775, `sbr_frontend`
-66,771, `sbr_timing` 17,628, `sbr_sync` 55,483, `sbr_equalizer` 364,619
-(+165.3 ps, its first full-size run), `sbr_sample_buffer` 194,641, `sbr_scheduler`
-68,078 and `sbr_llr` 273,337 (see Known issues for the three with negative
-slack).
+The block is therefore about 5.0 million cells, of which the ten engines are
+3.5 million. The plan's figure for the whole block is about two million (see
+Known issues).
 
 | Check | Make target | Result |
 | --- | --- | --- |
@@ -152,7 +155,10 @@ slack).
 | Accuracy, two tracks | `make accuracy` | 23.61 dB and 23.65 dB, gap -0.04 dB |
 | Accuracy, three tracks | `make accuracy` | 26.07 dB and 25.78 dB, gap 0.29 dB |
 | Scheduler issue and retirement order | `make formal` | bounded to 14 cycles, passes |
+| Scheduler issue never stalls | `make formal` | bounded to 14 cycles, passes |
 | Buffer segment ownership | `make formal` | bounded to 9 cycles, passes |
+| Latency, 4 KB one-track sector | `make latency` | 993 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
+| Throughput, 200 4 KB two-track sectors | `make throughput` | not measured (see Known issues) |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 equivalent (waived with reasons in `doc/verification.rst`) |
 | Unit and top-level tests | `make test` | 199 passed, 5 expected failures (known issues), long runs deselected |
 
@@ -167,53 +173,59 @@ build unchanged, which the test set-up then reuses, took 386 s.
 
 ## Known issues
 
-* One-track sectors are not yet error-free at the top level at full size in
-  every test. The zero-phase start now measures the detected preamble run, and
-  the specification's minimum preamble is 160 bits (224 for the first sector
-  after a reset or a datapath clear, whose equalizer has no coefficients before
-  the sector starts). With it, `test_top_onetrack_noisy_bitexact[14]` and
-  `[24]` pass, bit-exact with the model. The noiseless, back-to-back and
-  frequency-offset tests sync but end with 1 or 2 bit errors in the first 14
-  data bits, and `test_top_onetrack_noisy_bitexact[18]` fails (not analysed
-  yet), so these carry the known-failure mark, as do the long-tier one-track
-  tests, which have not been run at full size with the new preamble.
-  Suspected causes of the early errors: the AGC acquires on the preamble with
-  the data's target, so its gain at the mark is about 0.6 of what data needs,
-  and T0's slicer runs without K for the first 80 or so data bits. The
-  160-bit minimum at 14 dB and ±300 ppm is therefore not demonstrated.
-* The latency target (last first-pass LLR within 2,000 cycles of the last
-  sample of a 4 KB sector) is not measured: `make latency` prints "latency not
-  measured" until the 4 KB run comes through.
-* Size: the full-size SOVA engine is 425,316 cells (`make synth-unit`, +336.5
-  ps), against 200,000. The 240 reliability-update units of equation 13 are
-  about 304,000 of them, and narrowing the reliability to 4 bits would still
-  leave them near 179,000, so the width was kept. Clock gates on the
-  per-context arrays and a macro for the frozen-entry delay line are the next
-  savings (about 24,000 and 22,000 cells). The block estimate is therefore
-  about 5.8 million cells: the nine units of `make synth` (1,096,317 cells),
-  ten BMU lanes (439,340) and ten engines (4,253,160), without the defect
-  monitor and the glue, which `make synth` has not reached. The plan's figure
-  for the whole block is about two million.
-* `make synth` has not completed: the defect monitor, BMU, engine and top
-  level have not run in it, so the paths between units are not timed and no
-  measured block total exists (`doc/implementation.rst`). `sbr_scheduler`
-  fails setup by 5,758.5 ps: one inverter drives the enables of all 145
-  decision-store macros, and ABC does not buffer a net across the kept RAM
-  wrapper, so the enable needs a register tree in the RTL. `sbr_llr`
-  failed setup by 256.5 ps in the a-priori grant; the RTL now forms each
-  request's address before the grant, and has not been synthesized again.
-  `sbr_axi` failed by 499.8 ps in that run; its fix measured +786.1 ps with
-  `make synth-unit` but has not been rerun in `make synth`.
-* A three-track sector with a pass that takes a-priori LLRs (a global
-  iteration, or a retry with the decoder's a-priori) trips the a-priori ring's
-  release assertions in `sbr_llr_apr`. Lower and upper windows are issued
-  interleaved, and their release targets are not in step order, so the ring
-  could free words an upper window still reads. The release must follow the
-  first step of the oldest window still running.
-* Not yet tested at the top level by the project's tests: two- and
-  three-track modes, global iterations, retry, asperities, drop-outs and
-  reader failure (each unit is tested alone), and the throughput and
-  robustness targets are not measured.
+* The sync-mark search runs on T0's sliced bits, and at low SNR those carry
+  enough errors that a 16-bit mark with a tolerance of one is lost on some
+  sectors. At 14 dB both sectors of `test_top_onetrack_noisy_bitexact[14]`
+  end in sync failure and at 18 dB the second one does, in block and model
+  alike, so these tests pass on bit-exactness and check error-free detection
+  only at 24 dB. In the closed-loop model every one of 32 sectors found its
+  mark at 22 and 24 dB, 4 of 32 missed at 20 dB, 7 at 18 dB and more than half
+  at 14 dB. So the 160-bit minimum preamble (256 bits for the first sector
+  after a reset or clear) holds from 22 dB up, and is not met at 14 dB. A
+  search on the equalized samples against the known preamble end and mark
+  found the mark in 24, 29 and 30 of 32 sectors at 14, 18 and 20 dB in a
+  trial outside the model, and is the next change of the specification.
+* A datapath soft reset that starts while the neighbor fetch is still
+  returning beats, with the sector's windows waiting for them, does not end
+  at full size: the sample buffer never reports drained
+  (`test_top_onetrack_soft_reset_fetch_outstanding`, known failure). It ends
+  in the reduced build.
+* A 4 KB two-track sector does not decode at full size: with no frequency
+  offset on the media the timing loop's frequency code drifts to about -512
+  within the sector and about half the data from bit 2,967 on is wrong, in
+  block and model alike (`test_top_twotrack_4k_noiseless`, known failure). The
+  throughput test (`make throughput`, 200 such sectors, about four hours at
+  the full-size build's speed) has therefore not been run, and the throughput
+  target is not measured.
+* A one-track, two-track, one-track mode change leaves bit errors in the
+  noiseless two-track sector (`test_top_twotrack_mode_change`, known
+  failure). T1's noise variance is held at zero while T1 is not detected, so
+  at sync it is about a tenth of T0's and the first pass weighs T1 too
+  heavily. The equalizer's specification must seed the variance of a track
+  that becomes detected.
+* `test_top_onetrack_frequency_offset` now runs an 8,192-bit sector so that
+  the frequency code settles, and it settles unevenly: -88 at +300 ppm and +70
+  at -300 ppm against ±79. The timing document gives no settling figure for
+  the frequency path, so the test's 40 % bound is its own.
+* Size: the full-size SOVA engine is 346,766 cells after a second attempt
+  (clock gates on the per-context arrays, the frozen-entry delay line in a
+  register file), against 200,000. The 240 reliability-update units of
+  equation 13 are about 304,000 of them, and narrowing the reliability to 4
+  bits would still leave about 221,000 in all, so the width was kept. The
+  block is about 5.0 million cells against the plan's two million.
+* Timing: the engine's run failed setup by 213.6 ps at the RAM read address
+  of its delay line. The RTL now forms that address a cycle ahead and
+  registers it, and has not been synthesized again. Timed through the unit
+  models, the top fails setup by 122.1 ps from `sbr_sync`'s sequencer output
+  into the front end's AGC gating (553.5 ps clock-to-output plus 1,444.6 ps
+  inside the front end), although each unit meets its own port budget. The
+  equalizer, scheduler and LLR unit have no timing models at the top yet, and
+  the equalizer, defect monitor and LLR unit figures above are of earlier RTL.
+* Not yet tested at the top level: three-track mode, retry, asperities,
+  drop-outs, reader failure and diagnostic capture (each unit is tested
+  alone), and the robustness target is not measured. The testbench does not
+  record the front-end or equalized words for capture, and its AXI memory has
+  no error-response option for writes.
 * The accuracy margin in three-track mode is thin (0.29 dB of 0.3 with 100
   errors a point, 0.20 dB with 500), because T2's reader also sees T3, which
   is neither detected nor known. The comparison assumes ideal timing and fixed
@@ -225,28 +237,23 @@ build unchanged, which the test set-up then reuses, took 386 s.
 * `make elab` checks each module of the full-size design separately, so a
   combinational loop that closes through the ports of two modules is found only
   in the reduced build, which is checked flat.
-* The front-end DC and AGC loops are blind (not decision-directed), LMS
-  updates from one lane in four, and the AGC has no preamble target of its own.
-* The BMU's table set-up now takes 17 or 18 cycles after issue (was 5 or 6),
-  about 1% of a window's context time, which the scheduler's budget does not
-  count.
-* The sync, timing, equalizer and defect mutant rows ran on RTL from before the
-  latest sample-path changes and must be run again.
-* Formal proofs are bounded only: the unbounded PDR runs did not finish in 30
-  minutes. The deadlock and metric-spread proofs are not written yet.
+* The front-end DC and AGC loops are blind (not decision-directed), and LMS
+  updates from one lane in four.
+* The BMU's table set-up takes 17 or 18 cycles after issue, about 1% of a
+  window's context time, which the scheduler's budget does not count.
+* The mutant rows in the engine and the scheduler's sector table were not run
+  again after this landing's changes to those files.
+* Formal proofs are bounded only: the unbounded PDR runs (`make formal-prove`)
+  did not finish in 30 minutes. The deadlock and metric-spread proofs are not
+  written yet.
 * The full-size top-level testbench compiles its run-time code at -O0,
   because gcc did not finish one engine's clocked logic (one C++ function of
-  about 2 MB) in 20 minutes at -O1. Its simulations are slower for that, and
-  the engine's code size in Verilator grew with the new path memory.
+  about 2 MB) in 20 minutes at -O1. It simulates about 125 to 140 cycles a
+  second on a loaded machine.
 * The coverage target and `make pnr` are not set up yet.
-* `make synth-unit` does not pass the RAM macros to the flow, so a unit with a
-  macro needs `ADDITIONAL_LEFS` and `ADDITIONAL_LIBS` on the command line
-  (`make synth` lists them itself).
-* Diagnostic capture has no top-level test yet. The testbench does not record
-  the front-end or equalized words for it, and its AXI memory has no
-  error-response option for writes.
 * The reference model's sample path replays a recorded run about three times;
   the detection side of a 4 KB two-track sector with one iteration takes a few
-  seconds (`dv/tests/test_model_speed.py` asserts under 60 s). Status-record
-  order, slot assignment (push index mod 4) and the zone snapshot (taken at the
-  command push) are simplified in the model.
+  seconds (`dv/tests/test_model_speed.py` asserts under 60 s). Slot
+  assignment (push index mod 4) and the zone snapshot (taken at the command
+  push) are simplified in the model, and slots are left out of the
+  comparison.
