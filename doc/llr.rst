@@ -198,6 +198,14 @@ never waits on a window that has not been issued.
 The ring holds at least ten window ranges of the widest mode (a three-track
 window reads 34 words of three tracks, 102 beats).
 
+Synthesis
+---------
+
+``make synth-sbr_llr`` (full size, ASAP7 slow corner, before placement) gives
+283,763 cells and 44 macros with a worst setup slack of +10.6 ps and no
+failing endpoint. The worst path runs from ``i_apr_rd_word`` through the read
+grant to ``o_apr_rd_ready``, with the 375 ps port budget at each end.
+
 Soft reset
 ----------
 
