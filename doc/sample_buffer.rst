@@ -181,9 +181,12 @@ Soft reset and clear
 --------------------
 
 During ``i_drain`` the buffer keeps writing and serving reads, so lanes that are
-finishing aborted windows are not held up. ``o_drained`` is high when the
-write assembler and the write FIFO are empty and no read is between request
-and response FIFO. ``i_clear`` returns the buffer to its reset state in one
+finishing aborted windows are not held up. ``o_drained`` is high when no
+assembled word or flush is waiting for the write FIFO, the write FIFO is empty
+and no read is between request and response FIFO. A word the assembler still
+holds open does not count. After its sector's flush it holds only steps past
+the written range (at full size the last word of a sector is often partly
+filled), which no lane reads, and the clear drops it. ``i_clear`` returns the buffer to its reset state in one
 cycle: the free list is full, every map and response FIFO is empty and every
 ``o_written`` is 0. The RAM contents are not cleared, because every read is
 checked against ``o_written``.

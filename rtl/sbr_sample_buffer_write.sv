@@ -135,7 +135,9 @@ module sbr_sample_buffer_write
   assign o_word_index = word_index_r;
   assign o_word_data  = word_data_r;
   assign o_word_end   = word_end_r;
-  assign o_idle       = !asm_valid_r && !word_valid_r && (flush_pending_r == '0);
+  // A word still open after its sector's flush holds only steps past the
+  // written range, so a drain does not wait for it and the clear drops it.
+  assign o_idle       = !word_valid_r && (flush_pending_r == '0);
 
 `ifndef SYNTHESIS
   // Checks

@@ -140,7 +140,7 @@ synthesized once, `doc/implementation.rst`) unless the table names
 | `sbr_defect` | 1 | 14,502 | +518.0 ps | RTL before the new zone field |
 | `sbr_sample_buffer` | 1 | 194,641 | +734.5 ps | current RTL |
 | `sbr_scheduler` | 1 | 71,400 | +37.2 ps | current RTL |
-| `sbr_llr` | 1 | 278,713 | +10.9 ps | RTL before the a-priori ring's new release |
+| `sbr_llr` | 1 | 283,763 | +10.6 ps | current RTL |
 | `sbr_bmu_lane` | 10 | 44,166 | +558.6 ps | current RTL |
 | `sbr_sova_engine` | 10 | 346,766 | -213.6 ps | RTL before its registered RAM addresses, `make synth-unit` |
 | `sbr_top` glue, timed through nine unit models | 1 | 0 | -122.1 ps | current RTL |
@@ -157,7 +157,7 @@ Known issues).
 | Scheduler issue and retirement order | `make formal` | bounded to 14 cycles, passes |
 | Scheduler issue never stalls | `make formal` | bounded to 14 cycles, passes |
 | Buffer segment ownership | `make formal` | bounded to 9 cycles, passes |
-| Latency, 4 KB one-track sector | `make latency` | 993 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
+| Latency, 4 KB one-track sector | `make latency` | 994 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Throughput, 200 4 KB two-track sectors | `make throughput` | not measured (see Known issues) |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 equivalent (waived with reasons in `doc/verification.rst`) |
 | Unit and top-level tests | `make test` | 199 passed, 5 expected failures (known issues), long runs deselected |
@@ -220,7 +220,7 @@ build unchanged, which the test set-up then reuses, took 386 s.
   into the front end's AGC gating (553.5 ps clock-to-output plus 1,444.6 ps
   inside the front end), although each unit meets its own port budget. The
   equalizer, scheduler and LLR unit have no timing models at the top yet, and
-  the equalizer, defect monitor and LLR unit figures above are of earlier RTL.
+  the equalizer and defect monitor figures above are of earlier RTL.
 * Not yet tested at the top level: three-track mode, retry, asperities,
   drop-outs, reader failure and diagnostic capture (each unit is tested
   alone), and the robustness target is not measured. The testbench does not
