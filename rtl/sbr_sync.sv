@@ -326,6 +326,7 @@ module sbr_sync
   logic nbr_use_r;
   logic [1:0] seed_set_r;
   logic [STEP_W-1:0] step_r;
+  logic data_r;
   logic ev_cmd_empty_r;
   logic drained_r;
 
@@ -338,6 +339,7 @@ module sbr_sync
       synced_r       <= 1'b0;
       nbr_use_r      <= 1'b0;
       step_r         <= '0;
+      data_r         <= 1'b0;
       ev_cmd_empty_r <= 1'b0;
     end else begin
       end_pulse_r    <= finish;
@@ -349,12 +351,14 @@ module sbr_sync
         synced_r   <= 1'b0;
         nbr_use_r  <= 1'b0;
         step_r     <= '0;
+        data_r     <= 1'b0;
       end else if (end_pulse_r) begin
         active_r   <= 1'b0;
         preamble_r <= 1'b0;
         synced_r   <= 1'b0;
         nbr_use_r  <= 1'b0;
         step_r     <= '0;
+        data_r     <= 1'b0;
       end else begin
         if (preamble_found) begin
           preamble_r <= 1'b1;
@@ -364,8 +368,10 @@ module sbr_sync
           synced_r   <= 1'b1;
           nbr_use_r  <= cmd_r.nbr_enable && i_nbr_complete[slot_r];
           step_r     <= STEP_LOOKAHEAD - STEP_W'(mark_lane);
+          data_r     <= STEP_W'(STEP_LOOKAHEAD - STEP_W'(mark_lane)) <= last_data_step_r;
         end else if (synced_r) begin
           step_r <= step_r + LANE_STEPS;
+          data_r <= STEP_W'(step_r + LANE_STEPS) <= last_data_step_r;
         end
       end
     end
@@ -401,7 +407,9 @@ module sbr_sync
     o_seq.mode       = cmd_r.mode;
     o_seq.slot       = slot_r;
     o_seq.preamble   = in_sector && preamble_r;
-    o_seq.data       = in_sector && synced_r && (step_r <= last_data_step_r);
+    // The data flag comes straight from a flop, because the front end's gain
+    // loop selects its error with it in the same cycle
+    o_seq.data       = in_sector && data_r;
     o_seq.sync_pulse = sync_pulse_r;
     o_seq.end_pulse  = end_pulse_r;
     o_seq.nbr_use    = in_sector && nbr_use_r;
@@ -606,6 +614,10 @@ module sbr_sync
 
 `ifndef SYNTHESIS
   // Assertions
+  a_data_flag :
+  assert property (@(posedge i_clk) disable iff (seq_reset)
+    data_r == (synced_r && (step_r <= last_data_step_r)));
+
   a_end_answers_pop :
   assert property (@(posedge i_clk) disable iff (seq_reset) o_sector_end_valid |-> owed_r != '0);
 
