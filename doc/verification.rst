@@ -214,9 +214,10 @@ a-priori ring change, one mutant at a time, with the small configuration
 where the test has one. Each named test was first run on the unmodified RTL
 and passed there. All 30 rows are killed or shown equivalent. Every row's
 text still matches exactly one line of its file, so no row was redrawn, and
-ten rows have moved and are applied at their new line. The engine's clock
-gates and register-file delay line and the scheduler's drain rule came
-later, and the rows in those files have not been run on them.
+ten rows have moved and are applied at their new line. The rows in files
+changed after that run (the engine, the scheduler's sector table and
+decision store, the a-priori ring) were run again on the changed RTL, and all
+six were killed.
 
 .. list-table::
    :header-rows: 1

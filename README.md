@@ -241,8 +241,6 @@ build unchanged, which the test set-up then reuses, took 386 s.
   updates from one lane in four.
 * The BMU's table set-up takes 17 or 18 cycles after issue, about 1% of a
   window's context time, which the scheduler's budget does not count.
-* The mutant rows in the engine and the scheduler's sector table were not run
-  again after this landing's changes to those files.
 * Formal proofs are bounded only: the unbounded PDR runs (`make formal-prove`)
   did not finish in 30 minutes. The deadlock and metric-spread proofs are not
   written yet.
