@@ -54,7 +54,7 @@ README.
      - A soft reset with every port busy leaves late read data, short write
        bursts, a dropped TVALID or a packet without TLAST.
      - Drain before clearing, as described in :doc:`interface`.
-     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_scheduler.py`` (drain with windows waiting), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack_control.py::test_top_onetrack_soft_reset_mid_traffic``. The soft reset with a neighbor fetch outstanding (``test_top_onetrack_soft_reset_fetch_outstanding``) passes in the reduced build and is a known failure at full size
+     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_scheduler.py`` (drain with windows waiting), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack_control.py::test_top_onetrack_soft_reset_mid_traffic`` and ``test_top_onetrack_soft_reset_fetch_outstanding`` (soft reset with a neighbor fetch still returning beats and an a-priori packet arriving)
    * - R6
      - serious
      - A saturated wrong-sign a-priori added before one clip makes both

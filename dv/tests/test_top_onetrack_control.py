@@ -22,12 +22,6 @@ APB_RECORD_DELAY = 3
 BACKPRESSURE_FORMAT = Format(preamble_len=1024)
 
 
-drain_waits_for_k = pytest.mark.xfail(
-    reason="known issue: at full size the soft reset never ends when it starts while K's "
-    "fetch is still returning beats, because the sample buffer never reports drained",
-    run=True, strict=False)
-
-
 def tready_low_allowance(fmt):
     """Most cycles a sector that the decoder contract lets TREADY stay low. The
     low read gate before the next sector also counts, but no sector follows
@@ -310,7 +304,6 @@ def test_top_onetrack_random_initial_state():
     check_sector(records, 0, 0xB1, 512)
 
 
-@drain_waits_for_k
 @long_run
 @needs_units
 def test_top_onetrack_soft_reset_fetch_outstanding():

@@ -185,11 +185,6 @@ build unchanged, which the test set-up then reuses, took 386 s.
   search on the equalized samples against the known preamble end and mark
   found the mark in 24, 29 and 30 of 32 sectors at 14, 18 and 20 dB in a
   trial outside the model, and is the next change of the specification.
-* A datapath soft reset that starts while the neighbor fetch is still
-  returning beats, with the sector's windows waiting for them, does not end
-  at full size: the sample buffer never reports drained
-  (`test_top_onetrack_soft_reset_fetch_outstanding`, known failure). It ends
-  in the reduced build.
 * A 4 KB two-track sector does not decode at full size: with no frequency
   offset on the media the timing loop's frequency code drifts to about -512
   within the sector and about half the data from bit 2,967 on is wrong, in
