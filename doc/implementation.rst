@@ -117,7 +117,7 @@ the RAM macros, which are counted apart. Setup slack is the worst at the slow
 corner and hold slack the worst at the fast corner, both before placement.
 The run time is synthesis and timing of the unit on the shared machine. Every
 unit in this table was run on the RTL of the current design, except the
-engine and the defect monitor (see below).
+engine (see below).
 
 .. list-table::
    :header-rows: 1
@@ -170,7 +170,7 @@ engine and the defect monitor (see below).
      - +518.0
      - +1.1
      - 0
-     - 127
+     - 120
    * - ``sbr_sample_buffer``
      - 1
      - 194,641
@@ -212,11 +212,6 @@ engine and the defect monitor (see below).
      - 0
      - imported
 
-``sbr_defect`` was run just before the zone field ``agc_pre_target`` was
-added to the package. Its logic is the same, but its ``i_zone`` port is
-narrower than in the current RTL and the later zone fields sit at other bit
-positions, so top-level paths into that port are not exact.
-
 ``sbr_bmu`` has no cells of its own once its ten lanes are boxes, because it
 only wires the lanes to its ports. Its worst path is the lane's own input to
 output path (``i_sector_cfg`` to ``o_buf_rd_valid``), seen through the lane
@@ -239,7 +234,7 @@ The units measured above add up to 4,322,887 standard cells and 408 macros
 netlists). The ten engines are 3,467,580 of those cells and the ten BMU lanes
 441,660. Three units are missing from the total, so it is a lower figure.
 With their figures from the earlier runs below (706,034 cells) it comes to
-about 5.0 million cells. The run time of the units run here is 1,788 s (30 minutes).
+about 5.0 million cells. The run time of the units run here is 1,781 s (30 minutes).
 
 The top has no cells of its own either. It was timed with ``make
 synth-timing-sbr_top`` through the models of nine of its units: ``sbr_regs``,
