@@ -135,15 +135,15 @@ synthesized once, `doc/implementation.rst`) unless the table names
 | `sbr_axi` with capture | 1 | 36,796 | +550.8 ps | current RTL |
 | `sbr_frontend` | 1 | 68,263 | +34.2 ps | current RTL, `make synth-unit` |
 | `sbr_timing` | 1 | 17,628 | +558.2 ps | current RTL |
-| `sbr_sync` | 1 | 55,196 | +835.1 ps | current RTL |
+| `sbr_sync` | 1 | 55,196 | +835.1 ps | RTL before the data flag from a flop |
 | `sbr_equalizer` | 1 | 364,619 | +165.3 ps | RTL before the exact-match preamble substitution |
-| `sbr_defect` | 1 | 14,502 | +518.0 ps | RTL before the new zone field |
+| `sbr_defect` | 1 | 14,502 | +518.0 ps | current RTL |
 | `sbr_sample_buffer` | 1 | 194,641 | +734.5 ps | current RTL |
 | `sbr_scheduler` | 1 | 71,400 | +37.2 ps | current RTL |
 | `sbr_llr` | 1 | 283,763 | +10.6 ps | current RTL |
 | `sbr_bmu_lane` | 10 | 44,166 | +558.6 ps | current RTL |
 | `sbr_sova_engine` | 10 | 346,766 | -213.6 ps | RTL before its registered RAM addresses, `make synth-unit` |
-| `sbr_top` glue, timed through nine unit models | 1 | 0 | -122.1 ps | current RTL |
+| `sbr_top` glue, timed through nine unit models | 1 | 0 | -122.1 ps | RTL before the data flag from a flop |
 
 The block is therefore about 5.0 million cells, of which the ten engines are
 3.5 million. The plan's figure for the whole block is about two million (see
@@ -211,11 +211,13 @@ build unchanged, which the test set-up then reuses, took 386 s.
 * Timing: the engine's run failed setup by 213.6 ps at the RAM read address
   of its delay line. The RTL now forms that address a cycle ahead and
   registers it, and has not been synthesized again. Timed through the unit
-  models, the top fails setup by 122.1 ps from `sbr_sync`'s sequencer output
-  into the front end's AGC gating (553.5 ps clock-to-output plus 1,444.6 ps
-  inside the front end), although each unit meets its own port budget. The
-  equalizer, scheduler and LLR unit have no timing models at the top yet, and
-  the equalizer and defect monitor figures above are of earlier RTL.
+  models, the top failed setup by 122.1 ps from `sbr_sync`'s sequencer data
+  flag into the front end's AGC gating (553.5 ps clock-to-output, a compare
+  after the flop, plus 1,444.6 ps inside the front end), although each unit
+  met its own port budget. The flag now comes straight from a flop, and the
+  sync unit and the top have not been timed again. The equalizer, scheduler
+  and LLR unit have no timing models at the top yet, and the equalizer figure
+  above is of earlier RTL.
 * Not yet tested at the top level: three-track mode, retry, asperities,
   drop-outs, reader failure and diagnostic capture (each unit is tested
   alone), and the robustness target is not measured. The testbench does not
