@@ -216,8 +216,8 @@ and passed there. All 30 rows are killed or shown equivalent. Every row's
 text still matches exactly one line of its file, so no row was redrawn, and
 ten rows have moved and are applied at their new line. The rows in files
 changed after that run (the engine, the scheduler's sector table and
-decision store, the a-priori ring) were run again on the changed RTL, and all
-six were killed.
+decision store, the a-priori ring, the sequencer's data flag) were run again
+on the changed RTL, and all ten were killed.
 
 .. list-table::
    :header-rows: 1
