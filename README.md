@@ -160,16 +160,20 @@ Known issues).
 | Latency, 4 KB one-track sector | `make latency` | 994 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Throughput, 200 4 KB two-track sectors | `make throughput` | not measured (see Known issues) |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 equivalent (waived with reasons in `doc/verification.rst`) |
-| Unit and top-level tests | `make test` | 199 passed, 5 expected failures (known issues), long runs deselected |
+| Unit and top-level tests | `make test` | 214 passed, no expected failures, long runs deselected |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out.
 
-One run of `bash .ci/run` on an 8-core machine took 686 s in all, with lint
-(198 s), elab (64 s) and test (686 s) side by side. The full-size top level
-builds in about 6 minutes while the unit tests run, and its one-track tests
-take about 5 minutes each on their workers. A second run with the top-level
-build unchanged, which the test set-up then reuses, took 386 s.
+One run of `bash .ci/run` on a fresh checkout of an 8-core machine took 432 s
+in all (lint 429 s, elab 309 s and test 349 s side by side), with a synthesis
+job running on the same machine. The full-size top level builds while the
+unit tests run, and its top-level tests take 1 to 4 minutes each on their
+workers. The long top-level tests (the `long` mark that `make test-long`
+selects) were run at full size on this landing with pytest on the one-track,
+control, two-track, iteration and latency test files: all pass except the two
+two-track known failures below. The throughput test, also in the long tier,
+was not run.
 
 ## Known issues
 
