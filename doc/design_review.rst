@@ -117,7 +117,7 @@ README.
      - The layout reduces path and reliability depth, lane count and FIR taps
        and keeps the real critical paths.
      - ``make synth``: full-size BMU lane 44,166 cells; ``make synth-unit``:
-       full-size engine 346,766 cells (over the review's figure, listed in the
+       full-size engine 331,889 cells (over the review's figure, listed in the
        README). No layout run yet
    * - S1
      - serious

@@ -406,15 +406,15 @@ RTL                                      Cells    Area (um2)  Setup WNS, slow  H
 =======================================  =======  ==========  ===============  ==============
 frozen column in flip-flops, no gates    425,316  52,146      +336.5 ps        +1.6 ps
 frozen column in RAM, clock gates        346,766  42,339      -213.6 ps        +6.8 ps
+RAM addresses registered                 331,889  40,733      +347.2 ps        +15.6 ps
 =======================================  =======  ==========  ===============  ==============
 
 The second run has 13,842 flip-flops (25,242 in the first), 7 clock gates and 8
 ``fakeregfile_32x46`` macros. Its worst paths end at the read address of the
 frozen-column RAM. They start at the path stage's context register, which ABC
 buffers for its fanout as a chain of 17 cells (1.2 ns), and go on through the
-pointer select and subtraction. That run was made before the RAM addresses
-were registered, and the RTL with registered addresses has not been
-synthesized at full size. In the first run the worst path was the reliability
+pointer select and subtraction. The third run, with the RAM addresses formed
+a cycle ahead and registered, meets timing with +347.2 ps. In the first run the worst path was the reliability
 loop, from the context register through the context select, the own-symbol
 offset and slot select, the 8-bit sum and the minimum back into the path
 memory (1.53 ns of the 1.876 ns period).

@@ -142,11 +142,11 @@ synthesized once, `doc/implementation.rst`) unless the table names
 | `sbr_scheduler` | 1 | 71,400 | +37.2 ps | current RTL |
 | `sbr_llr` | 1 | 283,763 | +10.6 ps | current RTL |
 | `sbr_bmu_lane` | 10 | 44,166 | +558.6 ps | current RTL |
-| `sbr_sova_engine` | 10 | 346,766 | -213.6 ps | RTL before its registered RAM addresses, `make synth-unit` |
+| `sbr_sova_engine` | 10 | 331,889 | +347.2 ps | current RTL, `make synth-unit` |
 | `sbr_top` glue, timed through nine unit models | 1 | 0 | -122.1 ps | RTL before the data flag from a flop |
 
-The block is therefore about 5.0 million cells, of which the ten engines are
-3.5 million. The plan's figure for the whole block is about two million (see
+The block is therefore about 4.9 million cells, of which the ten engines are
+3.3 million. The plan's figure for the whole block is about two million (see
 Known issues).
 
 | Check | Make target | Result |
@@ -206,22 +206,21 @@ was not run.
   the frequency code settles, and it settles unevenly: -88 at +300 ppm and +70
   at -300 ppm against ±79. The timing document gives no settling figure for
   the frequency path, so the test's 40 % bound is its own.
-* Size: the full-size SOVA engine is 346,766 cells after a second attempt
+* Size: the full-size SOVA engine is 331,889 cells after a second attempt
   (clock gates on the per-context arrays, the frozen-entry delay line in a
-  register file), against 200,000. The 240 reliability-update units of
+  register file), against 200,000 (`make synth-unit`). The 240 reliability-update units of
   equation 13 are about 304,000 of them, and narrowing the reliability to 4
   bits would still leave about 221,000 in all, so the width was kept. The
-  block is about 5.0 million cells against the plan's two million.
-* Timing: the engine's run failed setup by 213.6 ps at the RAM read address
-  of its delay line. The RTL now forms that address a cycle ahead and
-  registers it, and has not been synthesized again. Timed through the unit
-  models, the top failed setup by 122.1 ps from `sbr_sync`'s sequencer data
-  flag into the front end's AGC gating (553.5 ps clock-to-output, a compare
-  after the flop, plus 1,444.6 ps inside the front end), although each unit
-  met its own port budget. The flag now comes straight from a flop, and the
-  sync unit and the top have not been timed again. The equalizer, scheduler
-  and LLR unit have no timing models at the top yet, and the equalizer figure
-  above is of earlier RTL.
+  block is about 4.9 million cells against the plan's two million.
+* Timing: timed through the unit models (with the engine's model of its
+  earlier RTL, which failed at its delay line's RAM address), the top failed
+  setup by 122.1 ps from `sbr_sync`'s sequencer data flag into the front
+  end's AGC gating (553.5 ps clock-to-output, a compare after the flop, plus
+  1,444.6 ps inside the front end), although each unit met its own port
+  budget. The flag now comes straight from a flop, and the sync unit and the
+  top have not been timed again. The equalizer, scheduler and LLR unit have no
+  timing models at the top yet, and the equalizer figure above is of earlier
+  RTL.
 * Not yet tested at the top level: three-track mode, retry, asperities,
   drop-outs, reader failure and diagnostic capture (each unit is tested
   alone), and the robustness target is not measured. The testbench does not
