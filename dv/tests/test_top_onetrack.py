@@ -73,6 +73,42 @@ def sector(s, tag, data_len, wait=True, first=False):
     s.set("nbr_addr", -1)
 
 
+# Command word 0 flags that tb_run.push_command does not set
+HOLD = 1 << 20
+NBR_ENABLE = 1 << 21
+CAPTURE = 1 << 22
+CTRL_ENABLE = 0x1
+CTRL_CAPTURE_ENABLE = 0x4
+
+
+def push_sector_command(s, tag, data_len, mode=0, zone=0, iterations=0, llr_scale=8,
+                        flags=NBR_ENABLE, nbr=None):
+    """Stage and push a command with any word 0 flags. K is fetched from
+    nbr_addr(tag) unless nbr gives another address."""
+    address = nbr if nbr is not None else nbr_addr(tag)
+    word0 = tag | zone << 8 | mode << 12 | iterations << 16 | llr_scale << 24 | flags
+    s.write_expect(0x0040, word0)
+    s.write_expect(0x0044, data_len)
+    s.write_expect(0x0048, address & 0xFFFFFFFF)
+    s.write_expect(0x004C, address >> 32)
+    s.write_expect(0x0050, 1)
+
+
+def lay_sector(s, tag, data_len, first=False, mode=0, zone=0, iterations=0, llr_scale=8,
+               flags=NBR_ENABLE, ctrl=CTRL_ENABLE, preamble=None):
+    """Lay a sector with K in memory, push its command with the given flags and
+    wait until it is prepared, without waiting for the read gate."""
+    s.set("nbr_addr", f"{nbr_addr(tag):x}")
+    s.set("data_len", data_len)
+    s.set("gap", prepare_gap_bits(data_len))
+    s.set("preamble", preamble or (FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE))
+    s.add("sector")
+    push_sector_command(s, tag, data_len, mode, zone, iterations, llr_scale, flags)
+    s.write_expect(CTRL, ctrl)
+    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+    s.set("nbr_addr", -1)
+
+
 def finish_sectors(s, beats, status_count, limit=60000, tag=None):
     s.add("wait_llr", beats, limit, *([tag] if tag is not None else []))
     s.idle(200)
@@ -96,20 +132,21 @@ def check_status(record, tag, data_len, sync_fail=False):
         assert record[1] & 0xFFFF == tb_run.STEP_BIAS + data_len + 32
 
 
-def compare_with_model(records, epoch=None):
+def compare_with_model(records, epoch=None, status_mask=None):
     """Every LLR beat, AFE code and status word against the reference model. On
     a mismatch the sample path's unit boundaries show where block and model part.
 
     With an epoch, only that epoch's beats are compared. The model leaves out a
     sector cut off by a soft reset, because where it is cut is the block's timing.
+    status_mask (six words) leaves out status fields that a test checks itself.
     """
     try:
-        compare_ports(records, epoch)
+        compare_ports(records, epoch, status_mask)
     except AssertionError as error:
         raise AssertionError(f"{error}\n{tb_run.describe_differences(records)}") from None
 
 
-def compare_ports(records, epoch=None):
+def compare_ports(records, epoch=None, status_mask=None):
     result = tb_run.model_top().run(records.folder)
     got = defaultdict(list)
     for b in records.llr():
@@ -132,7 +169,10 @@ def compare_ports(records, epoch=None):
     for cycle, phase, freq in result.afe:
         if cycle >= tb_run.FIRST_COMPARED_CYCLE:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
-    assert tb_run.status_records(records) == [tuple(r) for r in result.status]
+    mask = status_mask or (0xFFFFFFFF,) * 6
+    got_status = [tuple(w & m for w, m in zip(r, mask)) for r in tb_run.status_records(records)]
+    want_status = [tuple(w & m for w, m in zip(r, mask)) for r in result.status]
+    assert got_status == want_status
 
 
 @needs_units
