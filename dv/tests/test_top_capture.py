@@ -345,7 +345,8 @@ lost_response = pytest.mark.xfail(
 @needs_units
 @needs_model
 @pytest.mark.parametrize("stall, overrun", [pytest.param(60, False, marks=long_run),
-                                            pytest.param(600, True, marks=lost_response)])
+                                            pytest.param(600, True,
+                                                         marks=(lost_response, long_run))])
 def test_top_capture_backpressure(stall, overrun):
     # ADC words fill the 64-beat FIFO in about 85 cycles
     address = CAPTURE_BASE + 0x7000

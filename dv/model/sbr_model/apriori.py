@@ -17,25 +17,29 @@ def beat_llrs(hex_text):
 
 
 class Stream:
-    """Accepted a-priori beats per tag and epoch, in arrival order.
+    """Accepted a-priori beats per tag, epoch and retry number, in arrival order.
 
     A sector pass takes its beats in the order of the interface: data word by
     data word, the tracks of one word lowest first. A beat that is not the next
     one expected is dropped, as the ring drops it. Beats that arrive before
     the sector waits for them, or while another sector is incomplete, are not
     told apart here and are taken as if they came in time.
+
+    The retry number (0 for global iterations) is the eighth column of the
+    recording. Older recordings have no such column and carry only iterations.
     """
 
     def __init__(self, rows):
         self.queues = defaultdict(deque)
         for row in rows:
             cycle, tag, epoch, track, step, tlast = (int(value) for value in row[:6])
-            self.queues[(tag, epoch)].append((cycle, track, step, tlast, row[6]))
+            retry = int(row[7]) if len(row) > 7 else 0
+            self.queues[(tag, epoch, retry)].append((cycle, track, step, tlast, row[6]))
 
-    def take(self, tag, epoch, tracks, data_len, steps, package=FULL):
+    def take(self, tag, epoch, tracks, data_len, steps, package=FULL, retry=0):
         """A-priori LLRs (3, steps) by internal step and the cycle of the last beat,
         or None when the recording ends before the pass has all its beats."""
-        queue = self.queues[(tag, epoch)]
+        queue = self.queues[(tag, epoch, retry)]
         values = np.zeros((3, steps), dtype=np.int64)
         expected = [(16 * word, track) for word in range(data_len // WORD_STEPS)
                     for track in range(tracks)]

@@ -59,6 +59,9 @@ def decode_zone(words):
         "erase_pre": field_of(words[8], 8, 8),
         "erase_post": field_of(words[8], 16, 8),
         "fail_len": field_of(words[9], 0, 16),
+        "retry": {"retries": field_of(words[8], 24, 2), "keep": field_of(words[8], 26, 1),
+                  "action": [field_of(words[9], 16 + 2 * n, 2) for n in range(3)],
+                  "scale": field_of(words[9], 24, 4)},
     }
     zone["own"] = [[signed(field_of(words[10 + t], 8 * j, 8), 8) for j in range(4)]
                    for t in range(3)]

@@ -14,6 +14,9 @@ PASS_FIRST, PASS_ITER, PASS_RETRY = 0, 1, 2
 ENDED_DELAY = 8
 ITI_NONE, ITI_KNOWN, ITI_DECIDED = 0, 1, 2
 RETRY = 0x0060
+RETRY_COMMANDED, RETRY_THREE, RETRY_SCALE, RETRY_APRIORI = range(4)
+(EV_CMD_EMPTY, EV_SYNC_FAIL, EV_ABORT, EV_OVERFLOW, EV_NBR_ERROR, EV_APR_DISCARD,
+ EV_RETRY_REJECT, EV_READER_FAIL) = range(8)
 
 # Positions in the sequencer's start and end lines
 START_EDGE_PRE, START_EDGE_POST, START_INDEX = 8, 9, 10
@@ -170,6 +173,8 @@ class Result:
     llr: list
     afe: list          # (cycle, phase, freq)
     status: list       # six status words per record, in queue order
+    retry_rejects: list = None   # cycles of the RETRY writes the scheduler rejects
+    events: dict = None          # event number: cycles in which the model raises it
 
 
 def _stores(sector_writes, start, command, fetch, package):
@@ -225,11 +230,14 @@ def _status_words(command, start, end, epoch, quality, error_bits, end_step, kin
                   iteration=0):
     (_, _, _, sync_fail, lock, servo, overflow, read_gate, _, _, _, mse0, mse1, mse2,
      sync_miss, failed, sync_offset, erased, defects) = end[:END_FIELDS]
+    # An end line with sync_retries holds it after defect_events, ahead of the
+    # command index that sample_path appends
+    sync_retries = end[END_FIELDS] if len(end) > END_FIELDS + 1 else 0
     nbr_in_time = start[4] if start is not None else 0
     word0 = (command.tag | epoch << 8 | kind << 10 | iteration << 12 | sync_fail << 16
              | lock << 17 | servo << 18 | overflow << 19 | read_gate << 20 | nbr_in_time << 21
              | sync_miss << 24 | failed << 28)
-    return (word0, end_step | sync_offset << 16, erased | defects << 16,
+    return (word0, end_step | sync_offset << 16, erased | defects << 16 | sync_retries << 24,
             error_bits | min(quality, 65535) << 16, mse0 | mse1 << 16, mse2)
 
 
@@ -304,24 +312,17 @@ def run(folder, package=None):
                                   cfg["end_step"], sector_pass.kind, sector_pass.iteration)
             records_done.append((done, words))
 
-        # A held sector takes the first retry of its tag that comes after its
-        # last record and before any clear. The block's own order of events
-        # decides closer calls.
+        # A held sector runs the retries of its zone's policy, each one taken
+        # from a RETRY write for its tag that comes after the previous record
+        # and before any clear. The block's own order of events decides closer
+        # calls.
         if command.hold:
-            retry = next((entry for entry in retries if not entry.used
-                          and entry.tag == command.tag and entry.cycle > done
-                          and not any(done <= clear <= entry.cycle for clear in clears)),
-                         None)
-            if retry is not None:
-                retry.used = True
-                if not retry.release_hold:
-                    sector_pass = retry_pass(retry.mode + 1, cfg, store, retry.llr_scale,
-                                             bool(command.nbr_enable), package)
-                    passes.append(sector_pass)
-                    done = retry.cycle + _pass_cycles(sector_pass.packets, package)
-                    words = _status_words(command, start, end, epoch, sector_pass.quality,
-                                          error_bits, cfg["end_step"], PASS_RETRY, 0)
-                    records_done.append((done, words))
+            for sector_pass, words in retry_passes(command, cfg, store, stream, epoch, retries,
+                                                   clears, done, error_bits, start, end,
+                                                   package):
+                passes.append(sector_pass)
+                records_done.append(words)
+                done = words[0]
 
         # A datapath clear cuts a sector short at a point only the block's
         # timing decides, so such a sector is left out of the expectations
@@ -333,7 +334,24 @@ def run(folder, package=None):
     # Records are queued as passes complete, and a pass without windows
     # completes as soon as the sector has ended
     status.sort(key=lambda entry: entry[0])
-    return Result(beats, path["afe"], records_read(status, recording.apb, clears))
+    rejected = sorted(entry.cycle for entry in retries if entry.rejected or not entry.used)
+    return Result(beats, path["afe"], records_read(status, recording.apb, clears), rejected,
+                  event_cycles(lines["seq"], path["defect"], rejected))
+
+
+def event_cycles(seq, defect_lines, rejected):
+    """Cycles of the error events the model raises, by event number. The
+    neighbor errors and a-priori discards are not modelled here: the
+    testbench counts the former from its R beats."""
+    events = {number: [] for number in range(8)}
+    for cycle, line in enumerate(seq):
+        for number, name in ((EV_CMD_EMPTY, "ev_cmd_empty"), (EV_SYNC_FAIL, "ev_sync_fail"),
+                             (EV_ABORT, "ev_abort"), (EV_OVERFLOW, "ev_overflow")):
+            if line.get(name):
+                events[number].append(cycle)
+    events[EV_READER_FAIL] = [cycle for cycle, line in enumerate(defect_lines) if line[5]]
+    events[EV_RETRY_REJECT] = list(rejected)
+    return events
 
 
 def records_read(status, apb, clears):
@@ -366,7 +384,9 @@ class Retry:
     mode: int
     llr_scale: int
     release_hold: int
+    apriori: int = 0
     used: bool = False
+    rejected: bool = False
 
 
 def retry_writes(apb):
@@ -377,14 +397,77 @@ def retry_writes(apb):
             continue
         value = int(data, 16)
         retries.append(Retry(int(cycle), value & 0xFF, (value >> 8) & 3, (value >> 12) & 0xF,
-                             (value >> 16) & 1))
+                             (value >> 16) & 1, (value >> 17) & 1))
     return retries
 
 
-def retry_pass(mode, cfg, store, llr_scale, nbr_enable, package):
-    """A retry pass: no a-priori input, weights from the end variances."""
+def retry_pass(mode, cfg, store, llr_scale, nbr_enable, package, number=1):
+    """A retry pass without a-priori input, weights from the end variances."""
     packets = detect_pass(mode, cfg, store, PASS_RETRY, False, llr_scale, nbr_enable, package)
-    return Pass(PASS_RETRY, 0, packets, pass_quality(packets))
+    return Pass(PASS_RETRY, number, packets, pass_quality(packets))
+
+
+def retry_setting(policy, number, command, retry):
+    """Tracks, LLR scale and a-priori input of retry `number` (from 1)."""
+    action = policy["action"][number - 1]
+    if action == RETRY_COMMANDED:
+        return retry.mode + 1, retry.llr_scale, bool(retry.apriori)
+    if action == RETRY_THREE:
+        return 3, command.llr_scale, False
+    if action == RETRY_SCALE:
+        return command.mode + 1, policy["scale"], False
+    return command.mode + 1, command.llr_scale, True
+
+
+def retry_passes(command, cfg, store, stream, epoch, retries, clears, held, error_bits, start,
+                 end, package):
+    """Retry passes of a held sector and their (done cycle, status words).
+
+    The sector is held from `held`, the cycle its last commanded record is
+    made. Each RETRY write of its tag after that, up to a clear, is taken in
+    turn: a release ends the hold, a retry with none of the policy's retries
+    left is rejected, and any other runs retry n. After retry n the hold ends
+    unless retries are left or the policy keeps the sector. A RETRY write that
+    this leaves unused is rejected (see run). A retry waiting for a-priori
+    beats that never come never completes.
+    """
+    policy = command.zone.get("retry", {"retries": 0, "keep": 0, "action": [0, 0, 0],
+                                        "scale": 0})
+    allowed = max(1, policy["retries"])
+    number = 0
+    out = []
+    for entry in retries:
+        if entry.used or entry.tag != command.tag or entry.cycle <= held:
+            continue
+        if any(held <= clear <= entry.cycle for clear in clears):
+            break
+        entry.used = True
+        if entry.release_hold:
+            break
+        if number >= allowed:
+            entry.rejected = True
+            continue
+        number += 1
+        tracks, llr_scale, take_apriori = retry_setting(policy, number, command, entry)
+        take_apriori = take_apriori and not cfg.get("aborted")
+        pass_store, ready = store, entry.cycle
+        if take_apriori:
+            taken = stream.take(command.tag, epoch, tracks, command.data_len,
+                                store["sample"].shape[1], package, retry=number)
+            if taken is None:
+                break
+            pass_store = dict(store, apr=taken[0])
+            ready = max(ready, taken[1])
+        packets = detect_pass(tracks, cfg, pass_store, PASS_RETRY, take_apriori, llr_scale,
+                              bool(command.nbr_enable), package)
+        sector_pass = Pass(PASS_RETRY, number, packets, pass_quality(packets))
+        held = ready + _pass_cycles(packets, package)
+        out.append((sector_pass, (held, _status_words(command, start, end, epoch,
+                                                      sector_pass.quality, error_bits,
+                                                      cfg["end_step"], PASS_RETRY, number))))
+        if number >= allowed and not policy["keep"]:
+            break
+    return out
 
 
 def sector_lines(lines):
@@ -397,7 +480,7 @@ def sector_lines(lines):
     """
     starts, ends = lines["start"], lines["end"]
     if starts and len(starts[0]) > START_INDEX:
-        by_index = {end[END_FIELDS]: end for end in ends if len(end) > END_FIELDS}
+        by_index = {end[-1]: end for end in ends if len(end) > END_FIELDS}
         return [(start[START_INDEX], start, by_index.get(start[START_INDEX]))
                 for start in starts]
     out = []
