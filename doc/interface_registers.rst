@@ -372,7 +372,7 @@ built the same way and counts refused ``CMD_PUSH`` writes.
      - A-priori beat discarded
    * - ``ERR_COUNT6``
      - ``EV_RETRY_REJECT``
-     - Retry for a sector that is not held
+     - Retry for a sector that is not held or has no retry left
    * - ``ERR_COUNT7``
      - ``EV_READER_FAIL``
      - Reader declared failed
@@ -454,8 +454,13 @@ Retry commands
 ~~~~~~~~~~~~~~
 
 A write to ``RETRY`` sends one ``retry_t`` to the scheduler. It is held until
-the scheduler accepts it (``BLOCK_STATUS.retry_pending``). The scheduler
-rejects a retry for a tag that is not held and raises ``EV_RETRY_REJECT``.
+the scheduler accepts it (``BLOCK_STATUS.retry_pending``). A held sector runs
+the retries that its zone's retry policy allows (zone words 8 and 9), and the
+policy's action for the retry decides its mode, LLR scale and a-priori input.
+The ``mode``, ``llr_scale`` and ``apriori`` fields below are used only when
+that action is ``RETRY_COMMANDED``. The scheduler rejects a retry for a tag
+that is not held, or for a held sector with no retry left, and raises
+``EV_RETRY_REJECT``. The rules are in :doc:`scheduler`.
 
 .. list-table::
    :header-rows: 1
@@ -476,17 +481,29 @@ rejects a retry for a tag that is not held and raises ``EV_RETRY_REJECT``.
    * - 16
      - release_hold
      - Release the held sector and free its slot without running a pass
+   * - 17
+     - apriori
+     - The retry pass takes a-priori LLRs from the decoder
 
 Status records
 ~~~~~~~~~~~~~~
 
-The status queue holds 8 records. ``STATUS_WORD0`` to ``STATUS_WORD5`` show
-the record at the head and read as 0 while the queue is empty. A write to
-``STATUS_POP`` removes it. When the queue is full the sequencer waits to push
-its next record.
+The scheduler makes one record for every completed pass of a sector: the
+first pass, each global iteration and each retry. The status queue holds 8
+records. ``STATUS_WORD0`` to ``STATUS_WORD5`` show the record at the head and
+read as 0 while the queue is empty. A write to ``STATUS_POP`` removes it. When
+the queue is full the scheduler holds its next record, and the sector's next
+pass does not start until the record is in.
+
+Most statistics belong to the sector's sample phase. The sequencer measures
+them once, in its end record, and every record of the sector repeats them.
+Only ``pass``, ``iteration``, ``quality`` and ``nbr_error_bits`` can differ
+between the records of one sector, and ``quality`` is the one figure measured
+per pass. A figure that can exceed its field saturates at the field's maximum
+and never wraps.
 
 The four capture fields come from the register block, not from the
-sequencer. They hold the state of the latest capture, taken in the cycle the
+scheduler. They hold the state of the latest capture, taken in the cycle the
 record enters the queue, if its tag and epoch match the record's, and are 0
 otherwise.
 
@@ -513,7 +530,8 @@ otherwise.
    * - ``STATUS_WORD0``
      - 13:12
      - iteration
-     -
+     - Iteration number of an iteration pass, retry number (1 to 3) of a
+       retry pass, 0 for the first pass
    * - ``STATUS_WORD0``
      - 16
      - sync_fail
@@ -561,31 +579,34 @@ otherwise.
    * - ``STATUS_WORD1``
      - 15:0
      - end_step
-     -
+     - The scheduler's ``end_step`` of the sector (see :doc:`scheduler`)
    * - ``STATUS_WORD1``
      - 27:16
      - sync_offset
-     -
+     - Saturates at 4095
    * - ``STATUS_WORD2``
      - 15:0
      - erased_steps
-     -
+     - Written steps with their erase bit set, saturating at 65,535
    * - ``STATUS_WORD2``
      - 23:16
      - defect_events
-     -
+     - Cycles with a defect flag during the sector, saturating at 255
    * - ``STATUS_WORD3``
      - 15:0
      - nbr_error_bits
-     -
+     - Data bits of the neighbor fetch that came in beats with an error
+       response, taken when the record is made. 0 if ``nbr_enable`` is clear.
+       It cannot exceed 36,864.
    * - ``STATUS_WORD3``
      - 31:16
      - quality
-     -
+     - LLRs of this pass with ``|L| < 8`` that were sent and not erased,
+       summed over the pass's windows and tracks, saturating at 65,535
    * - ``STATUS_WORD4``
      - 15:0
      - mse[0]
-     - Track T0
+     - Track T0, saturating at 65,535
    * - ``STATUS_WORD4``
      - 31:16
      - mse[1]
@@ -598,6 +619,11 @@ otherwise.
      - 23:16
      - capture_errors
      - ``CAPTURE_STATUS.errors`` of the sector's capture
+
+The exact rules for the sample-phase figures are in :doc:`sync` (the end
+record), :doc:`equalizer` (MSE, in units of 2^-16 of a squared level) and
+:doc:`llr` (window quality). The MSE of a track that the mode does not detect
+is 0.
 
 Zone table
 ~~~~~~~~~~
@@ -708,10 +734,27 @@ command names it. Signed fields are two's complement.
      - 23:16
      - erase_post
      -
+   * - 8
+     - 25:24
+     - retry.retries
+     - Retry passes a held sector may run, 0 acts as 1
+   * - 8
+     - 26
+     - retry.keep
+     - Hold after the last retry until released
    * - 9
      - 15:0
      - fail_len
      -
+   * - 9
+     - 2n+17:2n+16
+     - retry.action[n]
+     - Action of retry n + 1, n = 0 to 2: 0 ``RETRY_COMMANDED``, 1
+       ``RETRY_THREE``, 2 ``RETRY_SCALE``, 3 ``RETRY_APRIORI``
+   * - 9
+     - 27:24
+     - retry.scale
+     - LLR scale of a ``RETRY_SCALE`` retry
    * - 10 + t
      - 8j+7:8j
      - target_own[t][j]
@@ -763,7 +806,8 @@ Where requests meet
        enters one cycle later.
    * - ``STATUS_POP`` on an empty queue
      - ``PSLVERR``, nothing changes.
-   * - ``RETRY`` for a sector that is not held
+   * - ``RETRY`` for a sector that is not held, that is running a retry
+       pass, or that has used every retry of its policy
      - Accepted by the register block, rejected by the scheduler, counted in
        ``ERR_COUNT6``.
    * - ``RETRY`` while an earlier retry is pending

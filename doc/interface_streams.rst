@@ -38,7 +38,8 @@ their data is ready. LLRs are in -127 to 127 and are zero on erased steps.
      - 0 first pass, 1 global iteration, 2 retry.
    * - ``iteration``
      - [20:19]
-     - Iteration number of the pass.
+     - Iteration number of an iteration pass, retry number (1 to 3) of a
+       retry pass.
    * - ``step``
      - [18:3]
      - Data bit index of LLR 0 of the beat.
@@ -60,20 +61,26 @@ TLAST, ``abort`` and ``final_packet`` set closes the packet.
 A-priori stream
 ~~~~~~~~~~~~~~~
 
-The decoder sends the a-priori LLRs of one sector pass at a time. Beats go
+The decoder sends the a-priori LLRs for one sector pass at a time, either a
+global iteration or a retry pass that takes a-priori input (see
+:doc:`scheduler`). Beats go
 in step order, and the beats of all detected tracks for the same 16 steps
 are next to each other, lowest track first (for two tracks: step 0 T0, step 0
 T1, step 16 T0, and so on). The data steps of every detected track are sent,
 and TLAST is set on the sector's last beat. TREADY is low while the a-priori
 ring is full and during a hardware reset.
 
-.. list-table:: ``i_apr_tuser`` (``apr_user_t``, 28 bits)
+.. list-table:: ``i_apr_tuser`` (``apr_user_t``, 30 bits)
    :header-rows: 1
    :widths: 16 12 72
 
    * - Field
      - Bits
      - Meaning
+   * - ``retry``
+     - [29:28]
+     - 0 for the a-priori LLRs of a global iteration, n for those of retry
+       pass n of the sector.
    * - ``tag``
      - [27:20]
      - Sector tag of the LLR packets being answered.
@@ -88,6 +95,7 @@ ring is full and during a hardware reset.
      - Data bit index of LLR 0 of the beat.
 
 A beat is accepted and dropped, and the a-priori discard counter advances,
-when no sector with that tag and epoch is waiting for a-priori data, when it
+when no sector with that tag and epoch is waiting for a-priori data for the
+pass that ``retry`` names, when it
 is out of the order above, or when it belongs to another sector while one is
 incomplete.

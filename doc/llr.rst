@@ -136,8 +136,10 @@ positions are in :doc:`interface`.
 A-priori ring
 -------------
 
-Beats on the a-priori stream are matched to a sector by TUSER tag and epoch
-against every slot with ``valid`` and ``apr_pending`` set. A sector's beats
+Beats on the a-priori stream are matched to a sector by TUSER tag, epoch and
+retry number against every slot with ``valid`` and ``apr_pending`` set. The
+retry number must equal the slot's ``apr_retry``, which is 0 except while a
+retry pass with a-priori input waits or runs. A sector's beats
 must arrive in step order with its tracks' beats for the same 16 steps next to
 each other, lowest track first, and one sector must end before the next one
 begins. A beat with no matching sector, a beat out of that order, and a beat
@@ -158,7 +160,8 @@ complete data words (all tracks) are in, and becomes
 ``STEP_BIAS + data_len + EDGE_STEPS`` when the sector's last beat is in, so
 an iteration window can be issued once its ``last_step`` is below it. It is 0
 for a slot with no a-priori in the ring, and it returns to 0 within two
-cycles when the slot's ``iterations_done`` changes or the slot is not valid.
+cycles when the slot's ``iterations_done``, ``apr_pending`` or ``apr_retry``
+changes or the slot is not valid.
 
 A BMU read for word ``w`` and track ``t`` returns ``[0]`` from data word
 ``w - STEP_BIAS/16`` of track ``t`` and ``[1]`` from track ``t + 1`` (zero when
@@ -180,7 +183,8 @@ bound hold the release back:
 
 The release pointer moves to the lowest bound every cycle, two cycles after the
 bounds change, and never moves back. A sector's bounds go when its pass
-completes (``iterations_done`` changes) or its slot is freed.
+completes (``iterations_done`` or ``apr_pending`` changes) or its slot is
+freed. A held sector therefore holds no ring space after an a-priori retry.
 
 We can't free in issue order because a three-track pass issues its lower and
 upper windows interleaved, and upper window w starts below lower window

@@ -33,8 +33,8 @@ name different slots.
    * - ``target_own``, ``target_iti``, ``var_sync``
      - From ``i_sector_start``.
    * - ``mode``, ``llr_scale``
-     - From the command, replaced by the retry command's values when a retry
-       pass starts.
+     - From the command, replaced by the retry's values when a retry is
+       accepted (see Retry).
    * - ``var_end``
      - From ``i_sector_end``.
    * - ``ended``
@@ -51,7 +51,11 @@ name different slots.
      - Number of completed iteration passes.
    * - ``apr_pending``
      - 1 from the completion of the pass before an iteration pass until the
-       completion of that iteration pass.
+       completion of that iteration pass, and from the cycle after an
+       a-priori retry is accepted until that retry pass completes.
+   * - ``apr_retry``
+     - n from the cycle after retry n is accepted, if it takes a-priori input,
+       until that retry pass completes. 0 otherwise.
 
 The 8-cycle delay before ``ended`` covers the buffer's flush of a partial word
 after an abort, so ``end_step`` is final and never above what is in the buffer.
@@ -120,7 +124,8 @@ Window descriptor
    * - ``slot``
      - Sector slot.
    * - ``pass``, ``iteration``
-     - ``PASS_FIRST`` with 0, ``PASS_ITER`` with 1 to 3, ``PASS_RETRY`` with 0.
+     - ``PASS_FIRST`` with 0, ``PASS_ITER`` with 1 to 3, ``PASS_RETRY`` with
+       the retry number, 1 to 3.
    * - ``sub``
      - ``SUB_SINGLE`` (one track), ``SUB_PAIR`` (two tracks), ``SUB_LOWER`` and
        ``SUB_UPPER`` (three tracks).
@@ -132,7 +137,7 @@ Window descriptor
      - ``ITI_DECIDED`` for upper windows. Otherwise ``ITI_KNOWN`` if the
        sector's ``nbr_enable`` is set and ``ITI_NONE`` if not.
    * - ``apriori``
-     - 1 for iteration passes.
+     - 1 for iteration passes and for retry passes that take a-priori input.
    * - ``first_step``, ``core_first``, ``core_last``, ``last_step``
      - Internal step indices as above, inclusive.
    * - ``rslot``
@@ -159,14 +164,14 @@ until ``i_ctx_done[lane][ctx]``.
    * - First pass, single, pair or lower
      - ``i_buf_written[slot] > core_first``, so the buffer word that holds
        its first core step is written (and the warm-up words before it).
-   * - Iteration pass
+   * - Iteration pass, or retry pass with a-priori input
      - ``i_apr_avail[slot] >= min(last_step + 1, 64 + L)``, so the a-priori
        LLRs of every data step of its range are in the ring.
    * - Upper, any pass
      - Lower window w + 1 of the same pass has been issued, or every lower
        window has, and the decision words holding ``first_step - 2`` and
        ``first_step`` are complete in the decision store.
-   * - Retry pass, lower or one kind
+   * - Retry pass without a-priori input, lower or one kind
      - No further condition.
 
 A first-pass window needs its first core word rather than its first word,
@@ -212,7 +217,8 @@ Release
 
 Segments are released only during the last commanded pass of a sector that is
 not held (the first pass if ``iterations`` is 0 or the sector is aborted, the
-last iteration otherwise), and after a retry pass. After each window is sent,
+last iteration otherwise), during the retry pass after which the hold ends, and
+by a retry command that releases the hold. After each window is sent,
 the release step of its kind becomes the ``first_step`` of the next window of
 that kind, and ``o_release_step`` for the slot is the lower of the kinds in
 use. When the pass is complete the release step is 65,535. One release leaves
@@ -236,7 +242,7 @@ One ``status_t`` record is made for every completed pass.
    * - ``tag``, ``epoch``, ``nbr_in_time``
      - From the sector start.
    * - ``pass``, ``iteration``
-     - The completed pass.
+     - The completed pass, as in its window descriptors.
    * - ``sync_fail``, ``abort_*``, ``sync_miss``, ``reader_failed``
      - From the sector end.
    * - ``sync_offset``, ``erased_steps``, ``defect_events``, ``mse``
@@ -244,7 +250,9 @@ One ``status_t`` record is made for every completed pass.
    * - ``end_step``
      - The sector table's ``end_step``.
    * - ``nbr_error_bits``
-     - ``i_nbr_error_bits[slot]`` when the record is made.
+     - ``i_nbr_error_bits[slot]`` when the record is made, or 0 if the
+       sector's ``nbr_enable`` is clear, because the AXI manager keeps the
+       count of the slot's previous fetch until a new fetch starts.
    * - ``quality``
      - Sum of ``i_window_quality`` over the windows of the pass, saturating
        at 65,535.
@@ -263,8 +271,8 @@ and its record has been accepted. Like every pass, it also waits until no
 decision word of its slot is still being assembled, queued or counted, and its
 windows are held back for 4 cycles after it starts. The LLR unit must bring
 ``i_apr_avail[slot]`` to ``STEP_BIAS`` or below within 2 cycles of a change of
-``iterations_done``, so the ring's pointer of the previous iteration is never
-taken for the new one.
+``iterations_done`` or ``apr_retry``, so the ring's pointer of the previous
+pass is never taken for the new one. Retry passes start under the same rules.
 
 Decision store
 --------------
@@ -349,21 +357,101 @@ abort never hangs.
 Retry
 -----
 
-A retry command names a held sector by tag. It is accepted in any cycle
-outside reset and drain. A sector is held once all its commanded passes are
-done and their records accepted. If a held sector has the command's tag, one
-of two things happens:
+A sector whose command has ``hold`` set is held once all its commanded passes
+are done and their records accepted. It keeps its slot and its buffer
+segments, and firmware runs retry passes on it with ``RETRY`` commands until
+the hold ends. Other sectors start, run and release as usual meanwhile, and a
+sector that finds no free segment is aborted with an overflow rather than
+taking one from a held sector (see :doc:`sample_buffer`).
 
-* With ``release_hold`` clear, the retry pass starts at once in the command's
-  mode and LLR scaling. It has no a-priori input and follows the abort rule
-  if the sector was aborted. When it completes and its record is accepted,
-  the sector is released and its slot freed, so a held sector is retried
-  once.
+What the retries do is set by the retry policy of the sector's zone
+(``zone_cfg_t.retry``, words 8 and 9 of the zone table). The scheduler copies
+the policy into the slot while the register block offers the prepared command
+(``i_policy_valid``), so a zone write after that does not change it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Policy field
+     - Meaning
+   * - ``retries``
+     - Retry passes the sector may run, 1 to 3. The value 0 acts as 1.
+   * - ``keep``
+     - 0: the hold ends when the last retry pass completes. 1: the sector
+       stays held after its last retry until a retry command releases it.
+   * - ``action[n]``
+     - What retry n + 1 runs, from the table below.
+   * - ``scale``
+     - LLR scale of a ``RETRY_SCALE`` retry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Action
+     - Mode
+     - LLR scale
+     - A-priori input
+   * - ``RETRY_COMMANDED`` (0)
+     - ``retry_t.mode``
+     - ``retry_t.llr_scale``
+     - ``retry_t.apriori``
+   * - ``RETRY_THREE`` (1)
+     - Three tracks
+     - The command's
+     - No
+   * - ``RETRY_SCALE`` (2)
+     - The command's
+     - ``scale``
+     - No
+   * - ``RETRY_APRIORI`` (3)
+     - The command's
+     - The command's
+     - Yes
+
+"The command's" means the value from the sector's own command, whatever an
+earlier retry used. A zone whose words 8 and 9 have zeros in these fields
+allows one retry as commanded, after which the hold ends.
+
+A retry command names the sector by its tag and is accepted in any cycle
+outside reset and drain. If a held sector has the tag, one of three things
+happens:
+
 * With ``release_hold`` set, no pass runs and no record is made. The sector
-  is released (one release of step 65,535) and its slot freed.
+  is released (one release of step 65,535) and its slot freed. This works
+  whether or not retries are left.
+* With ``release_hold`` clear and fewer than ``retries`` retries run so far,
+  retry n (counting from 1) starts at once. Its descriptors, LLR packets and
+  status record carry ``PASS_RETRY`` and iteration n. When its record is
+  accepted, the sector is held again if n is below ``retries`` or ``keep``
+  is set, and otherwise it is released and its slot freed.
+* With ``release_hold`` clear and every retry used (only possible with
+  ``keep`` set), the command is rejected.
 
-Otherwise the command is dropped and ``o_ev_retry_reject`` pulses for one
-cycle, in the cycle after the command is accepted.
+A retry command with no held sector of its tag is rejected too. This includes
+a sector whose retry pass is still running, so firmware waits for the retry's
+status record before it sends the next one. A rejected command changes
+nothing, and ``o_ev_retry_reject`` pulses for one cycle in the cycle after the
+command is accepted.
+
+A retry pass with a-priori input works like an iteration pass. From the cycle
+after the command is accepted, ``apr_pending`` is set and ``apr_retry`` is n,
+so the LLR unit takes the decoder's beats for this sector that carry retry
+number n in their sideband, and the windows wait for them as in the issue
+table. A retry of an aborted sector follows the abort rule and never takes
+a-priori input, because an aborted sector is not decoded, so a
+``RETRY_APRIORI`` retry of it runs without one.
+
+For example, take a zone with ``retries`` = 2, ``keep`` = 0, ``action[0]`` =
+``RETRY_APRIORI`` and ``action[1]`` = ``RETRY_THREE``, and a two-track sector
+with ``hold`` and one iteration. It makes the records of pass 0 and of
+iteration 1 and is then held. The first ``RETRY`` for its tag runs a two-track
+pass with a-priori input, whose beats carry retry number 1, and makes a record
+with pass 2 and iteration 1. The sector is held again. The second ``RETRY``
+runs a three-track pass with the command's scale (pass 2, iteration 2), which
+releases the segments as its windows are sent, and the slot is freed after
+its record. A third ``RETRY`` for the tag is rejected.
 
 Soft reset and clear
 --------------------

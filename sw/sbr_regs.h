@@ -118,6 +118,13 @@
 #define SBR_RETRY_MODE(v)      SBR_FIELD(v, 8, 2)
 #define SBR_RETRY_LLR_SCALE(v) SBR_FIELD(v, 12, 4)
 #define SBR_RETRY_RELEASE_HOLD (1u << 16)
+#define SBR_RETRY_APRIORI      (1u << 17)
+
+/* Retry policy actions, for SBR_Z9_RETRY_ACTION */
+#define SBR_RETRY_ACT_COMMANDED 0u
+#define SBR_RETRY_ACT_THREE     1u
+#define SBR_RETRY_ACT_SCALE     2u
+#define SBR_RETRY_ACT_APRIORI   3u
 
 /* STATUS_WORD0 */
 #define SBR_ST0_TAG(r)             SBR_GET(r, 0, 8)
@@ -158,7 +165,12 @@
 #define SBR_ZW_LOCK         6u  /* lol_threshold 11:0, lol_count 23:16 */
 #define SBR_ZW_DEFECT       7u  /* ta_threshold 11:0, dropout_threshold 25:16 */
 #define SBR_ZW_ERASE        8u  /* dropout_len 7:0, erase_pre 15:8, erase_post 23:16 */
-#define SBR_ZW_FAIL_LEN     9u
+#define SBR_ZW_FAIL_LEN     9u  /* fail_len 15:0 */
+/* Retry policy in zone words 8 and 9 */
+#define SBR_Z8_RETRIES(v)         SBR_FIELD(v, 24, 2)
+#define SBR_Z8_RETRY_KEEP         (1u << 26)
+#define SBR_Z9_RETRY_ACTION(n, v) SBR_FIELD(v, 16 + 2u * (n), 2)
+#define SBR_Z9_RETRY_SCALE(v)     SBR_FIELD(v, 24, 4)
 #define SBR_ZW_TARGET_OWN(t) (10u + (t))  /* tap j in bits 8j+7:8j */
 #define SBR_ZW_TARGET_ITI(t) (13u + (t))
 /* Seed coefficient k of set s, track t, reader r: word and bit offset */
