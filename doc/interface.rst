@@ -57,7 +57,7 @@ Ports
      - LLR stream to the decoder, see the stream formats below.
    * - ``i_apr_*``, ``o_apr_tready``
      - in
-     - 128 data, 28 user
+     - 128 data, 30 user
      - A-priori stream from the decoder.
    * - ``o_axi_*``, ``i_axi_*``
      - 

@@ -592,6 +592,10 @@ otherwise.
      - 23:16
      - defect_events
      - Cycles with a defect flag during the sector, saturating at 255
+   * - ``STATUS_WORD2``
+     - 31:24
+     - sync_retries
+     - Preamble re-acquisitions before the mark was found or the sector failed
    * - ``STATUS_WORD3``
      - 15:0
      - nbr_error_bits
@@ -601,8 +605,9 @@ otherwise.
    * - ``STATUS_WORD3``
      - 31:16
      - quality
-     - LLRs of this pass with ``|L| < 8`` that were sent and not erased,
-       summed over the pass's windows and tracks, saturating at 65,535
+     - Bit LLRs of this pass with a-posteriori ``|L| < 8`` (before the
+       a-priori is taken off and before scaling) that were sent and not
+       erased, summed over the pass's windows and tracks, saturating at 65,535
    * - ``STATUS_WORD4``
      - 15:0
      - mse[0]

@@ -160,8 +160,8 @@ complete data words (all tracks) are in, and becomes
 ``STEP_BIAS + data_len + EDGE_STEPS`` when the sector's last beat is in, so
 an iteration window can be issued once its ``last_step`` is below it. It is 0
 for a slot with no a-priori in the ring, and it returns to 0 within two
-cycles when the slot's ``iterations_done``, ``apr_pending`` or ``apr_retry``
-changes or the slot is not valid.
+cycles when the slot's ``iterations_done`` changes, its ``apr_pending``
+falls or the slot is not valid.
 
 A BMU read for word ``w`` and track ``t`` returns ``[0]`` from data word
 ``w - STEP_BIAS/16`` of track ``t`` and ``[1]`` from track ``t + 1`` (zero when
@@ -183,8 +183,8 @@ bound hold the release back:
 
 The release pointer moves to the lowest bound every cycle, two cycles after the
 bounds change, and never moves back. A sector's bounds go when its pass
-completes (``iterations_done`` or ``apr_pending`` changes) or its slot is
-freed. A held sector therefore holds no ring space after an a-priori retry.
+completes (``iterations_done`` changes or ``apr_pending`` falls) or its slot
+is freed. A held sector therefore holds no ring space after an a-priori retry.
 
 We can't free in issue order because a three-track pass issues its lower and
 upper windows interleaved, and upper window w starts below lower window

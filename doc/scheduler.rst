@@ -271,8 +271,8 @@ and its record has been accepted. Like every pass, it also waits until no
 decision word of its slot is still being assembled, queued or counted, and its
 windows are held back for 4 cycles after it starts. The LLR unit must bring
 ``i_apr_avail[slot]`` to ``STEP_BIAS`` or below within 2 cycles of a change of
-``iterations_done`` or ``apr_retry``, so the ring's pointer of the previous
-pass is never taken for the new one. Retry passes start under the same rules.
+``iterations_done`` or a fall of ``apr_pending``, so the ring's pointer of the
+previous pass is never taken for the new one. Retry passes start under the same rules.
 
 Decision store
 --------------

@@ -13,7 +13,7 @@ module sbr_llr_apr
     input  logic                                           i_drain,
     output logic                                           o_drained,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The ring uses the tag, epoch, mode, length and iteration fields only.
+    // The ring uses the tag, epoch, mode, length and a-priori fields only.
     input  sector_cfg_t [ NUM_SLOTS-1:0]                   i_sector_cfg,
     input  win_desc_t                                      i_issue_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -75,6 +75,7 @@ module sbr_llr_apr
   logic [NUM_SLOTS-1:0][WORD_W-1:0] groups_r;
   logic [NUM_SLOTS-1:0][PTR_W-1:0] base_r;
   logic [NUM_SLOTS-1:0][1:0] seen_iterations_r;
+  logic [NUM_SLOTS-1:0] seen_pending_r;
   logic [NUM_SLOTS-1:0][1:0] tracks;
   logic [NUM_SLOTS-1:0][WORD_W-1:0] data_words;
   logic [NUM_SLOTS-1:0] restart;
@@ -83,7 +84,8 @@ module sbr_llr_apr
     assign tracks[slot] = track_count(i_sector_cfg[slot].mode);
     assign data_words[slot] = WORD_W'(i_sector_cfg[slot].data_len >> $clog2(WORD_STEPS));
     assign restart[slot] = !i_sector_cfg[slot].valid
-        || i_sector_cfg[slot].iterations_done != seen_iterations_r[slot];
+        || i_sector_cfg[slot].iterations_done != seen_iterations_r[slot]
+        || (seen_pending_r[slot] && !i_sector_cfg[slot].apr_pending);
   end
 
   // Stream acceptance
@@ -111,7 +113,8 @@ module sbr_llr_apr
     match_slot = '0;
     for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
       if (i_sector_cfg[slot].valid && i_sector_cfg[slot].apr_pending
-          && i_sector_cfg[slot].tag == user.tag && i_sector_cfg[slot].epoch == user.epoch) begin
+          && i_sector_cfg[slot].tag == user.tag && i_sector_cfg[slot].epoch == user.epoch
+          && i_sector_cfg[slot].apr_retry == user.retry) begin
         match      = 1'b1;
         match_slot = slot[SLOT_W-1:0];
       end
@@ -165,9 +168,11 @@ module sbr_llr_apr
       groups_r          <= '0;
       base_r            <= '0;
       seen_iterations_r <= '0;
+      seen_pending_r    <= '0;
     end else begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         seen_iterations_r[slot] <= i_sector_cfg[slot].iterations_done;
+        seen_pending_r[slot]    <= i_sector_cfg[slot].apr_pending;
         if (restart[slot]) begin
           started_r[slot]  <= 1'b0;
           complete_r[slot] <= 1'b0;

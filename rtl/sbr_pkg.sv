@@ -113,6 +113,7 @@ package sbr_pkg;
   localparam int ZONE_WORDS = 256;
   localparam int CMD_DEPTH = 8;
   localparam int STATUS_DEPTH = 8;
+  localparam int RETRY_MAX = 3;
 
   typedef enum logic [1:0] {
     MODE_ONE   = 2'd0,
@@ -161,7 +162,24 @@ package sbr_pkg;
     mode_e            mode;
     logic [3:0]       llr_scale;
     logic             release_hold;
+    logic             apriori;
   } retry_t;
+
+  // What one retry of a zone's policy runs
+  typedef enum logic [1:0] {
+    RETRY_COMMANDED = 2'd0,
+    RETRY_THREE     = 2'd1,
+    RETRY_SCALE     = 2'd2,
+    RETRY_APRIORI   = 2'd3
+  } retry_action_e;
+
+  // Zone retry policy, zone words 8 and 9
+  typedef struct packed {
+    logic [1:0]                    retries;
+    logic                          keep;
+    retry_action_e [RETRY_MAX-1:0] action;
+    logic [3:0]                    scale;
+  } retry_policy_t;
 
   // Zone table entry as loaded for one sector
   typedef struct packed {
@@ -192,6 +210,7 @@ package sbr_pkg;
     logic [NUM_TRACKS-1:0][OWN_TAPS-1:0][TAP_W-1:0] target_own;
     logic [NUM_TRACKS-1:0][ITI_TAPS-1:0][TAP_W-1:0] target_iti;
     logic [NUM_SEED_SETS-1:0][NUM_TRACKS-1:0][NUM_READERS-1:0][MAX_FIR_TAPS-1:0][COEF_W-1:0] seed;
+    retry_policy_t retry;
   } zone_cfg_t;
 
   // Block-wide control from the register file
@@ -333,6 +352,7 @@ package sbr_pkg;
 
   // A-priori stream sideband
   typedef struct packed {
+    logic [1:0]         retry;
     logic [TAG_W-1:0]   tag;
     logic [EPOCH_W-1:0] epoch;
     logic [1:0]         track;
@@ -358,6 +378,7 @@ package sbr_pkg;
     logic [1:0]                                     iterations;
     logic [1:0]                                     iterations_done;
     logic                                           apr_pending;
+    logic [1:0]                                     apr_retry;
     logic                                           nbr_enable;
   } sector_cfg_t;
 

@@ -493,6 +493,7 @@ module sbr_regs
       retry_r.mode         <= mode_e'(i_pwdata[9:8]);
       retry_r.llr_scale    <= i_pwdata[15:12];
       retry_r.release_hold <= i_pwdata[16];
+      retry_r.apriori      <= i_pwdata[17];
     end
   end
 

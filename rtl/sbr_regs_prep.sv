@@ -173,6 +173,12 @@ module sbr_regs_prep
     zone.erase_pre         = word_r[8][15:8];
     zone.erase_post        = word_r[8][23:16];
     zone.fail_len          = word_r[9][15:0];
+    zone.retry.retries     = word_r[8][25:24];
+    zone.retry.keep        = word_r[8][26];
+    zone.retry.scale       = word_r[9][27:24];
+    for (int n = 0; n < RETRY_MAX; n++) begin
+      zone.retry.action[n] = retry_action_e'(word_r[9][16+2*n+:2]);
+    end
     for (int t = 0; t < NUM_TRACKS; t++) begin
       for (int j = 0; j < OWN_TAPS; j++) zone.target_own[t][j] = word_r[10+t][TAP_W*j+:TAP_W];
       for (int j = 0; j < ITI_TAPS; j++) zone.target_iti[t][j] = word_r[13+t][TAP_W*j+:TAP_W];

@@ -23,6 +23,9 @@ module sbr_scheduler
     output logic                                            o_slot_free_valid,
     output logic          [   SLOT_W-1:0]                   o_slot_free,
     input  logic                                            i_slot_take,
+    input  logic                                            i_policy_valid,
+    input  logic          [   SLOT_W-1:0]                   i_policy_slot,
+    input  retry_policy_t                                   i_policy,
     input  logic                                            i_retry_valid,
     input  retry_t                                          i_retry,
     output logic                                            o_retry_ready,
@@ -70,6 +73,7 @@ module sbr_scheduler
   logic        [NUM_SLOTS-1:0]              run;
   pass_e       [NUM_SLOTS-1:0]              pass;
   logic        [NUM_SLOTS-1:0][        1:0] iteration;
+  logic        [NUM_SLOTS-1:0]              apriori;
   logic        [NUM_SLOTS-1:0][        1:0] rank;
   sector_cfg_t [NUM_SLOTS-1:0]              cfg;
 
@@ -120,6 +124,9 @@ module sbr_scheduler
       .o_slot_free_valid   (o_slot_free_valid),
       .o_slot_free         (o_slot_free),
       .i_slot_take         (i_slot_take),
+      .i_policy_valid      (i_policy_valid),
+      .i_policy_slot       (i_policy_slot),
+      .i_policy            (i_policy),
       .i_retry_valid       (i_retry_valid),
       .i_retry             (i_retry),
       .o_retry_ready       (o_retry_ready),
@@ -129,6 +136,7 @@ module sbr_scheduler
       .o_run               (run),
       .o_pass              (pass),
       .o_iteration         (iteration),
+      .o_apriori           (apriori),
       .o_rank              (rank),
       .i_all_issued        (gen_all_issued),
       .i_issued            (gen_issued),
@@ -197,6 +205,7 @@ module sbr_scheduler
       .i_run             (run),
       .i_pass            (pass),
       .i_iteration       (iteration),
+      .i_apriori         (apriori),
       .i_mode            (mode),
       .i_nbr_enable      (nbr_enable),
       .i_data_len        (data_len),

@@ -15,6 +15,7 @@ module sbr_scheduler_issue
     input  logic      [  NUM_SLOTS-1:0]                   i_run,
     input  pass_e     [  NUM_SLOTS-1:0]                   i_pass,
     input  logic      [  NUM_SLOTS-1:0][             1:0] i_iteration,
+    input  logic      [  NUM_SLOTS-1:0]                   i_apriori,
     input  mode_e     [  NUM_SLOTS-1:0]                   i_mode,
     input  logic      [  NUM_SLOTS-1:0]                   i_nbr_enable,
     input  logic      [  NUM_SLOTS-1:0][      STEP_W-1:0] i_data_len,
@@ -109,13 +110,13 @@ module sbr_scheduler_issue
             class_rank = (kind == 0) ? 2'd0 : 2'd1;
           end
           PASS_ITER: begin
-            dep        = dep && (i_apr_avail[slot] >= apr_need);
             class_rank = 2'd2;
           end
           default: begin
             class_rank = 2'd3;
           end
         endcase
+        if (i_apriori[slot]) dep = dep && (i_apr_avail[slot] >= apr_need);
         ready[cand] = i_run[slot] && i_pending[cand] && dep;
         key[cand]   = {class_rank, i_rank[slot], kind[0]};
       end
@@ -176,7 +177,7 @@ module sbr_scheduler_issue
     desc.slot        = pick_slot;
     desc.pass        = i_pass[pick_slot];
     desc.iteration   = i_iteration[pick_slot];
-    desc.apriori     = i_pass[pick_slot] == PASS_ITER;
+    desc.apriori     = i_apriori[pick_slot];
     desc.first_step  = i_first_step[pick];
     desc.core_first  = i_core_first[pick];
     desc.core_last   = i_core_last[pick];

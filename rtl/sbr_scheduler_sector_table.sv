@@ -1,8 +1,9 @@
 // Sector table. Each slot runs its sector's passes one after the other:
-// the first pass, any commanded iterations and a retry pass if the sector is
-// held. A pass completes when all its windows are issued and sent, which
-// raises a status request, and the next pass starts once that record is
-// accepted. Releases follow the windows of the last commanded pass.
+// the first pass, any commanded iterations and, while the sector is held, the
+// retries that its zone's policy allows. A pass completes when all its windows
+// are issued and sent, which raises a status request, and the next pass starts
+// once that record is accepted. Releases follow the windows of the pass after
+// which the sector is neither iterated nor held.
 module sbr_scheduler_sector_table
   import sbr_pkg::*;
 #(
@@ -26,6 +27,10 @@ module sbr_scheduler_sector_table
     output logic                                         o_slot_free_valid,
     output logic          [     SLOT_W-1:0]              o_slot_free,
     input  logic                                         i_slot_take,
+    // Retry policy of the prepared command's zone
+    input  logic                                         i_policy_valid,
+    input  logic          [     SLOT_W-1:0]              i_policy_slot,
+    input  retry_policy_t                                i_policy,
     // Retry commands
     input  logic                                         i_retry_valid,
     input  retry_t                                       i_retry,
@@ -37,6 +42,7 @@ module sbr_scheduler_sector_table
     output logic          [  NUM_SLOTS-1:0]              o_run,
     output pass_e         [  NUM_SLOTS-1:0]              o_pass,
     output logic          [  NUM_SLOTS-1:0][        1:0] o_iteration,
+    output logic          [  NUM_SLOTS-1:0]              o_apriori,
     output logic          [  NUM_SLOTS-1:0][        1:0] o_rank,
     input  logic          [2*NUM_SLOTS-1:0]              i_all_issued,
     input  logic          [2*NUM_SLOTS-1:0][COUNT_W-1:0] i_issued,
@@ -80,46 +86,62 @@ module sbr_scheduler_sector_table
     NEXT_DONE
   } next_e;
 
-  logic                                                    active_r;
-  slot_state_e [NUM_SLOTS-1:0]                             state_r;
-  sector_cfg_t [NUM_SLOTS-1:0]                             cfg_r;
-  logic        [NUM_SLOTS-1:0]                             hold_r;
-  logic        [NUM_SLOTS-1:0]                             nbr_in_time_r;
-  sector_end_t [NUM_SLOTS-1:0]                             end_r;
-  logic        [NUM_SLOTS-1:0]                             end_wait_r;
-  logic        [NUM_SLOTS-1:0][          2:0]              end_count_r;
-  pass_e       [NUM_SLOTS-1:0]                             pass_r;
-  logic        [NUM_SLOTS-1:0][          1:0]              iteration_r;
-  logic        [NUM_SLOTS-1:0]                             running_r;
-  logic        [NUM_SLOTS-1:0][          2:0]              settle_r;
-  logic        [NUM_SLOTS-1:0]                             start_pending_r;
-  logic        [NUM_SLOTS-1:0]                             status_req_r;
-  next_e       [NUM_SLOTS-1:0]                             next_r;
-  logic        [NUM_SLOTS-1:0]                             final_r;
-  logic        [NUM_SLOTS-1:0][  CLOSE_W-1:0]              close_count_r;
-  logic        [NUM_SLOTS-1:0][NUM_SLOTS-1:0]              older_r;
+  logic                                                      active_r;
+  slot_state_e   [NUM_SLOTS-1:0]                             state_r;
+  sector_cfg_t   [NUM_SLOTS-1:0]                             cfg_r;
+  logic          [NUM_SLOTS-1:0]                             hold_r;
+  logic          [NUM_SLOTS-1:0]                             nbr_in_time_r;
+  sector_end_t   [NUM_SLOTS-1:0]                             end_r;
+  logic          [NUM_SLOTS-1:0]                             end_wait_r;
+  logic          [NUM_SLOTS-1:0][          2:0]              end_count_r;
+  pass_e         [NUM_SLOTS-1:0]                             pass_r;
+  logic          [NUM_SLOTS-1:0][          1:0]              iteration_r;
+  logic          [NUM_SLOTS-1:0]                             running_r;
+  logic          [NUM_SLOTS-1:0][          2:0]              settle_r;
+  logic          [NUM_SLOTS-1:0]                             start_pending_r;
+  logic          [NUM_SLOTS-1:0]                             status_req_r;
+  next_e         [NUM_SLOTS-1:0]                             next_r;
+  logic          [NUM_SLOTS-1:0]                             final_r;
+  logic          [NUM_SLOTS-1:0][  CLOSE_W-1:0]              close_count_r;
+  logic          [NUM_SLOTS-1:0][NUM_SLOTS-1:0]              older_r;
+
+  // Retry policy and the command's own mode and scale
+  retry_policy_t [NUM_SLOTS-1:0]                             policy_r;
+  mode_e         [NUM_SLOTS-1:0]                             cmd_mode_r;
+  logic          [NUM_SLOTS-1:0][          3:0]              cmd_scale_r;
+  logic          [NUM_SLOTS-1:0][          1:0]              retries_done_r;
+  logic          [NUM_SLOTS-1:0]                             retry_apriori_r;
 
   // Sent windows, kind 0 is single, pair or lower and kind 1 upper
-  logic        [NUM_SLOTS-1:0][          1:0][COUNT_W-1:0] sent_count_r;
-  logic        [NUM_SLOTS-1:0][          1:0][ STEP_W-1:0] sent_next_r;
-  logic        [NUM_SLOTS-1:0][          1:0][ STEP_W-1:0] floor_r;
-  logic        [NUM_SLOTS-1:0][         15:0]              quality_r;
-  logic        [NUM_SLOTS-1:0][   STEP_W-1:0]              released_r;
+  logic          [NUM_SLOTS-1:0][          1:0][COUNT_W-1:0] sent_count_r;
+  logic          [NUM_SLOTS-1:0][          1:0][ STEP_W-1:0] sent_next_r;
+  logic          [NUM_SLOTS-1:0][          1:0][ STEP_W-1:0] floor_r;
+  logic          [NUM_SLOTS-1:0][         15:0]              quality_r;
+  logic          [NUM_SLOTS-1:0][   STEP_W-1:0]              released_r;
 
-  logic        [NUM_SLOTS-1:0]                             complete;
-  logic        [NUM_SLOTS-1:0]                             releasing;
-  logic        [NUM_SLOTS-1:0][   STEP_W-1:0]              release_cand;
-  logic        [NUM_SLOTS-1:0]                             release_due;
-  logic                                                    release_any;
-  logic        [   SLOT_W-1:0]                             release_pick;
-  logic        [NUM_SLOTS-1:0]                             pass_start;
-  logic                                                    retry_accept;
-  logic                                                    retry_found;
-  logic        [   SLOT_W-1:0]                             retry_slot;
-  logic                                                    free_any;
-  logic        [   SLOT_W-1:0]                             free_pick;
-  logic                                                    sent_upper;
-  logic        [   SLOT_W-1:0]                             sent_slot;
+  logic          [NUM_SLOTS-1:0]                             complete;
+  logic          [NUM_SLOTS-1:0]                             releasing;
+  logic          [NUM_SLOTS-1:0][   STEP_W-1:0]              release_cand;
+  logic          [NUM_SLOTS-1:0]                             release_due;
+  logic                                                      release_any;
+  logic          [   SLOT_W-1:0]                             release_pick;
+  logic          [NUM_SLOTS-1:0]                             pass_start;
+  logic                                                      retry_accept;
+  logic                                                      retry_found;
+  logic          [   SLOT_W-1:0]                             retry_slot;
+  logic          [NUM_SLOTS-1:0][          1:0]              retry_limit;
+  logic          [NUM_SLOTS-1:0]                             retry_left;
+  logic          [NUM_SLOTS-1:0]                             hold_ends;
+  logic                                                      retry_run;
+  logic                                                      retry_release;
+  retry_action_e                                             retry_action;
+  mode_e                                                     retry_mode;
+  logic          [          3:0]                             retry_scale;
+  logic                                                      retry_apriori;
+  logic                                                      free_any;
+  logic          [   SLOT_W-1:0]                             free_pick;
+  logic                                                      sent_upper;
+  logic          [   SLOT_W-1:0]                             sent_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) active_r <= 1'b0;
@@ -156,6 +178,45 @@ module sbr_scheduler_sector_table
     end
   end
 
+  // Retries allowed by each slot's policy
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      retry_limit[slot] = (policy_r[slot].retries == '0) ? 2'd1 : policy_r[slot].retries;
+      retry_left[slot]  = retries_done_r[slot] < retry_limit[slot];
+      hold_ends[slot]   = !retry_left[slot] && !policy_r[slot].keep;
+    end
+  end
+
+  // What an accepted retry does
+  assign retry_release = retry_accept && retry_found && i_retry.release_hold;
+  assign retry_run = retry_accept && retry_found && !i_retry.release_hold && retry_left[retry_slot];
+  assign retry_action = policy_r[retry_slot].action[retries_done_r[retry_slot]];
+
+  always_comb begin
+    case (retry_action)
+      RETRY_THREE: begin
+        retry_mode    = MODE_THREE;
+        retry_scale   = cmd_scale_r[retry_slot];
+        retry_apriori = 1'b0;
+      end
+      RETRY_SCALE: begin
+        retry_mode    = cmd_mode_r[retry_slot];
+        retry_scale   = policy_r[retry_slot].scale;
+        retry_apriori = 1'b0;
+      end
+      RETRY_APRIORI: begin
+        retry_mode    = cmd_mode_r[retry_slot];
+        retry_scale   = cmd_scale_r[retry_slot];
+        retry_apriori = 1'b1;
+      end
+      default: begin
+        retry_mode    = i_retry.mode;
+        retry_scale   = i_retry.llr_scale;
+        retry_apriori = i_retry.apriori;
+      end
+    endcase
+  end
+
   // Pass completion and what follows it
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -177,7 +238,7 @@ module sbr_scheduler_sector_table
           releasing[slot] = !hold_r[slot] && iteration_r[slot] == cfg_r[slot].iterations;
         end
         default: begin
-          releasing[slot] = 1'b1;
+          releasing[slot] = hold_ends[slot];
         end
       endcase
     end
@@ -228,6 +289,11 @@ module sbr_scheduler_sector_table
       sent_count_r      <= '0;
       quality_r         <= '0;
       released_r        <= '0;
+      policy_r          <= '0;
+      cmd_mode_r        <= {NUM_SLOTS{MODE_ONE}};
+      cmd_scale_r       <= '0;
+      retries_done_r    <= '0;
+      retry_apriori_r   <= '0;
       o_release_valid   <= 1'b0;
       o_ev_retry_reject <= 1'b0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -236,15 +302,19 @@ module sbr_scheduler_sector_table
         floor_r[slot] <= '0;
       end
     end else begin
-      o_ev_retry_reject <= retry_accept && !retry_found;
+      o_ev_retry_reject <= retry_accept && !retry_release && !retry_run;
       o_release_valid   <= release_any;
 
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (settle_r[slot] != '0) settle_r[slot] <= settle_r[slot] - 1'b1;
 
-        // Slot taken by command preparation
+        // Slot taken by command preparation, policy from the zone snapshot
         if (i_slot_take && o_slot_free_valid && free_pick == SLOT_W'(slot)) begin
-          state_r[slot] <= ST_TAKEN;
+          state_r[slot]  <= ST_TAKEN;
+          policy_r[slot] <= '0;
+        end
+        if (i_policy_valid && i_policy_slot == SLOT_W'(slot) && state_r[slot] == ST_TAKEN) begin
+          policy_r[slot] <= i_policy;
         end
 
         // Sector start
@@ -266,7 +336,12 @@ module sbr_scheduler_sector_table
           cfg_r[slot].iterations <= i_sector_start.cmd.iterations;
           cfg_r[slot].iterations_done <= '0;
           cfg_r[slot].apr_pending <= 1'b0;
+          cfg_r[slot].apr_retry <= '0;
           cfg_r[slot].nbr_enable <= i_sector_start.cmd.nbr_enable;
+          cmd_mode_r[slot] <= i_sector_start.cmd.mode;
+          cmd_scale_r[slot] <= i_sector_start.cmd.llr_scale;
+          retries_done_r[slot] <= '0;
+          retry_apriori_r[slot] <= 1'b0;
           hold_r[slot] <= i_sector_start.cmd.hold;
           nbr_in_time_r[slot] <= i_sector_start.nbr_in_time;
           pass_r[slot] <= PASS_FIRST;
@@ -342,7 +417,8 @@ module sbr_scheduler_sector_table
             cfg_r[slot].apr_pending <= 1'b1;
           end else begin
             cfg_r[slot].apr_pending <= 1'b0;
-            if (pass_r[slot] != PASS_RETRY && hold_r[slot]) begin
+            cfg_r[slot].apr_retry   <= '0;
+            if (hold_r[slot] && (pass_r[slot] != PASS_RETRY || !hold_ends[slot])) begin
               next_r[slot] <= NEXT_HOLD;
             end else begin
               next_r[slot]  <= NEXT_DONE;
@@ -370,19 +446,25 @@ module sbr_scheduler_sector_table
           endcase
         end
 
-        // Retry of a held sector, or its release without a pass
-        if (retry_accept && retry_found && retry_slot == SLOT_W'(slot) && i_retry.release_hold)
-        begin
+        // Retry of a held sector, or its release without a pass. An aborted
+        // sector is not decoded, so its retries never wait for a-priori data.
+        if (retry_release && retry_slot == SLOT_W'(slot)) begin
           state_r[slot]       <= ST_CLOSING;
           final_r[slot]       <= 1'b1;
           close_count_r[slot] <= CLOSE_W'(CLOSE_WAIT);
-        end else if (retry_accept && retry_found && retry_slot == SLOT_W'(slot)) begin
-          state_r[slot]         <= ST_ACTIVE;
-          pass_r[slot]          <= PASS_RETRY;
-          iteration_r[slot]     <= '0;
-          start_pending_r[slot] <= 1'b1;
-          cfg_r[slot].mode      <= i_retry.mode;
-          cfg_r[slot].llr_scale <= i_retry.llr_scale;
+        end else if (retry_run && retry_slot == SLOT_W'(slot)) begin
+          logic apriori;
+          apriori = retry_apriori && !cfg_r[slot].aborted;
+          state_r[slot]           <= ST_ACTIVE;
+          pass_r[slot]            <= PASS_RETRY;
+          iteration_r[slot]       <= retries_done_r[slot] + 1'b1;
+          retries_done_r[slot]    <= retries_done_r[slot] + 1'b1;
+          start_pending_r[slot]   <= 1'b1;
+          retry_apriori_r[slot]   <= apriori;
+          cfg_r[slot].mode        <= retry_mode;
+          cfg_r[slot].llr_scale   <= retry_scale;
+          cfg_r[slot].apr_pending <= apriori;
+          cfg_r[slot].apr_retry   <= apriori ? retries_done_r[slot] + 1'b1 : '0;
         end
 
         // Closing waits for the final release to reach the buffer's free list
@@ -426,6 +508,7 @@ module sbr_scheduler_sector_table
       o_kind_enable[slot][0] = 1'b1;
       o_kind_enable[slot][1] = cfg_r[slot].mode == MODE_THREE;
       o_run[slot] = state_r[slot] == ST_ACTIVE && running_r[slot] && settle_r[slot] == '0;
+      o_apriori[slot] = pass_r[slot] == PASS_ITER || (pass_r[slot] == PASS_RETRY && retry_apriori_r[slot]);
       o_rank[slot] = '0;
       for (int other = 0; other < NUM_SLOTS; other++) begin
         if (older_r[other][slot] && cfg_r[other].valid) o_rank[slot] = o_rank[slot] + 1'b1;

@@ -249,6 +249,45 @@ def test_apriori_ring(unit_binary, tmp_path):
         assert got == want, f"requester {req}"
 
 
+def test_apriori_retry_pass(unit_binary, tmp_path):
+    """A retry pass takes only the beats that name its retry, and the ring lets
+    the held sector's data go when the pass completes."""
+    rng = random.Random(53)
+    data_len = 192
+    words = data_len // WORD
+    sector = Sector(2, 12, 0, MODE_TWO, data_len, 8, apr_pending=True)
+    timeline = Timeline()
+    timeline.add(0, sector.command())
+    timeline.add(0, "apr_retry 2 1")
+    streams = {}
+    for retry in (0, 2, 1):
+        streams[retry] = {(track, word): [rng.randint(-128, 127) for _ in range(WORD)]
+                          for track in (0, 1) for word in range(words)}
+        timeline.add(1, "beat_retry %d" % retry)
+        for word in range(words):
+            for track in (0, 1):
+                last = word == words - 1 and track == 1
+                timeline.add(1, apr_beat(12, 0, track, WORD * word, last,
+                                         streams[retry][(track, word)]))
+    full = STEP_BIAS + data_len + 32
+    timeline.add(100, "await 2 %d" % full)
+    for word in range(words):
+        timeline.add(101, "read 0 2 0 %d" % (word + STEP_BIAS // WORD))
+    # the retry pass completes, so its stream no longer holds the ring
+    sector.apr_pending = False
+    timeline.add(400, sector.command())
+    timeline.add(400, "apr_retry 2 0")
+    events = simulate(unit_binary, tmp_path, timeline.text(["tick 20"]), 53, 100)
+
+    assert [kind for kind, _ in events].count("discard") == 2 * 2 * words
+    avail = [v[1] for kind, v in events if kind == "avail" and v[0] == 2]
+    assert full in avail and avail[-1] == 0
+    got = [v[1:] for kind, v in events if kind == "rdata" and v[0] == 0]
+    assert got == [streams[1][(0, word)] + streams[1][(1, word)] for word in range(words)]
+    ring = [v for kind, v in events if kind == "ring"]
+    assert ring and ring[-1][1] == ring[-1][2] == 2 * words, "ring still held after the pass"
+
+
 def test_drain_closes_packet(unit_binary, tmp_path):
     rng = random.Random(61)
     sector = Sector(1, 4, 0, MODE_TWO, 192, 8)

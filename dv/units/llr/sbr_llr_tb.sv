@@ -8,6 +8,8 @@
 //   side LANE CTX ERASE APR0 APR1
 //   eng LANE CTX LAST SYMBOL REL0 REL1 REL2 REL3
 //   apr TAG EPOCH TRACK STEP LAST LLR0 .. LLR15     queued for the a-priori stream
+//   apr_retry SLOT N                                sector_cfg[SLOT].apr_retry
+//   beat_retry N                                    retry field of later apr beats
 //   read REQ SLOT TRACK WORD                        queued for a requester
 //   await SLOT STEP                                 wait until o_apr_avail[SLOT] >= STEP
 //   drain
@@ -95,6 +97,7 @@ module sbr_llr_tb;
   logic ev_discard;
 
   apr_beat_t apr_queue[$];
+  int beat_retry;
   read_t read_queue[NUM_REQ][$];
   int out_fd;
   int ready_percent;
@@ -319,6 +322,7 @@ module sbr_llr_tb;
     llr_tready     = 1'b0;
     apr_avail_seen = '0;
     release_seen   = '0;
+    beat_retry     = 0;
     quiet();
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
@@ -373,6 +377,8 @@ module sbr_llr_tb;
       end else if (command == "apr") begin
         apr_beat_t beat;
         for (int index = 0; index < 21; index++) count = $fscanf(fd, "%d", v[index]);
+        beat.user       = '0;
+        beat.user.retry = 2'(beat_retry);
         beat.user.tag   = TAG_W'(v[0]);
         beat.user.epoch = EPOCH_W'(v[1]);
         beat.user.track = 2'(v[2]);
@@ -381,6 +387,11 @@ module sbr_llr_tb;
         for (int lane = 0; lane < BEAT_LLRS; lane++)
         beat.data[LLR_W*lane+:LLR_W] = LLR_W'(v[5+lane]);
         apr_queue.push_back(beat);
+      end else if (command == "apr_retry") begin
+        for (int index = 0; index < 2; index++) count = $fscanf(fd, "%d", v[index]);
+        sector_cfg[v[0]].apr_retry = 2'(v[1]);
+      end else if (command == "beat_retry") begin
+        count = $fscanf(fd, "%d", beat_retry);
       end else if (command == "read") begin
         for (int index = 0; index < 4; index++) count = $fscanf(fd, "%d", v[index]);
         read_queue[v[0]].push_back('{slot: v[1], track: v[2], word: v[3]});

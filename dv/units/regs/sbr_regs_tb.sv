@@ -340,6 +340,12 @@ module sbr_regs_tb
     value.erase_pre         = zone_words[zone][8][15:8];
     value.erase_post        = zone_words[zone][8][23:16];
     value.fail_len          = zone_words[zone][9][15:0];
+    value.retry.retries     = zone_words[zone][8][25:24];
+    value.retry.keep        = zone_words[zone][8][26];
+    value.retry.action[0]   = retry_action_e'(zone_words[zone][9][17:16]);
+    value.retry.action[1]   = retry_action_e'(zone_words[zone][9][19:18]);
+    value.retry.action[2]   = retry_action_e'(zone_words[zone][9][21:20]);
+    value.retry.scale       = zone_words[zone][9][27:24];
     for (int t = 0; t < 3; t++) begin
       value.target_own[t] = zone_words[zone][10+t];
       value.target_iti[t] = zone_words[zone][13+t][23:0];
@@ -659,9 +665,21 @@ module sbr_regs_tb
   task automatic check_retry();
     write(RETRY, 32'h0001_A25C);
     if (!retry_valid || retry.tag != 8'h5C || retry.mode != MODE_THREE || retry.llr_scale != 4'hA
-        || !retry.release_hold) begin
+        || !retry.release_hold || retry.apriori) begin
       fail("retry fields");
     end
+    retry_ready = 1'b1;
+    step();
+    retry_ready = 1'b0;
+    write(RETRY, 32'h0002_3107);
+    if (!retry_valid || retry.tag != 8'h07 || retry.mode != MODE_TWO || retry.llr_scale != 4'h3
+        || retry.release_hold || !retry.apriori) begin
+      fail("retry apriori fields");
+    end
+    retry_ready = 1'b1;
+    step();
+    retry_ready = 1'b0;
+    write(RETRY, 32'h0001_A25C);
     expect_read(BLOCK_STATUS, 1 << 14, 1 << 14);
     write(RETRY, 32'h0000_0001, 4'hF, 1'b1);
     retry_ready = 1'b1;

@@ -22,6 +22,9 @@ module sbr_scheduler_tb;
   logic                                            slot_free_valid;
   logic          [   SLOT_W-1:0]                   slot_free;
   logic                                            slot_take;
+  logic                                            policy_valid;
+  logic          [   SLOT_W-1:0]                   policy_slot;
+  retry_policy_t                                   policy;
   logic                                            retry_valid;
   retry_t                                          retry;
   logic                                            retry_ready;
@@ -73,6 +76,9 @@ module sbr_scheduler_tb;
       .o_slot_free_valid   (slot_free_valid),
       .o_slot_free         (slot_free),
       .i_slot_take         (slot_take),
+      .i_policy_valid      (policy_valid),
+      .i_policy_slot       (policy_slot),
+      .i_policy            (policy),
       .i_retry_valid       (retry_valid),
       .i_retry             (retry),
       .o_retry_ready       (retry_ready),
@@ -116,28 +122,35 @@ module sbr_scheduler_tb;
 
   // Sector plan and progress
   typedef struct {
-    int    tag;
-    int    slot;
-    mode_e mode;
-    int    len;
-    int    iterations;
-    bit    hold;
-    bit    nbr;
-    int    abort_at;      // -1: none
-    int    written_stop;  // buffer stops here after an overflow, -1: none
-    int    end_eff;
-    bit    aborted;
-    int    nbr_errors;
-    int    next_pass;     // 0 first, 1.. iterations, RETRY_PASS retry
-    bit    started;
-    bit    ended;
-    bit    done;
-    bit    held;
-    bit    retried;
-    mode_e retry_mode;
-    int    quality;
-    int    released;
-    int    finals;
+    int            tag;
+    int            slot;
+    mode_e         mode;
+    int            len;
+    int            iterations;
+    bit            hold;
+    bit            nbr;
+    int            abort_at;        // -1: none
+    int            written_stop;    // buffer stops here after an overflow, -1: none
+    int            end_eff;
+    bit            aborted;
+    int            nbr_errors;
+    int            next_pass;       // 0 first, 1.. iterations, RETRY_PASS retry
+    bit            started;
+    bit            ended;
+    bit            done;
+    bit            held;
+    mode_e         retry_mode;
+    bit            retry_apriori;
+    int            llr_scale;
+    retry_policy_t policy;
+    bit            send_policy;
+    int            retries_done;
+    mode_e         expect_mode;
+    int            expect_scale;
+    bit            expect_apriori;
+    int            quality;
+    int            released;
+    int            finals;
   } sector_t;
 
   sector_t sectors     [MAX_SECTORS];
@@ -185,6 +198,8 @@ module sbr_scheduler_tb;
   int       rejects_expected;
   int       rejects_seen;
   int       windows_total;
+  int       retries_run                                            [           4];
+  int       retries_apriori;
   bit       draining;
   int       drain_start;
   int       drain_after;
@@ -234,9 +249,50 @@ module sbr_scheduler_tb;
   endfunction
 
   function automatic mode_e pass_mode(int sector);
-    return (sectors[sector].next_pass == RETRY_PASS) ? sectors[sector].retry_mode :
+    return (sectors[sector].next_pass == RETRY_PASS) ? sectors[sector].expect_mode :
         sectors[sector].mode;
   endfunction
+
+  // Retry policy: retries allowed, and whether the hold ends after the last
+  function automatic int retry_limit(int sector);
+    return (sectors[sector].policy.retries == 0) ? 1 : int'(sectors[sector].policy.retries);
+  endfunction
+
+  function automatic bit hold_ends(int sector);
+    return sectors[sector].retries_done >= retry_limit(sector) && !sectors[sector].policy.keep;
+  endfunction
+
+  // Mode, scale and a-priori input of the next retry, from the policy's action
+  task automatic plan_retry(int sector);
+    sector_t plan;
+    plan = sectors[sector];
+    case (plan.policy.action[plan.retries_done])
+      RETRY_THREE: begin
+        sectors[sector].expect_mode    = MODE_THREE;
+        sectors[sector].expect_scale   = plan.llr_scale;
+        sectors[sector].expect_apriori = 1'b0;
+      end
+      RETRY_SCALE: begin
+        sectors[sector].expect_mode    = plan.mode;
+        sectors[sector].expect_scale   = plan.policy.scale;
+        sectors[sector].expect_apriori = 1'b0;
+      end
+      RETRY_APRIORI: begin
+        sectors[sector].expect_mode    = plan.mode;
+        sectors[sector].expect_scale   = plan.llr_scale;
+        sectors[sector].expect_apriori = 1'b1;
+      end
+      default: begin
+        sectors[sector].expect_mode    = plan.retry_mode;
+        sectors[sector].expect_scale   = $urandom_range(0, 15);
+        sectors[sector].expect_apriori = plan.retry_apriori;
+      end
+    endcase
+    if (plan.aborted) sectors[sector].expect_apriori = 1'b0;
+    retries_run[plan.policy.action[plan.retries_done]]++;
+    retries_apriori += sectors[sector].expect_apriori;
+    sectors[sector].retries_done++;
+  endtask
 
   // Known words are loaded by the store itself
   task automatic mark_edges(int slot, int len);
@@ -296,12 +352,27 @@ module sbr_scheduler_tb;
 
     // Descriptor fields
     if (sectors[sector].next_pass == 0 && desc.pass != PASS_FIRST) fail("pass field wrong");
-    if (sectors[sector].next_pass == RETRY_PASS && desc.pass != PASS_RETRY) fail("pass wrong");
+    if (sectors[sector].next_pass == RETRY_PASS && (desc.pass != PASS_RETRY ||
+                                                    int'(desc.iteration) != sectors[sector].retries_done))
+    begin
+      fail("retry pass or number wrong");
+    end
     if (sectors[sector].next_pass > 0 && sectors[sector].next_pass < RETRY_PASS &&
         (desc.pass != PASS_ITER || int'(desc.iteration) != sectors[sector].next_pass)) begin
       fail("iteration field wrong");
     end
-    if (desc.apriori != (desc.pass == PASS_ITER)) fail("apriori flag wrong");
+    if (sectors[sector].next_pass == RETRY_PASS) begin
+      if (desc.apriori != sectors[sector].expect_apriori) fail("retry apriori flag wrong");
+      if (int'(cfg[slot].llr_scale) != sectors[sector].expect_scale) fail("retry LLR scale wrong");
+      if (int'(cfg[slot].apr_retry) != (sectors[sector].expect_apriori ?
+                                        sectors[sector].retries_done : 0)) begin
+        fail("apr_retry wrong");
+      end
+    end else begin
+      if (desc.apriori != (desc.pass == PASS_ITER)) fail("apriori flag wrong");
+      if (int'(cfg[slot].llr_scale) != sectors[sector].llr_scale) fail("LLR scale wrong");
+      if (cfg[slot].apr_retry != '0) fail("apr_retry set outside a retry");
+    end
     case (mode)
       MODE_ONE: if (desc.sub != SUB_SINGLE || desc.out_tracks != 3'b001) fail("one-track fields");
       MODE_TWO: if (desc.sub != SUB_PAIR || desc.out_tracks != 3'b011) fail("two-track fields");
@@ -320,7 +391,7 @@ module sbr_scheduler_tb;
       fail($sformatf(
            "first-pass window at %0d issued with only %0d written", first, buf_written[slot]));
     end
-    if (desc.pass == PASS_ITER) begin
+    if (desc.apriori) begin
       int need;
       need = (desc.last_step + 1 < data_end) ? desc.last_step + 1 : data_end;
       if (apr_avail_now[slot] < need) fail("iteration window issued before its a-priori data");
@@ -381,8 +452,11 @@ module sbr_scheduler_tb;
       if (sent_count[slot][kind] != issued_count[slot][kind]) fail("status before all sent");
     end
     case (sectors[sector].next_pass)
-      0:          if (record.pass != PASS_FIRST) fail("status pass should be first");
-      RETRY_PASS: if (record.pass != PASS_RETRY) fail("status pass should be retry");
+      0: if (record.pass != PASS_FIRST) fail("status pass should be first");
+      RETRY_PASS: begin
+        if (record.pass != PASS_RETRY || int'(record.iteration) != sectors[sector].retries_done)
+          fail("status of a retry wrong");
+      end
       default: begin
         if (record.pass != PASS_ITER || int'(record.iteration) != sectors[sector].next_pass) begin
           fail("status iteration wrong");
@@ -398,7 +472,8 @@ module sbr_scheduler_tb;
                                  sectors[sector].quality)) begin
       fail($sformatf("quality %0d, expected %0d", record.quality, sectors[sector].quality));
     end
-    if (int'(record.nbr_error_bits) != sectors[sector].nbr_errors) fail("neighbor errors wrong");
+    if (int'(record.nbr_error_bits) != (sectors[sector].nbr ? sectors[sector].nbr_errors : 0))
+      fail("neighbor errors wrong");
 
     // Next pass, whose lower windows write the decisions again
     sectors[sector].quality = 0;
@@ -412,7 +487,9 @@ module sbr_scheduler_tb;
     if (sectors[sector].next_pass != RETRY_PASS && !sectors[sector].aborted &&
         sectors[sector].next_pass < sectors[sector].iterations) begin
       sectors[sector].next_pass++;
-    end else if (sectors[sector].next_pass != RETRY_PASS && sectors[sector].hold) begin
+    end else if (sectors[sector].hold && (sectors[sector].next_pass != RETRY_PASS || !hold_ends(
+            sector
+        ))) begin
       sectors[sector].held = 1'b1;
     end else begin
       sectors[sector].done = 1'b1;
@@ -438,7 +515,8 @@ module sbr_scheduler_tb;
         !sectors[sector].aborted) begin
       fail("release during a first pass that has iterations after it");
     end
-    if (sectors[sector].hold && sectors[sector].next_pass != RETRY_PASS) fail("release of hold");
+    if (sectors[sector].hold && (sectors[sector].next_pass != RETRY_PASS || !hold_ends(sector)))
+      fail("release of hold");
     for (int kind = 0; kind < 2; kind++) begin
       foreach (windows[slot][kind][index]) begin
         if (!windows[slot][kind][index].sent &&
@@ -470,13 +548,18 @@ module sbr_scheduler_tb;
   task automatic plan_sectors(int count);
     num_sectors = count;
     for (int sector = 0; sector < count; sector++) begin
-      sectors[sector]              = '{mode: MODE_ONE, retry_mode: MODE_ONE, default: 0};
-      sectors[sector].tag          = sector + 1;
-      sectors[sector].abort_at     = -1;
+      sectors[sector] = '{
+          mode: MODE_ONE,
+          retry_mode: MODE_ONE,
+          expect_mode: MODE_ONE,
+          default: 0
+      };
+      sectors[sector].tag = sector + 1;
+      sectors[sector].abort_at = -1;
       sectors[sector].written_stop = -1;
-      sectors[sector].nbr          = $urandom_range(0, 1);
-      sectors[sector].nbr_errors   = $urandom_range(0, 50);
-      sectors[sector].len          = WORD_STEPS * $urandom_range(1, 400);
+      sectors[sector].nbr = $urandom_range(0, 1);
+      sectors[sector].nbr_errors = $urandom_range(0, 50);
+      sectors[sector].len = WORD_STEPS * $urandom_range(1, 400);
       case (test_name)
         "one":   sectors[sector].mode = MODE_ONE;
         "two":   sectors[sector].mode = MODE_TWO;
@@ -488,10 +571,24 @@ module sbr_scheduler_tb;
       if (test_name != "one" && test_name != "three") begin
         sectors[sector].iterations = $urandom_range(0, 2);
       end
-      if (test_name == "retry" || test_name == "mix")
-        sectors[sector].hold = $urandom_range(0, 2) == 0;
+      if (test_name == "retry") sectors[sector].hold = $urandom_range(0, 2) != 0;
+      if (test_name == "mix") sectors[sector].hold = $urandom_range(0, 2) == 0;
       if (test_name == "retry") sectors[sector].retry_mode = mode_e'($urandom_range(0, 2));
       else sectors[sector].retry_mode = sectors[sector].mode;
+      sectors[sector].llr_scale     = $urandom_range(0, 15);
+      sectors[sector].retry_apriori = $urandom_range(0, 1);
+      sectors[sector].send_policy   = 1'b1;
+      if (test_name == "retry" || test_name == "mix") begin
+        sectors[sector].policy.retries = 2'($urandom_range(0, 3));
+        sectors[sector].policy.keep    = $urandom_range(0, 1);
+        sectors[sector].policy.scale   = 4'($urandom_range(0, 15));
+        for (int n = 0; n < RETRY_MAX; n++) begin
+          sectors[sector].policy.action[n] = retry_action_e'($urandom_range(0, 3));
+        end
+      end else begin
+        // The slot take clears the policy of the slot's previous sector
+        sectors[sector].send_policy = $urandom_range(0, 1);
+      end
       if ((test_name == "mix" || test_name == "three") && sector > 1 && $urandom_range(
               0, 3
           ) == 0) begin
@@ -523,6 +620,11 @@ module sbr_scheduler_tb;
       end
       1: begin
         media_timer--;
+        if (media_timer == 10 && sectors[media_sector].send_policy) begin
+          policy_valid = 1'b1;
+          policy_slot  = SLOT_W'(media_slot);
+          policy       = sectors[media_sector].policy;
+        end
         if (media_timer == 0) begin
           sector_t plan;
           plan                 = sectors[media_sector];
@@ -534,6 +636,7 @@ module sbr_scheduler_tb;
           start.cmd.nbr_enable = plan.nbr;
           start.cmd.iterations = 2'(plan.iterations);
           start.cmd.hold       = plan.hold;
+          start.cmd.llr_scale  = 4'(plan.llr_scale);
           for (int index = 0; index < NBR_EDGE_PRE; index++) begin
             start.edge_bits.pre[index] = decision_of(plan.tag, STEP_BIAS - NBR_EDGE_PRE + index);
           end
@@ -753,22 +856,33 @@ module sbr_scheduler_tb;
     end
   endtask
 
-  // Retry commands for held sectors, and now and then one for a tag not held
+  // Retry commands for held sectors, and now and then one that must be
+  // rejected: a tag not held, a sector still running, or no retry left
   task automatic drive_retry();
     if (!retry_ready || $urandom_range(0, 200) != 0) return;
     for (int sector = 0; sector < num_sectors; sector++) begin
-      if (sectors[sector].held && !sectors[sector].retried) begin
-        retry_valid             = 1'b1;
-        retry                   = '0;
-        retry.tag               = TAG_W'(sectors[sector].tag);
-        retry.mode              = sectors[sector].retry_mode;
-        sectors[sector].retried = 1'b1;
-        sectors[sector].held    = 1'b0;
-        // Some held sectors are let go without a pass
-        if ($urandom_range(0, 2) == 0) begin
+      if (sectors[sector].held) begin
+        bit left;
+        left        = sectors[sector].retries_done < retry_limit(sector);
+        retry_valid = 1'b1;
+        retry       = '0;
+        retry.tag   = TAG_W'(sectors[sector].tag);
+        if ($urandom_range(0, 2) == 0 || (!left && $urandom_range(0, 1) == 0)) begin
           retry.release_hold   = 1'b1;
+          sectors[sector].held = 1'b0;
           sectors[sector].done = 1'b1;
+        end else if (!left) begin
+          retry.mode = sectors[sector].retry_mode;
+          rejects_expected++;
         end else begin
+          bit commanded;
+          commanded = sectors[sector].policy.action[sectors[sector].retries_done] == RETRY_COMMANDED;
+          plan_retry(sector);
+          retry.mode = sectors[sector].retry_mode;
+          retry.apriori = sectors[sector].retry_apriori;
+          retry.llr_scale = commanded ? 4'(sectors[sector].expect_scale) :
+              4'($urandom_range(0, 15));
+          sectors[sector].held = 1'b0;
           sectors[sector].next_pass = RETRY_PASS;
         end
         return;
@@ -778,6 +892,11 @@ module sbr_scheduler_tb;
       retry_valid = 1'b1;
       retry       = '0;
       retry.tag   = TAG_W'(200);
+      for (int sector = 0; sector < num_sectors; sector++) begin
+        if (sectors[sector].started && !sectors[sector].done && $urandom_range(0, 1) == 0) begin
+          retry.tag = TAG_W'(sectors[sector].tag);
+        end
+      end
       rejects_expected++;
     end
   endtask
@@ -786,6 +905,7 @@ module sbr_scheduler_tb;
     start_valid      = 1'b0;
     end_valid        = 1'b0;
     slot_take        = 1'b0;
+    policy_valid     = 1'b0;
     retry_valid      = 1'b0;
     sent_valid       = 1'b0;
     rslot_free_valid = 1'b0;
@@ -808,6 +928,8 @@ module sbr_scheduler_tb;
     rejects_expected = 0;
     rejects_seen     = 0;
     windows_total    = 0;
+    retries_run      = '{default: 0};
+    retries_apriori  = 0;
     media_sector     = 0;
     media_state      = 0;
     ctrl             = '0;
@@ -982,6 +1104,12 @@ module sbr_scheduler_tb;
     end
     $display("cycles %0d windows %0d statuses %0d rejects %0d", cycle, windows_total, statuses,
              rejects_seen);
+    $display(
+        "retries as commanded %0d, three-track %0d, scaled %0d, a-priori action %0d, with a-priori input %0d",
+        retries_run[RETRY_COMMANDED], retries_run[RETRY_THREE], retries_run[RETRY_SCALE],
+        retries_run[RETRY_APRIORI], retries_apriori);
+    if (test_name == "retry" && (retries_apriori == 0 || rejects_expected == 0))
+      fail("retry test ran no a-priori retry or no rejected command");
     if (windows_total < (draining ? drain_after : 10)) fail("too few windows");
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL %0d errors", errors);
