@@ -488,22 +488,26 @@ macro.
 Verification
 ------------
 
-The unit testbench (``dv/units/scheduler``, run by ``dv/tests/test_scheduler.py``
-at full size and at ``SBR_SMALL``) surrounds the scheduler with stand-ins for
-the sequencer, the buffer's written pointers, the decoder's a-priori pointer,
-the engine contexts (one step every two cycles, stalling on samples and on
-decisions) and the LLR unit's sending. It checks every issued window against
-the tiling above, the descriptor fields, the issue rules of the table above,
-context and retirement-slot reuse, every status record, every release (never
-below an unsent window, never for a held sector or a pass that is not the
-last) and the decision words read by upper windows. The tests are ``one``,
-``two`` and ``three`` (one mode each), ``mix`` (random modes, lengths,
-iterations, holds and aborts, some with the buffer stopping short as after an
-overflow), ``retry`` (held sectors retried in another mode or let go, and
-retries of unknown tags) and ``drain``. The ``drain`` test starts a drain
-while a window runs in a sector that is still being written, and stops the
-buffer, the a-priori source and the sender with it. The drain must end with
-every stand-in context idle, and the clear must free every slot.
+The unit testbench (``dv/units/scheduler``, run by
+``dv/tests/test_scheduler.py`` at full size and at ``SBR_SMALL``) surrounds the
+scheduler with stand-ins for the sequencer, the buffer's written pointers, the
+decoder's a-priori pointer, the engine contexts (one step every two cycles,
+stalling on samples and on decisions) and the LLR unit's sending. It checks
+every issued window against the tiling above, the descriptor fields, the issue
+rules of the table above, context and retirement-slot reuse, every status
+record, every release (never below an unsent window, never for a held sector or
+a pass that is not the last) and the decision words read by upper windows. The
+tests are ``one``, ``two`` and ``three`` (one mode each), ``mix`` (random
+modes, lengths, iterations, holds, retry policies and aborts, some with the
+buffer stopping short as after an overflow), ``retry`` (held sectors under
+random retry policies, retried with every action or let go, and commands that
+must be rejected: unknown tags, sectors still running and sectors with no retry
+left) and ``drain``. A retry's mode, LLR scale, a-priori flag, ``apr_retry``
+and retry number are checked on every window it issues and in its record. The
+``drain`` test starts a drain while a window runs in a sector that is still
+being written, and stops the buffer, the a-priori source and the sender with
+it. The drain must end with every stand-in context idle, and the clear must
+free every slot.
 
 ``dv/formal/sbr_scheduler_order.sby`` checks at ``SBR_SMALL`` that the window
 generators and the issue stage hand out the windows of every slot and kind
