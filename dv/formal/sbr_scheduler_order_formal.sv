@@ -11,6 +11,7 @@ module sbr_scheduler_order_formal
     input logic  [NUM_SLOTS-1:0]                   i_run,
     input pass_e [NUM_SLOTS-1:0]                   i_pass,
     input logic  [NUM_SLOTS-1:0][             1:0] i_iteration,
+    input logic  [NUM_SLOTS-1:0]                   i_apriori,
     input mode_e [NUM_SLOTS-1:0]                   i_mode,
     input logic  [NUM_SLOTS-1:0]                   i_nbr_enable,
     input logic  [NUM_SLOTS-1:0][      STEP_W-1:0] i_data_len,
@@ -82,6 +83,7 @@ module sbr_scheduler_order_formal
       .i_run             (i_run),
       .i_pass            (i_pass),
       .i_iteration       (i_iteration),
+      .i_apriori         (i_apriori),
       .i_mode            (i_mode),
       .i_nbr_enable      (i_nbr_enable),
       .i_data_len        (i_data_len),
@@ -236,7 +238,7 @@ module sbr_scheduler_order_formal
         if (i_pass[slot] == PASS_FIRST && kind == 0) begin
           inputs_in = i_buf_written[slot] > gen_core_first[index];
         end
-        if (i_pass[slot] == PASS_ITER) inputs_in = inputs_in && i_apr_avail[slot] >= apr_need;
+        if (i_apriori[slot]) inputs_in = inputs_in && i_apr_avail[slot] >= apr_need;
         gen_inputs_in[index] = i_run[slot] && gen_pending[index] && inputs_in;
       end
     end
