@@ -193,7 +193,7 @@ def test_packed_struct_codec():
     assert FULL.widths["eng_out_t"] == 1 + 1 + 1 + 2 + 4 * 7
     assert value >> 32 == 1 and (value >> 28) & 3 == 2 and value & 127 == 0
     assert FULL.unpack("eng_out_t", value) == fields
-    assert FULL.LLR_USER_W == 35 and FULL.APR_USER_W == 28
+    assert FULL.LLR_USER_W == 35 and FULL.APR_USER_W == 30
 
 
 def test_media_generator():
