@@ -433,3 +433,59 @@ def test_top_capture_soft_reset_mid_burst():
                                                sector=1), 24)
     check_capture_status(second_status, 0x65, epoch=1)
     assert second_written == 24
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_capture_arming():
+    # A capture command with capture_enable clear is not captured. The next
+    # one is, with a window long enough to be busy through the sector after
+    # it, whose capture command is then ignored. A window of no beats ends at
+    # once without a write.
+    long_window = CAPTURE_BASE + 0xA000
+    s = setup()
+    program_capture(s, CAPTURE_BASE + 0x9F00, 8, SOURCE_FE, start=0)
+    lay_sector(s, 0x66, DATA_LEN, first=True, flags=NBR_ENABLE | CAPTURE, ctrl=CTRL_ENABLE)
+    s.add("wait_gate", 40000)
+    program_capture(s, long_window, 1500, SOURCE_ADC, start=0)
+    captured_sector(s, 0x67, first=False)
+    s.add("wait_gate", 40000)
+
+    # The address and length may change under a running capture, but
+    # CAPTURE_CFG must not be written
+    s.write_expect(CAPTURE_ADDR_LO, (CAPTURE_BASE + 0x9E00) & 0xFFFFFFFF)
+    s.write_expect(CAPTURE_BEATS, 8)
+    captured_sector(s, 0x68, first=False)
+    s.add("wait_gate", 40000)
+    s.read(CAPTURE_STATUS)
+    s.poll(CAPTURE_STATUS, DONE, DONE, reads=4000)
+    s.write_expect(CAPTURE_BEATS, 0)
+    captured_sector(s, 0x69, first=False)
+    s.add("wait_gate", 40000)
+    s.add("wait_llr", 4 * DATA_LEN // 16, 40000)
+    s.idle(100)
+    s.read(CAPTURE_STATUS)
+    s.read(CAPTURE_WRITTEN)
+    tb_run.read_status(s, 4)
+    records = tb_run.run(s, "capture_arming", timeout=1800)
+
+    bursts = write_bursts(records)
+    assert all(long_window <= burst["addr"] < long_window + 1500 * BEAT_BYTES
+               for burst in bursts), "a capture other than the long one wrote"
+    check_bursts(bursts, long_window, 1500)
+    check_memory(bursts, long_window,
+                 expected_bytes(records, SOURCE_ADC, 0, 0, 1500 * BEAT_BYTES, sector=1), 1500)
+
+    # Busy with sector 0x67 while sector 0x68 passed, then the empty window
+    busy = [a.data for a in records.reads() if a.addr == CAPTURE_STATUS][0]
+    assert busy & BUSY and (busy >> 16) & 0xFF == 0x67, f"CAPTURE_STATUS {busy:08x}"
+    status, written = register_reads(records)
+    check_capture_status(status, 0x69)
+    assert written == 0
+
+    # Only the captured sectors' records carry capture fields
+    records_by_tag = {r[0] & 0xFF: r for r in tb_run.status_records(records)}
+    for tag in (0x66, 0x68):
+        assert not records_by_tag[tag][0] & CAPTURE_FIELDS[0], f"{records_by_tag[tag][0]:08x}"
+    compare_with_model(records, status_mask=WITHOUT_CAPTURE)

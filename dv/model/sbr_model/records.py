@@ -36,6 +36,8 @@ def decode_zone(words):
     """zone_cfg_t fields from the 160 words of one zone."""
     zone = {
         "preamble_len": field_of(words[0], 0, 12),
+        "sync_threshold": field_of(words[0], 16, 12),
+        "sync_retry_limit": field_of(words[0], 28, 4),
         "sync_pattern": words[1],
         "sync_len": field_of(words[2], 0, 6),
         "sync_tolerance": field_of(words[2], 8, 4),
