@@ -489,3 +489,38 @@ def test_top_capture_arming():
     for tag in (0x66, 0x68):
         assert not records_by_tag[tag][0] & CAPTURE_FIELDS[0], f"{records_by_tag[tag][0]:08x}"
     compare_with_model(records, status_mask=WITHOUT_CAPTURE)
+
+
+no_write_error = pytest.mark.xfail(
+    reason="testbench: the AXI memory cannot yet answer a write burst with an error "
+    "response (axi_write_error)", run=True, strict=False)
+
+
+@no_write_error
+@long_run
+@needs_units
+@needs_model
+def test_top_capture_write_error():
+    # The second burst's response is SLVERR. The capture goes on, counts it,
+    # and counts that burst's beats as written.
+    address = CAPTURE_BASE + 0xB000
+    beats = 64
+    s = setup()
+    s.add("axi_write_error", 1)
+    program_capture(s, address, beats, SOURCE_ADC, start=-72)
+    captured_sector(s, 0x6A)
+    finish(s, DATA_LEN // 16)
+    records = tb_run.run(s, "capture_write_error")
+
+    bursts = write_bursts(records)
+    check_bursts(bursts, address, beats)
+    errors = sum(1 for burst in bursts if burst["resp"])
+    assert errors == 1 and bursts[1]["resp"], "the memory did not answer the second burst " \
+        "with an error"
+    check_memory(bursts, address, expected_bytes(records, SOURCE_ADC, 0, -72,
+                                                 beats * BEAT_BYTES), beats)
+    status, written = register_reads(records)
+    check_capture_status(status, 0x6A, errors=errors)
+    assert written == beats
+    check_record_fields(records, tb_run.status_records(records)[0], bursts, errors=errors)
+    compare_with_model(records, status_mask=WITHOUT_CAPTURE)

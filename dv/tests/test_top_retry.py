@@ -27,14 +27,6 @@ if tb_run.stub_mode():
     pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
-# The zone retry policy of doc/scheduler.rst is specified but not yet in the
-# RTL this was last run on
-policy_not_built = pytest.mark.xfail(
-    reason="the scheduler does not yet run the zone retry policy: it runs one retry as "
-    "commanded, whatever the policy, and reports it as iteration 0 instead of 1",
-    run=True, strict=False)
-
-
 def policy_words(mode, retries=0, keep=0, actions=(COMMANDED,) * 3, scale=0):
     """Zone words for a mode with the retry policy in words 8 and 9."""
     words = tb_run.zone_words(mode)
@@ -122,7 +114,6 @@ def passes(records, tag):
             if r[0] & 0xFF == tag]
 
 
-@policy_not_built
 @long_run
 @needs_units
 @needs_model
@@ -150,7 +141,6 @@ def test_top_retry_onetrack():
     assert irq & IRQ_RETRY_REJECT, f"IRQ_STATUS {irq:03x}"
 
 
-@policy_not_built
 @long_run
 @needs_units
 @needs_model
@@ -181,7 +171,6 @@ def test_top_retry_twotrack_policy():
     assert counters(records)[EV_RETRY_REJECT] == 2
 
 
-@policy_not_built
 @long_run
 @needs_units
 @needs_model
@@ -201,8 +190,7 @@ def test_top_retry_threetrack():
 
 no_retry_number = pytest.mark.xfail(
     reason="testbench: the decoder stand-in cannot yet put a retry number into the a-priori "
-    "sideband, so the a-priori retry pass never gets its data, and the scheduler does not "
-    "yet run the zone retry policy", run=True, strict=False)
+    "sideband, so the a-priori retry pass never gets its data", run=True, strict=False)
 
 
 @no_retry_number
@@ -228,7 +216,6 @@ def test_top_retry_apriori():
     assert counters(records)[EV_APR_DISCARD] == 1008 // 16
 
 
-@policy_not_built
 @long_run
 @needs_units
 @needs_model
@@ -245,7 +232,7 @@ def test_top_retry_overflow():
     s.poll(BLOCK_STATUS, STATUS_LEVEL, 3 << 8, reads=30000)
     tb_run.read_status(s, 3)
     retry(s, first)
-    wait_record(s, 63, first, limit=100000)
+    wait_record(s, 2 * beats, first, limit=100000)
     retry(s, second, release=True)
     held_sector(s, fourth, 1008, first=False, hold=False)
     wait_record(s, 63, fourth)

@@ -252,7 +252,11 @@ def run(folder, package=None):
     recording = records.load(folder)
     commands, ctrl, _ = records.decode_apb(recording.apb)
     clears = list(recording.clear)
-    path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package, clears)
+    # Firmware clears of failed readers, where the sample-path model takes them
+    fail_clears = getattr(sample_path, "reader_fail_clears", None)
+    extra = (fail_clears(recording.apb),) if fail_clears else ()
+    path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package, clears,
+                           *extra)
     lines = path["sync"]
     stream = apriori.Stream(recording.apr)
     retries = retry_writes(recording.apb)
@@ -306,8 +310,8 @@ def run(folder, package=None):
         records_done = []
         for number, sector_pass in enumerate(passes):
             if number:
-                done = max(done, arrivals[number - 1]) + _pass_cycles(sector_pass.packets,
-                                                                      package)
+                done = _apriori_pass_done(done, arrivals[number - 1], sector_pass.packets,
+                                          package)
             words = _status_words(command, start, end, epoch, sector_pass.quality, error_bits,
                                   cfg["end_step"], sector_pass.kind, sector_pass.iteration)
             records_done.append((done, words))
@@ -461,7 +465,10 @@ def retry_passes(command, cfg, store, stream, epoch, retries, clears, held, erro
         packets = detect_pass(tracks, cfg, pass_store, PASS_RETRY, take_apriori, llr_scale,
                               bool(command.nbr_enable), package)
         sector_pass = Pass(PASS_RETRY, number, packets, pass_quality(packets))
-        held = ready + _pass_cycles(packets, package)
+        if take_apriori:
+            held = _apriori_pass_done(entry.cycle, ready, packets, package)
+        else:
+            held = ready + _pass_cycles(packets, package)
         out.append((sector_pass, (held, _status_words(command, start, end, epoch,
                                                       sector_pass.quality, error_bits,
                                                       cfg["end_step"], PASS_RETRY, number))))
@@ -503,11 +510,26 @@ def sector_lines(lines):
 def _pass_cycles(packets, package):
     """Rough lower bound on the cycles a pass takes once it can start.
 
-    Each engine runs two contexts, one step of a window every second cycle.
-    The bound only orders the status records of sectors that end close
-    together. It is not a cycle-exact scheduler model.
+    Each engine runs two contexts, one step of a window every second cycle,
+    so the engines take one step a cycle each. The bound only orders the
+    status records of sectors that end close together. It is not a
+    cycle-exact scheduler model.
     """
     lengths = [window.steps for window in {packet.window for packet in packets}]
     if not lengths:
         return 0
-    return max(2 * max(lengths), 2 * sum(lengths) // package.NUM_ENGINES)
+    return max(2 * max(lengths), sum(lengths) // package.NUM_ENGINES)
+
+
+def _apriori_pass_done(start, arrival, packets, package):
+    """Rough completion of a pass fed from the a-priori stream.
+
+    Its windows are issued as their a-priori data comes in, so the pass ends
+    one window after its last beat, or one pass after it could start when the
+    data was all there early.
+    """
+    lengths = {packet.window: packet.window.steps for packet in packets}
+    if not lengths:
+        return max(start, arrival)
+    last = max(lengths, key=lambda window: window.core_first)
+    return max(start + _pass_cycles(packets, package), arrival + 2 * lengths[last])
