@@ -106,13 +106,17 @@ the sync mark is known. The earliest start that always works is:
 
 An earlier start is clamped to the oldest word still in the delay line, the
 one that reached its port 43 cycles before ``seq.sync_pulse``. A later start
-has no limit, and the unit simply waits for its word.
+has no limit, and the unit simply waits for its word. The soft mark search
+raises ``seq.sync_pulse`` two cycles later relative to the mark (see
+:doc:`sync`), so in a zone that uses it each smallest start above is 8 steps
+later (−64, −92 and −148).
 
 Arming
 ------
 
 The capture is armed by the sector start record (``i_sector_start_valid``,
-sent once the mark is found) when all of these hold:
+sent 4 cycles after ``seq.sync_pulse``, or 2 cycles after it with the soft mark
+search) when all of these hold:
 
 * the command's ``capture`` bit is set,
 * ``CTRL.capture_enable`` is set,

@@ -574,6 +574,10 @@ otherwise.
      - 23:16
      - defect_events
      -
+   * - ``STATUS_WORD2``
+     - 31:24
+     - sync_retries
+     - Preamble re-acquisitions before the mark was found or the sector failed
    * - ``STATUS_WORD3``
      - 15:0
      - nbr_error_bits
@@ -620,6 +624,14 @@ command names it. Signed fields are two's complement.
      - 11:0
      - preamble_len
      -
+   * - 0
+     - 27:16
+     - sync_threshold
+     - Soft mark search threshold, 0 for the hard search (see :doc:`sync`)
+   * - 0
+     - 31:28
+     - sync_retry_limit
+     - Re-acquisitions allowed in a sector
    * - 1
      - 31:0
      - sync_pattern

@@ -2,12 +2,13 @@ Sync and sector sequencer
 =========================
 
 ``sbr_sync`` turns the read gate and the equalizer outputs into sectors. It pops
-the prepared command when read gate rises, looks for the 2T preamble and then
-for the sync mark on the tentative decisions of every detected track, and once
-the mark is found writes the sector's equalized samples into the sample buffer,
-from 32 steps before the data to 32 steps after it. It also produces the
-``seq_t`` state that the other sample-path units follow, the sector start and
-end records, and the error events.
+the prepared command when read gate rises, looks for the 2T preamble on the
+tentative decisions of every detected track, and then for the sync mark, either
+on those decisions or, in zones that set a soft threshold, on T0's equalized
+samples. Once the mark is found it writes the sector's equalized samples into
+the sample buffer, from 32 steps before the data to 32 steps after it. It also
+produces the ``seq_t`` state that the other sample-path units follow, the
+sector start and end records, and the error events.
 
 Everything here works on eq words (see :doc:`sample_path`). The unit evaluates
 eq word c in cycle c + 3, the *sequencer stage*, and a word's effect on
@@ -45,7 +46,9 @@ A sector goes through these phases.
      - From eq word x + 2 on, each detected track runs its preamble detector.
    * - Mark search
      - From the word after the first detection, each track whose own
-       preamble has been detected looks for the mark, inside the window.
+       preamble has been detected looks for the mark, inside the window. A
+       window that closes without a mark can start the preamble search
+       again (see `Search window and retries`_).
    * - Data
      - Once the mark is found, steps are counted and the writer stores
        steps 32 to ``STEP_BIAS`` + L + 31.
@@ -92,21 +95,103 @@ bits below, and a ``sync_len`` of 0 matches everywhere. Track t is searched in
 eq word c when t was detected in a word before c and d < c ≤ d + N, with
 N = (``preamble_len`` + ``sync_window``) >> 2.
 
-The mark is found in the first searched word s that has a match. The position
-comes from the lowest track with a match in word s, at its lowest matching lane
-l. A detected track is flagged in ``sync_miss`` unless it matches at lane l of
-word s. Matches after word s are ignored. The mark's last bit is step 63
-(``STEP_BIAS`` − 1), so lane i of eq word c carries step
-63 − l + 4 (c − s) + i. ``sync_offset`` is 4 (s − d) + l, saturating at 4095.
+With ``sync_threshold`` 0 this hard search sets the position. The mark is
+found in the first searched word s that has a match. The position comes from
+the lowest track with a match in word s, at its lowest matching lane l. A
+track of the mode is flagged in ``sync_miss`` unless it is searched and matches
+at lane l of word s. Matches after word s are ignored.
+
+We call s the *found word* and the word holding the mark's last bit the *mark
+word* s\ :sub:`m`. The hard search has s\ :sub:`m` = s, the soft search below
+s\ :sub:`m` = s − 2. The mark's last bit is step 63 (``STEP_BIAS`` − 1), so
+lane i of eq word c carries step 63 − l + 4 (c − s\ :sub:`m`) + i.
+``sync_offset`` is 4 (s\ :sub:`m` − d) + l, saturating at 4095.
 
 For example, with ``sync_len`` 16 and tolerance 2 in two-track mode, if T1
 matches at lane 1 and T0 at lane 3 of the same word, then T0 sets the position
 at lane 3, and T1 is flagged as a miss because it does not match at lane 3.
 
+Soft mark search
+----------------
+
+At 14 dB the tentative decisions are wrong too often for a 16-bit mark with a
+tolerance of one or two, while the equalized samples still carry the mark
+clearly. With ``sync_threshold`` above 0 the position therefore comes from a
+correlation of T0's equalized samples with the ideal values of the known bits
+that end with the mark. Only T0 is used, because it is in every mode and its
+neighbor K carries the same known bits, so the ITI of K adds to the known
+signal instead of disturbing it.
+
+The known bits are x(i) for i = 0 to Q − 1, the known bit at step 63 − i (see
+`Start record`_) taken as +1 for a 1 and −1 for a 0, with
+Q = min(``sync_len``, 32) + 8. They are the mark and the 8 preamble bits before
+it. The taps of T0's ideal value, with K's bits equal to T0's, are
+
+* g0 = 64 + ``target_iti[0][0]``,
+* g1 = ``target_own[0][0]`` + ``target_iti[0][1]``,
+* g2 = ``target_own[0][1]`` + ``target_iti[0][2]``,
+* g3 = ``target_own[0][2]`` and g4 = ``target_own[0][3]``.
+
+Let z(k) be T0's ``i_eq_sample`` at step k, lane k mod 4 of eq word k div 4.
+The unit filters the samples with the taps and correlates the result with the
+known bits:
+
+    u(k) = clip((g0 z(k) + g1 z(k + 1) + g2 z(k + 2) + g3 z(k + 3) + g4 z(k + 4)) >> 6, −512, 511)
+
+    C(k) = sum over i = 0 .. Q − 1 of x(i) u(k − i)
+
+where >> is an arithmetic shift (it rounds down). Up to the rounding, C(k) is
+the correlation of T0's samples with the ideal values that the Q known bits
+would give if the mark ended at step k. Step k is a *candidate* when
+C(k) ≥ ``sync_threshold``.
+
+u(k) needs the samples of the next word, so the candidates of eq word c are
+known in the sequencer stage of word c + 2. Word s is searched when
+d + 2 < s ≤ d + N, and the mark is found in the first searched word s whose
+mark word s − 2 has a candidate, at the lowest candidate lane l of word s − 2.
+A track of the mode is flagged in ``sync_miss`` unless the hard rule above
+matches on it at lane l of word s − 2, whether or not its preamble was
+detected.
+
+The sequencer acts on the found word as it does with the hard search, so
+``seq.sync_pulse`` is high in cycle s + 4. Because the mark word is two words
+older, ``seq.step`` is 143 − l in that cycle instead of 135 − l, and the
+buffer writes and the start record keep their timing relative to the mark
+word (see `Buffer writes`_).
+
+Take the 16-bit mark 0xA3B5 behind a 160-bit preamble and the one-track zone
+that the testbench designs at 20 dB (g = 88, 59, 11, 0, 0). On ideal samples
+C is 1,517 at the mark, its largest side lobe in the preamble is 602 (four
+steps early), and random data reach about 1,100. We set ``sync_threshold`` to
+0.55 of the noiseless peak, 830 in that zone. A lower threshold lets the side
+lobe pass at low SNR, and a higher one loses marks. Because the first
+candidate is taken, a mark that is missed can still be replaced by a false
+candidate in the data, which the sector then reports as a normal sync.
+
+Search window and retries
+-------------------------
+
+The window of a detection d ends with word d + N,
+N = (``preamble_len`` + ``sync_window``) >> 2. When no mark is found in words up
+to d + N, the unit looks at ``sync_retry_limit``. If fewer re-acquisitions than
+that have been made in the sector, word w = d + N + 1 starts a
+*re-acquisition*: every track's detection is cleared, steps before lane 0 of eq
+word w + 4 count as failed, and the next word in which a track of the mode is
+detected becomes the new d, with a new window. ``seq.preamble`` stays high
+through a re-acquisition, so the timing loop does not start again. Otherwise
+word d + N + 1 ends the sector with ``sync_fail``. A word that ends the sector
+for another reason (see `Sector end`_) starts no re-acquisition.
+
+``sync_retries`` in the end record is the number of re-acquisitions made in the
+sector, 0 to 15. A retry helps when the first detection was premature or a
+defect hides the mark while a later stretch of 2T pattern and a mark still
+follow under the same read gate.
+
 Start record
 ------------
 
-The start record is sent in cycle s + 8, the cycle before the first write.
+The start record is sent in cycle s\ :sub:`m` + 8, the cycle before the first
+write. With the soft search this is cycle s + 6.
 Every end record follows the start record of its sector, so a sector that
 never found its mark still gets one, in cycle z + 15 (z is its end word, see
 below), with ``var_sync``, ``nbr_in_time`` and ``edge_bits`` zero.
@@ -143,10 +228,10 @@ Buffer writes
 -------------
 
 The writer stores four steps a cycle, step numbers 32 + 4m for
-m = 0 to (L + 64)/4 − 1, with no gap. Write m is sent in cycle s + 9 + m and
-takes its samples from eq words s − 8 + m and s − 7 + m. Lane j of the write is
-step 32 + 4m + j, which is lane (j + 1 + l) mod 4 of eq word
-s − 8 + m + ((j + 1 + l) div 4). ``erase`` bits are rotated the same way from
+m = 0 to (L + 64)/4 − 1, with no gap. Write m is sent in cycle s\ :sub:`m` + 9 + m and
+takes its samples from eq words s\ :sub:`m` − 8 + m and s\ :sub:`m` − 7 + m.
+Lane j of the write is step 32 + 4m + j, which is lane (j + 1 + l) mod 4 of eq
+word s\ :sub:`m` − 8 + m + ((j + 1 + l) div 4). ``erase`` bits are rotated the same way from
 ``i_erase``, whose lane i in cycle y belongs to eq word y − 15. Samples of all
 three tracks are written in every mode.
 
@@ -179,7 +264,7 @@ record is sent in cycle z + 16. The end word is the first of these:
    * - Delayed read gate low, mark not found
      - c
      - ``sync_fail``
-   * - Mark not found in words up to d + N
+   * - Mark not found in words up to d + N, no re-acquisition left
      - d + N + 1
      - ``sync_fail``
 
@@ -220,6 +305,9 @@ record is the token's with ``abort_overflow`` added.
        ends before it.
    * - ``sync_miss``, ``sync_offset``
      - As found, 0 if the mark was not found.
+   * - ``sync_retries``
+     - The re-acquisitions made in the sector, also in a record that ends on
+       ``sync_fail`` or on an overflow.
    * - ``reader_failed``
      - ``i_reader_failed`` in the cycle before the end record.
    * - ``erased_steps``
