@@ -574,10 +574,6 @@ otherwise.
      - 23:16
      - defect_events
      -
-   * - ``STATUS_WORD2``
-     - 31:24
-     - sync_retries
-     - Preamble re-acquisitions before the mark was found or the sector failed
    * - ``STATUS_WORD3``
      - 15:0
      - nbr_error_bits

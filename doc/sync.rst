@@ -147,8 +147,11 @@ C(k) ≥ ``sync_threshold``.
 
 u(k) needs the samples of the next word, so the candidates of eq word c are
 known in the sequencer stage of word c + 2. Word s is searched when
-d + 2 < s ≤ d + N, and the mark is found in the first searched word s whose
-mark word s − 2 has a candidate, at the lowest candidate lane l of word s − 2.
+d + 2 < s ≤ d + N and s ≥ x + 15, and the mark is found in the first searched
+word s whose mark word s − 2 has a candidate, at the lowest candidate lane l of
+word s − 2. The bound on x is there because the correlation of word s − 2
+reaches back eleven words, all of which must be filtered with the zone loaded
+at the pop. It never binds for a preamble of 60 bits or more.
 A track of the mode is flagged in ``sync_miss`` unless the hard rule above
 matches on it at lane l of word s − 2, whether or not its preamble was
 detected.
@@ -164,7 +167,10 @@ that the testbench designs at 20 dB (g = 88, 59, 11, 0, 0). On ideal samples
 C is 1,517 at the mark, its largest side lobe in the preamble is 602 (four
 steps early), and random data reach about 1,100. We set ``sync_threshold`` to
 0.55 of the noiseless peak, 830 in that zone. A lower threshold lets the side
-lobe pass at low SNR, and a higher one loses marks. Because the first
+lobe pass at low SNR, and a higher one loses marks. Some marks look more like
+the preamble (0x5A3C9D has a side lobe of 1,325 eight steps early against a
+peak of 2,529), and for them the threshold goes midway between side lobe and
+peak. Because the first
 candidate is taken, a mark that is missed can still be replaced by a false
 candidate in the data, which the sector then reports as a normal sync.
 
