@@ -66,6 +66,12 @@ package sbr_pkg;
   localparam int SYNC_MAX = 32;
   localparam int WORD_STEPS = 16;
 
+  // Soft mark search
+  localparam int SOFT_PREAMBLE_BITS = 8;
+  localparam int SOFT_KNOWN_MAX = SYNC_MAX + SOFT_PREAMBLE_BITS;
+  localparam int SOFT_TAPS = 5;
+  localparam int SOFT_TAP_W = TAP_W + 2;
+
   // Windows
   localparam int WIN_WARM = 32;
   localparam int UPPER_OFFSET = 48;
@@ -170,6 +176,8 @@ package sbr_pkg;
     logic [5:0] sync_len;
     logic [3:0] sync_tolerance;
     logic [11:0] sync_window;
+    logic [11:0] sync_threshold;
+    logic [3:0] sync_retry_limit;
     logic [7:0] postamble_len;
     logic [NUM_READERS-1:0][3:0] delay_int;
     logic [NUM_READERS-1:0][3:0] delay_frac;
@@ -263,6 +271,7 @@ package sbr_pkg;
     logic [11:0]                      sync_offset;
     logic [STEP_W-1:0]                erased_steps;
     logic [7:0]                       defect_events;
+    logic [3:0]                       sync_retries;
     logic [NUM_TRACKS-1:0][MSE_W-1:0] mse;
   } sector_end_t;
 

@@ -1,7 +1,8 @@
 // Sync and sector sequencer.
 // A read-gate rise pops the prepared command, then the detectors look for the
-// preamble and the sync mark on the tentative decisions of the detected tracks.
-// The sequencer runs three cycles behind the equalizer output and hands every
+// preamble on the tentative decisions of the detected tracks and for the sync
+// mark, either on those decisions or by the soft search on T0's samples. The
+// sequencer runs three cycles behind the equalizer output and hands every
 // sector's start and end to the buffer writer, which runs a fixed delay later.
 module sbr_sync
   import sbr_pkg::*;
@@ -58,6 +59,15 @@ module sbr_sync
   localparam logic [STEP_W-1:0] LAST_MARK_STEP = STEP_W'(unsigned'(STEP_BIAS - 1));
   localparam logic [STEP_W-1:0] STEP_LOOKAHEAD =
       STEP_W'(unsigned'(LANES * (EQ_LATENCY + DETECT_LATENCY + 1) + STEP_BIAS - 1));
+
+  // The soft search reports a mark word two words late. Its filter chain spans
+  // eleven words and takes the zone loaded at the pop, so the first word it may
+  // find the mark in is x + 15.
+  localparam int SOFT_LAG = 2;
+  localparam logic [STEP_W-1:0] SOFT_LAG_STEPS = STEP_W'(unsigned'(LANES * SOFT_LAG));
+  localparam int SOFT_FIRST_WORD = 15;
+  localparam int SINCE_POP_W = 4;
+  localparam int RETRY_W = 4;
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -134,6 +144,9 @@ module sbr_sync
   logic [NUM_TRACKS-1:0][MSE_W-1:0] mse_end_r;
   logic [NUM_TRACKS-1:0] sync_miss_r;
   logic [11:0] sync_offset_r;
+  logic [RETRY_W-1:0] retries_r;
+  logic rearm_r;
+  logic [SINCE_POP_W-1:0] since_pop_r;
 
   // Detectors
   logic restart;
@@ -143,6 +156,22 @@ module sbr_sync
 
   assign sync_len = (o_zone.sync_len > 6'(unsigned'(SYNC_MAX))) ? 6'(unsigned'(SYNC_MAX)) :
                                                                   o_zone.sync_len;
+
+  // Soft search on T0's samples, set up from the zone at the pop
+  logic soft_search;
+  logic [LANES-1:0] candidate;
+
+  assign soft_search = (o_zone.sync_threshold != '0);
+
+  sbr_sync_soft u_soft (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_load     (o_cmd_pop),
+      .i_zone     (i_cmd_zone),
+      .i_sample   (i_eq_sample[0]),
+      .o_candidate(candidate)
+  );
 
   sbr_sync_detect u_detect (
       .i_clk      (i_clk),
@@ -176,7 +205,27 @@ module sbr_sync
   assign rise      = word_gate && !previous_gate_r;
   assign idle      = (state_r == SEQ_IDLE);
   assign o_cmd_pop = idle && rise && i_ctrl.enable && !i_drain && i_cmd_valid;
-  assign restart   = idle && !o_cmd_pop;
+
+  // The detectors start over after a rise and after a re-acquisition. A
+  // re-acquisition holds them for two words, because the word after it still
+  // carries a detection from before.
+  logic retry;
+
+  assign restart = (idle && !o_cmd_pop) || retry || rearm_r;
+
+  // Hard matches two words back, for the soft search's miss flags
+  logic [NUM_TRACKS-1:0][LANES-1:0] match_late_r[SOFT_LAG];
+
+  always_ff @(posedge i_clk) begin
+    if (reset) begin
+      match_late_r <= '{default: '0};
+    end else begin
+      match_late_r[0] <= match;
+      for (int stage = 1; stage < SOFT_LAG; stage++) begin
+        match_late_r[stage] <= match_late_r[stage-1];
+      end
+    end
+  end
 
   // Mark search over the tracks of one word
   logic [NUM_TRACKS-1:0] searched;
@@ -186,6 +235,11 @@ module sbr_sync
   logic [NUM_TRACKS-1:0] miss;
   logic [COUNT_W-1:0] window_words_r;
 
+  logic soft_window;
+
+  assign soft_window = (window_count_r > COUNT_W'(SOFT_LAG)) &&
+      (since_pop_r == SINCE_POP_W'(SOFT_FIRST_WORD));
+
   always_comb begin
     logic taken;
     searched  = detected_r & track_mask;
@@ -194,18 +248,30 @@ module sbr_sync
     taken     = 1'b0;
     for (int track = 0; track < NUM_TRACKS; track++) begin
       hit[track] = searched[track] ? match[track] : '0;
-      if (!taken && (hit[track] != '0)) begin
-        taken     = 1'b1;
-        found_any = 1'b1;
-        for (int lane = LANES - 1; lane >= 0; lane--) begin
-          if (hit[track][lane]) begin
-            mark_lane = 2'(unsigned'(lane));
+    end
+    if (soft_search) begin
+      found_any = soft_window && (candidate != '0);
+      for (int lane = LANES - 1; lane >= 0; lane--) begin
+        if (candidate[lane]) begin
+          mark_lane = 2'(unsigned'(lane));
+        end
+      end
+    end else begin
+      for (int track = 0; track < NUM_TRACKS; track++) begin
+        if (!taken && (hit[track] != '0)) begin
+          taken     = 1'b1;
+          found_any = 1'b1;
+          for (int lane = LANES - 1; lane >= 0; lane--) begin
+            if (hit[track][lane]) begin
+              mark_lane = 2'(unsigned'(lane));
+            end
           end
         end
       end
     end
     for (int track = 0; track < NUM_TRACKS; track++) begin
-      miss[track] = track_mask[track] && !hit[track][mark_lane];
+      miss[track] = track_mask[track] &&
+          !(soft_search ? match_late_r[SOFT_LAG-1][track][mark_lane] : hit[track][mark_lane]);
     end
   end
 
@@ -214,6 +280,7 @@ module sbr_sync
   logic gate_low;
   logic abort;
   logic window_over;
+  logic window_fail;
   logic found;
   logic preamble_found;
   logic finish;
@@ -225,11 +292,19 @@ module sbr_sync
   assign gate_low = !word_gate;
   assign abort = !idle && !data_done && (gate_low || word_servo || word_lock_lost);
   assign window_over = (state_r == SEQ_SEARCH) && (window_count_r > window_words_r);
+  assign window_fail = window_over && (retries_r >= o_zone.sync_retry_limit);
+  assign retry = window_over && !window_fail && !abort;
   assign found = (state_r == SEQ_SEARCH) && !abort && !window_over && found_any;
-  assign preamble_found = (state_r == SEQ_PREAMBLE) && !abort && ((detect & track_mask) != '0);
-  assign finish = !idle && (data_done || abort || window_over);
+  assign preamble_found = (state_r == SEQ_PREAMBLE) && !rearm_r && !abort &&
+      ((detect & track_mask) != '0);
+  assign finish = !idle && (data_done || abort || window_fail);
   assign capture_end    = (state_r == SEQ_DATA) && (word_step_r <= last_data_step_r) &&
                           (last_data_step_r - word_step_r < LANE_STEPS);
+
+  // Words from the detection to the mark word
+  logic [COUNT_W-1:0] mark_words;
+
+  assign mark_words = soft_search ? window_count_r - COUNT_W'(SOFT_LAG) : window_count_r;
 
   // End token
   sector_end_t end_record;
@@ -237,7 +312,7 @@ module sbr_sync
   always_comb begin
     end_record                 = '0;
     end_record.slot            = slot_r;
-    end_record.sync_fail       = window_over || (gate_low && !data_done && (state_r != SEQ_DATA));
+    end_record.sync_fail       = window_fail || (gate_low && !data_done && (state_r != SEQ_DATA));
     end_record.abort_lock      = abort && word_lock_lost;
     end_record.abort_servo     = abort && word_servo;
     end_record.abort_read_gate = abort && gate_low && (state_r == SEQ_DATA);
@@ -245,6 +320,7 @@ module sbr_sync
     end_record.mse             = captured_r ? mse_end_r : word_mse;
     end_record.sync_miss       = sync_miss_r;
     end_record.sync_offset     = sync_offset_r;
+    end_record.sync_retries    = retries_r;
   end
 
   // Sequencer state
@@ -260,8 +336,17 @@ module sbr_sync
       mse_end_r       <= '0;
       sync_miss_r     <= '0;
       sync_offset_r   <= '0;
+      retries_r       <= '0;
+      rearm_r         <= 1'b0;
+      since_pop_r     <= '0;
     end else begin
       previous_gate_r <= word_gate;
+      rearm_r         <= retry;
+      if (o_cmd_pop) begin
+        since_pop_r <= SINCE_POP_W'(1);
+      end else if (since_pop_r != SINCE_POP_W'(SOFT_FIRST_WORD)) begin
+        since_pop_r <= since_pop_r + 1'b1;
+      end
       if (o_cmd_pop) begin
         state_r        <= SEQ_PREAMBLE;
         detected_r     <= '0;
@@ -269,6 +354,7 @@ module sbr_sync
         captured_r     <= 1'b0;
         sync_miss_r    <= '0;
         sync_offset_r  <= '0;
+        retries_r      <= '0;
       end else if (finish) begin
         state_r <= SEQ_IDLE;
       end else if (preamble_found) begin
@@ -277,10 +363,15 @@ module sbr_sync
         window_count_r <= COUNT_W'(1);
       end else if (found) begin
         state_r <= SEQ_DATA;
-        word_step_r <= LAST_MARK_STEP + LANE_STEPS - STEP_W'(mark_lane);
+        word_step_r <= LAST_MARK_STEP + LANE_STEPS - STEP_W'(mark_lane) +
+            (soft_search ? SOFT_LAG_STEPS : '0);
         sync_miss_r <= miss;
-        sync_offset_r <= (window_count_r > COUNT_W'(unsigned'(1023))) ? '1 :
-                         {window_count_r[9:0], mark_lane};
+        sync_offset_r <= (mark_words > COUNT_W'(unsigned'(1023))) ? '1 :
+                         {mark_words[9:0], mark_lane};
+      end else if (retry) begin
+        state_r    <= SEQ_PREAMBLE;
+        detected_r <= '0;
+        retries_r  <= retries_r + 1'b1;
       end else if (state_r == SEQ_SEARCH) begin
         detected_r     <= detected_r | (detect & track_mask);
         window_count_r <= window_count_r + 1'b1;
@@ -317,6 +408,7 @@ module sbr_sync
     end
   end
 
+
   // Sequencer outputs
   logic active_r;
   logic end_pulse_r;
@@ -329,6 +421,10 @@ module sbr_sync
   logic data_r;
   logic ev_cmd_empty_r;
   logic drained_r;
+
+  logic [STEP_W-1:0] pulse_step;
+
+  assign pulse_step = STEP_LOOKAHEAD - STEP_W'(mark_lane) + (soft_search ? SOFT_LAG_STEPS : '0);
 
   always_ff @(posedge i_clk) begin
     if (seq_reset) begin
@@ -367,8 +463,8 @@ module sbr_sync
           preamble_r <= 1'b0;
           synced_r   <= 1'b1;
           nbr_use_r  <= cmd_r.nbr_enable && i_nbr_complete[slot_r];
-          step_r     <= STEP_LOOKAHEAD - STEP_W'(mark_lane);
-          data_r     <= STEP_W'(STEP_LOOKAHEAD - STEP_W'(mark_lane)) <= last_data_step_r;
+          step_r     <= pulse_step;
+          data_r     <= pulse_step <= last_data_step_r;
         end else if (synced_r) begin
           step_r <= step_r + LANE_STEPS;
           data_r <= STEP_W'(step_r + LANE_STEPS) <= last_data_step_r;
@@ -548,6 +644,12 @@ module sbr_sync
   );
 
   // Buffer writer
+  // With the soft search the mark word is two words older than the found word,
+  // and the writer arms two cycles earlier to keep its timing to the mark.
+  logic writer_start;
+
+  assign writer_start = soft_search ? start_pipe_r[START_STAGES-1-SOFT_LAG] :
+                               start_pipe_r[START_STAGES-1];
 
   sbr_sync_writer u_writer (
       .i_clk               (i_clk),
@@ -559,7 +661,7 @@ module sbr_sync
       .i_defect_event      (i_defect_event),
       .i_reader_failed     (i_reader_failed),
       .i_buf_overflow      (i_buf_overflow),
-      .i_start             (start_pipe_r[START_STAGES-1]),
+      .i_start             (writer_start),
       .i_start_record      (start_record_r),
       .i_early_start       (early_start),
       .i_early_record      (early_head),
@@ -567,6 +669,7 @@ module sbr_sync
       .i_write_count       ((cmd_r.data_len >> 2) + STEP_W'(unsigned'(2 * EDGE_STEPS / LANES))),
       .i_sync_miss         (sync_miss_r),
       .i_sync_offset       (sync_offset_r),
+      .i_sync_retries      (retries_r),
       .i_end               (token_due),
       .i_end_record        (token_head[TOKEN_W-2:0]),
       .o_sector_start_valid(o_sector_start_valid),
@@ -664,6 +767,17 @@ module sbr_sync
 
   a_level_bound :
   assert property (@(posedge i_clk) disable iff (seq_reset) early_level <= token_level);
+
+  a_retries_bound :
+  assert property (@(posedge i_clk) disable iff (seq_reset)
+                   !idle |-> retries_r <= o_zone.sync_retry_limit);
+
+  a_retry_not_found :
+  assert property (@(posedge i_clk) disable iff (seq_reset) retry |-> !found && !finish);
+
+  a_soft_after_pop :
+  assert property (@(posedge i_clk) disable iff (seq_reset)
+                   found && soft_search |-> since_pop_r == SINCE_POP_W'(SOFT_FIRST_WORD));
 `endif
 
 endmodule

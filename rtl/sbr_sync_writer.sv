@@ -23,6 +23,7 @@ module sbr_sync_writer
     input  logic          [     STEP_W-1:0]                      i_write_count,
     input  logic          [ NUM_TRACKS-1:0]                      i_sync_miss,
     input  logic          [           11:0]                      i_sync_offset,
+    input  logic          [            3:0]                      i_sync_retries,
     input  logic                                                 i_end,
     input  sector_end_t                                          i_end_record,
     output logic                                                 o_sector_start_valid,
@@ -91,6 +92,7 @@ module sbr_sync_writer
   logic [SLOT_W-1:0] slot_r;
   logic [NUM_TRACKS-1:0] sync_miss_r;
   logic [11:0] sync_offset_r;
+  logic [3:0] sync_retries_r;
   logic [STEP_W-1:0] erased_r;
   logic [7:0] events_r;
   logic write;
@@ -124,27 +126,29 @@ module sbr_sync_writer
 
   always_ff @(posedge i_clk) begin
     if (reset) begin
-      open_r        <= 1'b0;
-      swallow_r     <= 1'b0;
-      writes_left_r <= '0;
-      next_step_r   <= FIRST_STEP;
-      slot_r        <= '0;
-      sync_miss_r   <= '0;
-      sync_offset_r <= '0;
-      mark_lane_r   <= '0;
-      erased_r      <= '0;
-      events_r      <= '0;
+      open_r         <= 1'b0;
+      swallow_r      <= 1'b0;
+      writes_left_r  <= '0;
+      next_step_r    <= FIRST_STEP;
+      slot_r         <= '0;
+      sync_miss_r    <= '0;
+      sync_offset_r  <= '0;
+      sync_retries_r <= '0;
+      mark_lane_r    <= '0;
+      erased_r       <= '0;
+      events_r       <= '0;
     end else begin
       if (i_start) begin
-        open_r        <= 1'b1;
-        writes_left_r <= i_write_count;
-        next_step_r   <= FIRST_STEP;
-        slot_r        <= i_start_record.slot;
-        sync_miss_r   <= i_sync_miss;
-        sync_offset_r <= i_sync_offset;
-        mark_lane_r   <= i_mark_lane;
-        erased_r      <= '0;
-        events_r      <= '0;
+        open_r         <= 1'b1;
+        writes_left_r  <= i_write_count;
+        next_step_r    <= FIRST_STEP;
+        slot_r         <= i_start_record.slot;
+        sync_miss_r    <= i_sync_miss;
+        sync_offset_r  <= i_sync_offset;
+        sync_retries_r <= i_sync_retries;
+        mark_lane_r    <= i_mark_lane;
+        erased_r       <= '0;
+        events_r       <= '0;
       end else if (finish) begin
         open_r        <= 1'b0;
         writes_left_r <= '0;
@@ -204,6 +208,7 @@ module sbr_sync_writer
         o_sector_end.slot <= token_end ? i_end_record.slot : slot_r;
         o_sector_end.sync_miss <= token_end ? i_end_record.sync_miss : sync_miss_r;
         o_sector_end.sync_offset <= token_end ? i_end_record.sync_offset : sync_offset_r;
+        o_sector_end.sync_retries <= token_end ? i_end_record.sync_retries : sync_retries_r;
         o_sector_end.abort_overflow <= overflow_end || (token_end && i_end_record.abort_overflow);
         o_sector_end.end_step <= open_r ? next_step_r : FIRST_STEP;
         o_sector_end.reader_failed <= i_reader_failed;

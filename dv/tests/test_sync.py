@@ -51,6 +51,10 @@ def run(harness, tmp_path, seed, plans):
             raise AssertionError(f"seq cycle {cycle}: " + "; ".join(fields))
     for kind in ("start", "end", "write"):
         for index, (expected, actual) in enumerate(zip(want[kind], got[kind])):
+            # A model without sync_retries in its end records runs zones without
+            # re-acquisition, where the count is 0
+            if kind == "end" and len(expected) == len(actual) - 1:
+                expected = (*expected, 0)
             assert actual == expected, f"{kind} {index}: expected {expected}, RTL gave {actual}"
         assert len(got[kind]) == len(want[kind]), f"{kind} record count"
     return want

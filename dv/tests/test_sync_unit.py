@@ -11,6 +11,9 @@ LANES = 4
 GATE_DELAY = 21
 RESET_CYCLES = 4
 STEP_BIAS = 64
+SOFT_PREAMBLE_BITS = 8
+SOFT_LAG = 2
+SOFT_FIRST_WORD = 15
 
 
 @pytest.fixture(scope="module")
@@ -43,37 +46,66 @@ class Scenario:
         self.epoch = np.full(cycles, 2, dtype=int)
         self.commands = []
         self.next_tag = 1
+        self.soft_words = []
 
     def sector(self, word, mode, length, preamble, pattern, sync_len, tolerance, window,
                slot=0, nbr_enable=1, mark_errors=(0, 0, 0), mark_offset=(0, 0, 0),
-               gate_fall=None, command=True, post_extra=24, tag=None, preamble_errors=()):
-        """Write one sector whose read gate rises at eq word `word`. Returns its end word."""
+               gate_fall=None, command=True, post_extra=24, tag=None, preamble_errors=(),
+               soft=None, noise=0, repeat=0):
+        """Write one sector whose read gate rises at eq word `word`. Returns its end word.
+
+        soft: zone fields of the soft search and re-acquisition (threshold, retry_limit,
+        own, iti). T0's samples are then the target's ideal values of the true bits plus
+        noise, while the decisions carry the mark errors. repeat: a second 2T stretch of
+        this many bits and an intact mark follow the first mark.
+        """
         start = LANES * word + 40
         mark_bits = [(pattern >> (sync_len - 1 - j)) & 1 for j in range(sync_len)]
+        head = preamble + sync_len + (repeat + sync_len if repeat else 0)
+        truth = None
         for track in range(TRACKS):
             first_mark = start + preamble + mark_offset[track]
             for k in range(start, first_mark):
                 self.bits[track, k] = 1 if (k - start) % 4 < 2 else 0
             for position in preamble_errors:
                 self.bits[track, start + position] ^= 1
+            self.bits[track, first_mark:first_mark + sync_len] = mark_bits
+            if repeat:
+                second = first_mark + sync_len
+                for k in range(second, second + repeat):
+                    self.bits[track, k] = 1 if (k - second) % 4 < 2 else 0
+                self.bits[track, second + repeat:second + repeat + sync_len] = mark_bits
+            tail = start + head + length
+            for k in range(tail, tail + 32 + post_extra):
+                self.bits[track, k] = 1 if (k - start) % 4 < 2 else 0
+            if track == 0:
+                truth = self.bits[0].copy()
             mark = list(mark_bits)
             for position in self.rng.choice(sync_len, size=mark_errors[track], replace=False):
                 mark[position] ^= 1
             self.bits[track, first_mark:first_mark + sync_len] = mark
-            data_start = start + preamble + sync_len
-            tail = data_start + length
-            for k in range(tail, tail + 32 + post_extra):
-                self.bits[track, k] = 1 if (k - start) % 4 < 2 else 0
-        end_word = (start + preamble + sync_len + length + 32 + post_extra) // LANES + 1
+        end_word = (start + head + length + 32 + post_extra) // LANES + 1
         fall = gate_fall if gate_fall is not None else end_word
         self.word_gate[word:fall] = 1
+        if soft is not None:
+            self.ideal_samples(truth, soft, word - 12, end_word + 4, noise)
         if command:
             self.commands.append((LANES * word // LANES - 30, dict(
                 slot=slot, tag=tag if tag is not None else self.next_tag, mode=mode, length=length, nbr_enable=nbr_enable,
                 preamble=preamble, sync_len=sync_len, pattern=pattern, tolerance=tolerance,
-                window=window)))
+                window=window, soft=soft)))
             self.next_tag += 1
         return fall
+
+    def ideal_samples(self, truth, soft, first_word, last_word, noise):
+        """T0's samples over words first_word to last_word: half the target's ideal value."""
+        taps = soft_taps(soft)
+        for word in range(max(first_word, 1), min(last_word, self.cycles)):
+            for lane in range(LANES):
+                k = LANES * word + lane
+                ideal = sum(taps[j] * (2 * int(truth[k - j]) - 1) for j in range(5))
+                value = ideal // 2 + int(self.rng.normal(0, noise)) if noise else ideal // 2
+                self.samples[word, 0, lane] = max(-256, min(255, value))
 
     def port_gate(self, cycle):
         return int(self.word_gate[cycle + GATE_DELAY])
@@ -97,6 +129,10 @@ class Scenario:
                 lines.append("command " + " ".join(str(cmd[key]) for key in (
                     "slot", "tag", "mode", "length", "nbr_enable", "preamble", "sync_len",
                     "pattern", "tolerance", "window")))
+                if cmd["soft"] is not None:
+                    soft = cmd["soft"]
+                    lines.append("soft " + " ".join(str(int(v)) for v in (
+                        soft["threshold"], soft["retry_limit"], *soft["own"], *soft["iti"])))
             rst = int(cycle >= RESET_CYCLES)
             fields = [rst, self.clear[cycle], self.drain[cycle], self.enable[cycle],
                       self.epoch[cycle], self.port_gate(cycle),
@@ -113,6 +149,24 @@ def known_bit(step, sync_len, preamble_len, pattern):
     if STEP_BIAS - sync_len <= step < STEP_BIAS:
         return (pattern >> (STEP_BIAS - 1 - step)) & 1
     return 1 if (step + sync_len + preamble_len) % 4 < 2 else 0
+
+
+def soft_taps(soft):
+    own, iti = soft["own"], soft["iti"]
+    return [64 + iti[0], own[0] + iti[1], own[1] + iti[2], own[2], own[3]]
+
+
+def correlation(scn, cmd, k):
+    """C(k) of the soft search on T0's samples, as doc/sync.rst defines it."""
+    taps = soft_taps(cmd["soft"])
+    q = min(cmd["sync_len"], 32)
+    z = lambda n: int(scn.samples[n // LANES, 0, n % LANES]) if 0 <= n < LANES * scn.cycles else 0
+    total = 0
+    for i in range(q + SOFT_PREAMBLE_BITS):
+        x = 2 * known_bit(STEP_BIAS - 1 - i, q, cmd["preamble"], cmd["pattern"]) - 1
+        u = sum(taps[j] * z(k - i + j) for j in range(5)) >> 6
+        total += x * max(-512, min(511, u))
+    return total
 
 
 def model(scn):
@@ -143,7 +197,8 @@ def model(scn):
                     sector = dict(cmd=cmd, x=c, epoch=scn.epoch[y],
                                   fails=[[1] * 32 for _ in range(TRACKS)],
                                   detected=[0] * TRACKS, d=None, s=None, lane=None,
-                                  miss=[0] * TRACKS, captured=None)
+                                  miss=[0] * TRACKS, captured=None, retries=0,
+                                  checks_from=c + 2, first_d=None, sm=None)
                     mode, slot = cmd["mode"], cmd["slot"]
                     state = "pre"
                 else:
@@ -156,7 +211,8 @@ def model(scn):
         # Preamble checks from word x + 2 on, at most two failures per tolerated error
         detect = [0] * TRACKS
         limit = 2 * min(cmd["tolerance"], 2)
-        if c >= sector["x"] + 2:
+        soft = cmd["soft"] is not None and cmd["soft"]["threshold"] > 0
+        if c >= sector["checks_from"]:
             for track in range(TRACKS):
                 for lane in range(LANES):
                     k = LANES * c + lane
@@ -166,7 +222,7 @@ def model(scn):
                         detect[track] = 1
         word_step = None
         if state == "data":
-            word_step = STEP_BIAS - 1 - sector["lane"] + LANES * (c - sector["s"])
+            word_step = STEP_BIAS - 1 - sector["lane"] + LANES * (c - sector["sm"])
         end = None
         if state == "data" and word_step >= STEP_BIAS + length + 32:
             end = dict()
@@ -175,23 +231,44 @@ def model(scn):
             if not gate(c):
                 end["abort_read_gate" if state == "data" else "sync_fail"] = 1
         elif state == "search" and c - sector["d"] > (cmd["preamble"] + cmd["window"]) >> 2:
-            end = dict(sync_fail=1)
+            limit_retry = cmd["soft"]["retry_limit"] if cmd["soft"] is not None else 0
+            if sector["retries"] < limit_retry:
+                # Re-acquisition: detections cleared, steps before word c + 4 failed
+                sector["retries"] += 1
+                sector["detected"] = [0] * TRACKS
+                sector["fails"] = [[1] * 32 for _ in range(TRACKS)]
+                sector["checks_from"] = c + 4
+                state = "pre"
+            else:
+                end = dict(sync_fail=1)
         elif state == "search":
-            searched = [sector["detected"][t] and mask[t] for t in range(TRACKS)]
-            hits = []
-            for track in range(TRACKS):
-                row = []
-                for lane in range(LANES):
-                    k = LANES * c + lane
-                    wrong = sum(bit(track, k - j) ^ ((cmd["pattern"] >> j) & 1) for j in range(q))
-                    row.append(int(searched[track] and wrong <= cmd["tolerance"]))
-                hits.append(row)
-            owner = next((t for t in range(TRACKS) if any(hits[t])), None)
+            def matches(track, at_word, lane):
+                k = LANES * at_word + lane
+                wrong = sum(bit(track, k - j) ^ ((cmd["pattern"] >> j) & 1) for j in range(q))
+                return wrong <= cmd["tolerance"]
+
+            owner = None
+            if soft:
+                if c - sector["d"] > SOFT_LAG and c - sector["x"] >= SOFT_FIRST_WORD:
+                    mark_word = c - SOFT_LAG
+                    lanes = [lane for lane in range(LANES) if correlation(
+                        scn, cmd, LANES * mark_word + lane) >= cmd["soft"]["threshold"]]
+                    if lanes:
+                        owner, lane = 0, lanes[0]
+                        sector["miss"] = [int(mask[t] and not matches(t, mark_word, lane))
+                                          for t in range(TRACKS)]
+            else:
+                mark_word = c
+                searched = [sector["detected"][t] and mask[t] for t in range(TRACKS)]
+                hits = [[int(searched[t] and matches(t, c, lane)) for lane in range(LANES)]
+                        for t in range(TRACKS)]
+                owner = next((t for t in range(TRACKS) if any(hits[t])), None)
+                if owner is not None:
+                    lane = hits[owner].index(1)
+                    sector["miss"] = [int(mask[t] and not hits[t][lane]) for t in range(TRACKS)]
             if owner is not None:
-                lane = hits[owner].index(1)
-                sector.update(s=c, lane=lane)
-                sector["miss"] = [int(mask[t] and not hits[t][lane]) for t in range(TRACKS)]
-                sector["offset"] = min(LANES * (c - sector["d"]) + lane, 4095)
+                sector.update(s=c, sm=mark_word, lane=lane)
+                sector["offset"] = min(LANES * (mark_word - sector["d"]) + lane, 4095)
                 sector["nbr_in_time"] = int(cmd["nbr_enable"] and (scn.nbr[y] >> cmd["slot"]) & 1)
                 sector["var_sync"] = list(scn.var[c])
                 state = "data"
@@ -201,6 +278,8 @@ def model(scn):
         elif state == "pre":
             if any(detect[t] and mask[t] for t in range(TRACKS)):
                 sector["d"] = c
+                if sector["first_d"] is None:
+                    sector["first_d"] = c
                 sector["detected"] = [int(detect[t] and mask[t]) for t in range(TRACKS)]
                 state = "search"
         if end is None and state == "data" and word_step is not None:
@@ -218,9 +297,9 @@ def model(scn):
         seq["end_pulse"][z + 4] = 1
         for cycle in range(x + 4, cycles + 40):
             seq["mode"][cycle], seq["slot"][cycle] = cmd["mode"], cmd["slot"]
-        if sector["d"] is not None:
+        if sector["first_d"] is not None:
             stop = sector["s"] + 4 if synced else z + 4
-            seq["preamble"][sector["d"] + 4:stop] = 1
+            seq["preamble"][sector["first_d"] + 4:stop] = 1
         record = dict(slot=cmd["slot"], sync_fail=end.get("sync_fail", 0),
                       abort_lock=end.get("abort_lock", 0), abort_servo=end.get("abort_servo", 0),
                       abort_overflow=0, abort_read_gate=end.get("abort_read_gate", 0))
@@ -231,10 +310,10 @@ def model(scn):
         erased = 0
         events = 0
         if synced:
-            s, lane = sector["s"], sector["lane"]
+            s, lane, sm = sector["s"], sector["lane"], sector["sm"]
             seq["sync_pulse"][s + 4] = 1
             for cycle in range(s + 4, z + 4):
-                seq["step"][cycle] = 135 - lane + LANES * (cycle - s - 4)
+                seq["step"][cycle] = 135 - lane + LANES * (s - sm) + LANES * (cycle - s - 4)
                 seq["data"][cycle] = int(seq["step"][cycle] <= STEP_BIAS + length - 1)
                 seq["nbr_use"][cycle] = sector["nbr_in_time"]
             record.update(miss=sum(b << t for t, b in enumerate(sector["miss"])),
@@ -243,9 +322,9 @@ def model(scn):
                            for i in range(34))
             edge_post = sum(known_bit(STEP_BIAS + length + i, q, cmd["preamble"], cmd["pattern"])
                             << i for i in range(32))
-            starts.append((s + 8, cmd["slot"], cmd["tag"], sector["epoch"],
+            starts.append((sm + 8, cmd["slot"], cmd["tag"], sector["epoch"],
                            sector["nbr_in_time"], *sector["var_sync"], edge_pre, edge_post))
-            overflow_at = next((cycle for cycle in range(s + 8, end_cycle)
+            overflow_at = next((cycle for cycle in range(sm + 8, end_cycle)
                                 if scn.overflow[cycle]), None)
             if overflow_at is not None:
                 end_cycle = overflow_at + 1
@@ -256,20 +335,20 @@ def model(scn):
                 record["abort_overflow"] = 1
             total = length // 4 + 16
             for m in range(total):
-                cycle = s + 9 + m
+                cycle = sm + 9 + m
                 if cycle >= end_cycle:
                     break
                 values, flags = [], 0
                 for j in range(LANES):
                     source = j + 1 + lane
-                    word = s - 8 + m + source // 4
+                    word = sm - 8 + m + source // 4
                     flags |= ((int(scn.erase[word + 15]) >> (source % 4)) & 1) << j
                     values.append([int(scn.samples[word, t, source % 4]) for t in range(TRACKS)])
                 samples = [values[j][t] for t in range(TRACKS) for j in range(LANES)]
                 writes.append((cycle, cmd["slot"], 32 + 4 * m, flags, *samples))
                 erased += bin(flags).count("1")
                 nwrites += 1
-            events = min(sum(int(scn.defect[cycle]) for cycle in range(s + 8, end_cycle)), 255)
+            events = min(sum(int(scn.defect[cycle]) for cycle in range(sm + 8, end_cycle)), 255)
         else:
             starts.append((z + 15, cmd["slot"], cmd["tag"], sector["epoch"], 0, 0, 0, 0, 0, 0))
         record.update(end_step=32 + 4 * nwrites, erased=erased, events=events,
@@ -277,7 +356,8 @@ def model(scn):
         ends.append((end_cycle, record["slot"], record["end_step"], record["sync_fail"],
                      record["abort_lock"], record["abort_servo"], record["abort_overflow"],
                      record["abort_read_gate"], *record["var"], *record["mse"], record["miss"],
-                     record["failed"], record["offset"], record["erased"], record["events"]))
+                     record["failed"], record["offset"], record["erased"], record["events"],
+                     sector["retries"]))
         seq["ev_sync_fail"][end_cycle] = record["sync_fail"]
         seq["ev_abort"][end_cycle] = int(any(record[key] for key in (
             "abort_lock", "abort_servo", "abort_overflow", "abort_read_gate")))
@@ -462,8 +542,8 @@ def test_drain_and_clear_mid_sector(sync, tmp_path):
     assert len([e for e in ends if e[0] > clear_cycle]) == 1
 
 
-@pytest.mark.parametrize("seed", [3, 4, 5])
-def test_random_sectors(sync, tmp_path, seed):
+@pytest.mark.parametrize("seed,soft_share", [(3, 0), (4, 0), (5, 0), (6, 0.7), (8, 0.7)])
+def test_random_sectors(sync, tmp_path, seed, soft_share):
     rng = np.random.default_rng(seed)
     scn = Scenario(rng, 3000)
     word = 60
@@ -471,6 +551,11 @@ def test_random_sectors(sync, tmp_path, seed):
         sync_len = int(rng.integers(8, 33))
         length = 16 * int(rng.integers(1, 17))
         preamble = int(rng.integers(80, 200))
+        soft = None
+        if soft_share and rng.random() < soft_share:
+            soft = dict(threshold=int(rng.integers(0, 2500)), retry_limit=int(rng.integers(0, 3)),
+                        own=[int(v) for v in rng.integers(-128, 128, size=4)],
+                        iti=[int(v) for v in rng.integers(-128, 128, size=3)])
         fall = scn.sector(
             word, mode=int(rng.integers(0, 3)), length=length, preamble=preamble,
             pattern=int(rng.integers(0, 1 << sync_len)), sync_len=sync_len,
@@ -478,7 +563,8 @@ def test_random_sectors(sync, tmp_path, seed):
             slot=int(rng.integers(0, 4)), nbr_enable=int(rng.integers(0, 2)),
             mark_errors=tuple(int(v) for v in rng.integers(0, 4, size=3)),
             mark_offset=tuple(int(v) for v in rng.choice([0, 0, 0, -1, 1], size=3)),
-            command=bool(rng.random() < 0.9), post_extra=int(rng.integers(0, 40)))
+            command=bool(rng.random() < 0.9), post_extra=int(rng.integers(0, 40)),
+            soft=soft, noise=float(rng.integers(0, 40)) if soft else 0)
         span = fall - word
         event = rng.random()
         if event < 0.1:
@@ -498,3 +584,89 @@ def test_random_sectors(sync, tmp_path, seed):
     starts, ends, writes = check(scn, out_path)
     assert len(ends) >= 4
     assert len(writes) > 30
+
+
+# One-track zone that the testbench designs at 20 dB, and 0.55 of its noiseless peak
+ZONE_SOFT = dict(threshold=830, retry_limit=0, own=[59, 11, 0, 0], iti=[24, 0, 0])
+
+
+def mark_positions(scn, out_path):
+    """Step index of the mark's last bit for every sync pulse, from seq.step."""
+    seq_rows = parse(out_path)[0]
+    positions = []
+    for row in seq_rows:
+        if row[7]:
+            # the front-end word of cycle y is eq word y + 14 and carries step seq.step
+            positions.append(LANES * (row[0] + 14) - (row[11] - (STEP_BIAS - 1)))
+    return positions
+
+
+def test_soft_search(sync, tmp_path):
+    """Marks the decisions miss are found on T0's samples, with noise and in every mode."""
+    rng = np.random.default_rng(41)
+    scn = Scenario(rng, 2600)
+    pattern16 = 0xA3B5
+    pattern24 = 0x5A3C9D
+    truth = []
+    word = 60
+    # Five decision errors in the mark, clean samples
+    truth.append(LANES * word + 40 + 160 + 16 - 1)
+    word = scn.sector(word, mode=0, length=96, preamble=160, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=64, slot=1, mark_errors=(5, 0, 0),
+                      soft=ZONE_SOFT) + 5
+    # Two tracks, noisy samples, T0's decisions miss the mark (flagged), T1's do not
+    truth.append(LANES * word + 40 + 200 + 16 - 1)
+    word = scn.sector(word, mode=1, length=128, preamble=200, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=64, slot=2, mark_errors=(4, 0, 0),
+                      soft=ZONE_SOFT, noise=10) + 3
+    # Three tracks and a 24-bit mark, whose side lobe eight steps early is 1,325 of a
+    # peak of 2,529, so the threshold sits midway between them
+    zone24 = dict(ZONE_SOFT, threshold=1900)
+    truth.append(LANES * word + 40 + 180 + 24 - 1)
+    word = scn.sector(word, mode=2, length=64, preamble=180, pattern=pattern24, sync_len=24,
+                      tolerance=2, window=64, slot=3, mark_errors=(6, 6, 6),
+                      soft=zone24, noise=6) + 7
+    # Threshold above the peak: the window closes without a mark
+    scn.sector(word, mode=0, length=64, preamble=160, pattern=pattern16, sync_len=16,
+               tolerance=1, window=32, slot=0, soft=dict(ZONE_SOFT, threshold=4000))
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    scn.write(stim_path)
+    run_sim(sync, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    starts, ends, writes = check(scn, out_path)
+    assert [e[3] for e in ends] == [0, 0, 0, 1], "sync_fail per sector"
+    assert mark_positions(scn, out_path) == truth, "soft search position"
+    assert ends[1][14] == 0b001, "T0's decisions do not show the mark"
+    assert ends[2][14] == 0b111
+
+
+def test_reacquisition(sync, tmp_path):
+    """A damaged first mark: the window closes, the preamble search starts over and finds
+    the second stretch and its mark. Without a retry left the sector fails."""
+    rng = np.random.default_rng(43)
+    scn = Scenario(rng, 2400)
+    pattern16 = 0xB38F
+    retry = dict(ZONE_SOFT, threshold=0, retry_limit=1)
+    word = 60
+    second = LANES * word + 40 + 160 + 16 + 160 + 16 - 1
+    word = scn.sector(word, mode=1, length=128, preamble=160, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=16, slot=1, mark_errors=(5, 5, 5), repeat=160,
+                      soft=retry) + 5
+    word = scn.sector(word, mode=0, length=128, preamble=160, pattern=pattern16, sync_len=16,
+                      tolerance=1, window=16, slot=2, mark_errors=(5, 5, 5), repeat=160,
+                      soft=dict(retry, retry_limit=0)) + 5
+    # Soft search with two retries allowed, and a drop-out over the first mark's samples
+    third = LANES * word + 40 + 160 + 16 + 160 + 16 - 1
+    scn.sector(word, mode=0, length=64, preamble=160, pattern=pattern16, sync_len=16,
+               tolerance=1, window=16, slot=3, repeat=160, soft=dict(ZONE_SOFT, retry_limit=2))
+    first_mark = LANES * word + 40 + 160
+    scn.samples[(first_mark - 8) // LANES:(first_mark + 24) // LANES, 0, :] = 0
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    scn.write(stim_path)
+    run_sim(sync, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    starts, ends, writes = check(scn, out_path)
+    assert [(e[3], e[19]) for e in ends[:2]] == [(0, 1), (1, 0)], "sync_fail and sync_retries"
+    assert (ends[2][3], ends[2][19]) == (0, 1)
+    positions = mark_positions(scn, out_path)
+    assert positions == [second, third]

@@ -4,6 +4,8 @@
 //   command <slot> <tag> <mode> <data_len> <nbr_enable> <preamble_len> <sync_len>
 //           <sync_pattern> <sync_tolerance> <sync_window>
 //     pushes a prepared command, offered on i_cmd_* until it is popped
+//   soft <sync_threshold> <sync_retry_limit> <own x4> <iti x3>
+//     sets these zone fields of the command pushed last (T0's target taps)
 //   cycle <rst_n> <clear> <drain> <enable> <epoch> <read_gate> <servo_gate>
 //         <lock_lost> <nbr_complete> <buf_overflow> <reader_failed> <defect_event>
 //         <erase mask> <decision mask, bit 4t + l> <var x3> <mse x3> <sample t0 l0> .. <t2 l3>
@@ -17,7 +19,7 @@
 //   start <cycle> <slot> <tag> <epoch> <nbr_in_time> <var x3> <edge pre> <edge post>
 //   end <cycle> <slot> <end_step> <sync_fail> <abort_lock> <abort_servo> <abort_overflow>
 //       <abort_read_gate> <var x3> <mse x3> <sync_miss> <reader_failed> <sync_offset>
-//       <erased_steps> <defect_events>
+//       <erased_steps> <defect_events> <sync_retries>
 //   write <cycle> <slot> <step> <erase> <sample t0 l0> .. <t2 l3>
 module sbr_sync_tb;
   import sbr_pkg::*;
@@ -144,12 +146,14 @@ module sbr_sync_tb;
     end
     if (end_valid) begin
       $fwrite(
-          out, "end %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+          out,
+          "end %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
           cycle, end_record.slot, end_record.end_step, end_record.sync_fail, end_record.abort_lock,
           end_record.abort_servo, end_record.abort_overflow, end_record.abort_read_gate,
           end_record.var_end[0], end_record.var_end[1], end_record.var_end[2], end_record.mse[0],
           end_record.mse[1], end_record.mse[2], end_record.sync_miss, end_record.reader_failed,
-          end_record.sync_offset, end_record.erased_steps, end_record.defect_events);
+          end_record.sync_offset, end_record.erased_steps, end_record.defect_events,
+          end_record.sync_retries);
     end
     if (write_valid) begin
       $fwrite(out, "write %0d %0d %0d %0d", cycle, write.slot, write.step, write.erase);
@@ -210,6 +214,18 @@ module sbr_sync_tb;
         queue_cmd.push_back(new_cmd);
         queue_zone.push_back(new_zone);
         queue_slot.push_back(SLOT_W'(value[0]));
+      end else if (keyword == "soft") begin
+        for (int index = 0; index < 9; index++) void'($fscanf(stim, "%d", value[index]));
+        new_zone                  = queue_zone[$];
+        new_zone.sync_threshold   = 12'(value[0]);
+        new_zone.sync_retry_limit = 4'(value[1]);
+        for (int tap = 0; tap < OWN_TAPS; tap++) begin
+          new_zone.target_own[0][tap] = TAP_W'(value[2+tap]);
+        end
+        for (int tap = 0; tap < ITI_TAPS; tap++) begin
+          new_zone.target_iti[0][tap] = TAP_W'(value[2+OWN_TAPS+tap]);
+        end
+        queue_zone[$] = new_zone;
       end else if (keyword == "cycle") begin
         for (int index = 0; index < 14; index++) void'($fscanf(stim, "%d", field[index]));
         @(negedge clk);
