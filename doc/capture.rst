@@ -105,11 +105,10 @@ the sync mark is known. The earliest start that always works is:
      - The mark and at least 124 preamble bits
 
 An earlier start is clamped to the oldest word still in the delay line, the
-one that reached its port 43 cycles before ``seq.sync_pulse``. A later start
-has no limit, and the unit simply waits for its word. The soft mark search
-raises ``seq.sync_pulse`` two cycles later relative to the mark (see
-:doc:`sync`), so in a zone that uses it each smallest start above is 8 steps
-later (−64, −92 and −148).
+one that reached its port 47 cycles before the start record. A later start
+has no limit, and the unit simply waits for its word. The start record keeps
+its timing relative to the mark with the soft mark search (see :doc:`sync`),
+so the smallest starts above hold for both searches.
 
 Arming
 ------

@@ -56,6 +56,7 @@ module sbr_capture
   localparam int RING_DEPTH = 64;
   localparam int RING_ADDR_W = $clog2(RING_DEPTH);
   localparam int SYNC_TO_START = 4;
+  localparam int SOFT_SYNC_TO_START = 2;
   localparam int WIDE_W = AXI_DATA_W + CAPTURE_WORD_W;
   localparam int EQ_BYTE_W = 16;
 
@@ -221,7 +222,8 @@ module sbr_capture
   end
 
   // Arming
-  assign arm = live_r && i_sector_start_valid && sync_history_r[SYNC_TO_START-1] &&
+  assign arm = live_r && i_sector_start_valid &&
+      (sync_history_r[SYNC_TO_START-1] || sync_history_r[SOFT_SYNC_TO_START-1]) &&
       i_sector_start.cmd.capture && i_ctrl.capture_enable && !busy_r && !i_drain;
 
   assign start_hit = armed_r && (word_label_r + LABEL_LAST_LANE >= target_r);

@@ -103,11 +103,11 @@ def word_bytes(row, source, track):
     return out
 
 
-def expected_stream(run, source, track, start, beats):
+def expected_stream(run, source, track, start, beats, start_gap=4):
     """Bytes the capture must write, and the port cycle of its first word."""
     sync = next(r for r in run.stim if r["sync"])
     arm = next(r["cycle"] for r in run.stim if r["start"])
-    assert arm == sync["cycle"] + 4
+    assert arm == sync["cycle"] + start_gap
 
     def label(cycle):
         return sync["step"] + LANES * (cycle - sync["cycle"]) + LABEL_OFFSET[source]
@@ -209,6 +209,22 @@ def test_capture_source(binary, name):
     assert len(written) == beats
     assert run.status == dict(valid=1, busy=0, done=1, overrun=0, aborted=0, errors=0, tag=TAG,
                               epoch=EPOCH, beats=beats, drained_at=-1)
+
+
+@pytest.mark.parametrize("name", ["eq_earliest", "adc", "fe_earliest"])
+def test_capture_soft_sync(binary, name):
+    """The soft mark search sends the start record 2 cycles after the sync pulse, and
+    the window keeps its place relative to the mark."""
+    knobs = dict(seed=5, addr=0x20_0000_1000, start_gap=2, **CASES[name])
+    run = simulate(binary, f"soft_{name}", **knobs)
+    source, track, start, beats = (knobs["source"], min(knobs.get("track", 0), 2),
+                                   knobs["start"], knobs["beats"])
+    stream, first, first_label = expected_stream(run, source, track, start, beats, start_gap=2)
+    assert first_label <= STEP_BIAS + start <= first_label + LANES - 1
+    check_protocol(run, knobs["addr"])
+    written = check_data(run, knobs["addr"], stream)
+    assert len(written) == beats
+    assert run.status["done"] == 1 and run.status["beats"] == beats
 
 
 def test_capture_4k_boundary(binary):

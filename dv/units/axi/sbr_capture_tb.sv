@@ -20,6 +20,7 @@ module sbr_capture_tb
   longint addr = 'h1000;
   int lane = 0;
   int sync_at = 100;
+  int start_gap = 4;
   int second_sync_at = -1;
   int capture_bit = 1;
   int capture_enable = 1;
@@ -220,6 +221,7 @@ module sbr_capture_tb
     void'($value$plusargs("addr=%h", addr));
     void'($value$plusargs("lane=%d", lane));
     void'($value$plusargs("sync_at=%d", sync_at));
+    void'($value$plusargs("start_gap=%d", start_gap));
     void'($value$plusargs("second_sync_at=%d", second_sync_at));
     void'($value$plusargs("capture=%d", capture_bit));
     void'($value$plusargs("enable=%d", capture_enable));
@@ -273,7 +275,7 @@ module sbr_capture_tb
         seq.sync_pulse = next == longint'(sync_at);
         seq.step       = STEP_W'(135 - lane + 4 * int'(next - longint'(sync_at)));
       end
-      sector_start_valid   = next == longint'(sync_at + 4);
+      sector_start_valid   = next == longint'(sync_at + start_gap);
       sector_start.cmd.tag = 8'h5A;
 
       // A second capture sector, with its own steps, while the first is busy
