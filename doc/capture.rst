@@ -183,7 +183,12 @@ source's rate, and the FIFO absorbs a stall of about 85 cycles with ADC words,
 
 When a packed beat finds the FIFO full, the capture stops. That beat and every
 later word are dropped, the beats already in the FIFO are written as usual,
-and ``CAPTURE_STATUS.overrun`` is set along with ``done``. What is in memory
+and ``CAPTURE_STATUS.overrun`` is set along with ``done``. Note that one more
+beat than the FIFO holds can be waiting at that point, because a burst is
+issued on AW as soon as its beats are packed and its first beat then moves
+into the W output register, whatever AWREADY and WREADY do. A capture whose W
+channel stalls from the arming on therefore keeps exactly 65 beats (64 in the
+FIFO and one on W). What is in memory
 is then the first ``CAPTURE_WRITTEN`` beats of the window, in place, and
 nothing after them was written. The sample path is never stalled, since the
 capture only observes it.
