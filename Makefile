@@ -14,7 +14,7 @@ include syn/unit.mk
 -include syn/synth.mk
 
 .PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
-        lint-slang-full lint-slang-small format-check test test-long tb-build latency throughput accuracy \
+        lint-slang-full lint-slang-small format-check test test-long tb-build latency throughput robustness accuracy \
         elab elab-full elab-small formal formal-prove mutants clean
 
 all: lint test elab
@@ -90,6 +90,16 @@ throughput:
 	$(PYTEST) dv/tests/test_top_throughput.py -s 2>&1 | tee $$log; \
 	status=$${PIPESTATUS[0]}; \
 	echo "---"; grep -E '^throughput ' $$log || echo "throughput not measured"; \
+	rm -f $$log; exit $$status
+
+# Thermal asperities in three-track sectors at 26 dB: the share flagged within
+# 8 bits of onset and the BER outside the spans against the same sectors
+# without asperities, printed as measured
+robustness:
+	@log=$$(mktemp); \
+	$(PYTEST) dv/tests/test_top_robustness.py -k target -s 2>&1 | tee $$log; \
+	status=$${PIPESTATUS[0]}; \
+	echo "---"; grep -E '^robustness ' $$log || echo "robustness not measured"; \
 	rm -f $$log; exit $$status
 
 # Fixed-point against floating-point SNR at BER 1e-3 on the study's channel,
