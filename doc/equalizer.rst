@@ -267,6 +267,29 @@ that M starts from zero, so on short sectors it reads low.
 ``o_var`` and ``o_mse`` in cycle c include every word presented up to cycle
 c - 13 - 2t for track t.
 
+Variance of a newly detected track
+----------------------------------
+
+A track that was not detected in the previous sector has not updated its V
+since it last was, which after a reset is never. If its V simply carried on, a
+two-track sector after a one-track one would latch a T1 variance at sync made
+of a few preamble words only (about a tenth of T0's in a noiseless one-, two-,
+one-track sequence), and the first pass would weigh T1 far too heavily.
+
+So in the sector-start cycle, a track t of 1 or 2 that is detected in the new
+sector's mode (``i_seq.mode`` of that cycle) and was not detected at the
+previous sector start takes T0's V as it is held in that cycle, that is,
+before any update of T0 at the end of the cycle. The seed replaces an update
+of track t that is due in the same cycle. T0 is detected in every mode and is
+never seeded. After reset or clear only T0 counts as detected, so the first
+two-track sector seeds T1 from T0 as well. For example, in a one-, two-,
+three-track sequence T1 is seeded at the second sector start and T2 at the
+third, both from T0.
+
+Nothing else of a lane needs seeding. Every lane loads its FIR seeds and
+captures its targets at every sector start, M is cleared there, and the
+slicer histories run on every valid word whether the track is detected or not.
+
 Reset and clear
 ---------------
 
@@ -282,4 +305,5 @@ update and move the way the update points, that the pattern word is a 2T
 rotation within one lane of the sliced word when substituted, that substitution
 happens only on preamble words, that idle or invalid tracks drive zeros, that
 ``o_stream_start`` is a single-cycle pulse, that the three lanes stay aligned,
-and that ``i_fallback`` never arrives with no reader failed.
+that ``i_fallback`` never arrives with no reader failed, that T0 is never
+seeded, and that a seeded track's V equals T0's V of the seed cycle.

@@ -64,6 +64,22 @@ module sbr_equalizer
     end
   end
 
+  // Tracks detected since the last sector start, for the variance seed
+  logic [NUM_TRACKS-1:0] detected_r;
+  logic [NUM_TRACKS-1:0] detected;
+  logic [NUM_TRACKS-1:0] var_seed;
+
+  assign detected = {i_seq.mode == MODE_THREE, i_seq.mode != MODE_ONE, 1'b1};
+  assign var_seed = start ? detected & ~detected_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      detected_r <= NUM_TRACKS'(1);
+    end else if (start) begin
+      detected_r <= detected;
+    end
+  end
+
   // Targets of the sector
   logic [NUM_TRACKS-1:0][OWN_TAPS-1:0][TAP_W-1:0] target_own_r;
   logic [NUM_TRACKS-1:0][ITI_TAPS-1:0][TAP_W-1:0] target_iti_r;
@@ -204,11 +220,15 @@ module sbr_equalizer
   // Track lanes
   /* verilator lint_off UNUSEDSIGNAL */
   // T2 has no track above it, so its early decisions go nowhere.
-  logic [NUM_TRACKS-1:0][LANES-1:0] decision_early;
-  logic [NUM_TRACKS-1:0][      1:0] history_early;
-  logic [NUM_TRACKS-1:0]            substitute_early;
+  logic [NUM_TRACKS-1:0][    LANES-1:0] decision_early;
+  logic [NUM_TRACKS-1:0][          1:0] history_early;
+  logic [NUM_TRACKS-1:0]                substitute_early;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_TRACKS-1:0]            track_valid;
+  logic [NUM_TRACKS-1:0]                track_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only T0's accumulator seeds the other tracks.
+  logic [NUM_TRACKS-1:0][VAR_ACC_W-1:0] var_acc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar track = 0; track < NUM_TRACKS; track++) begin : g_track
     logic [NUM_READERS-1:0][MAX_FIR_TAPS-1:0][COEF_W-1:0] seed;
@@ -243,6 +263,8 @@ module sbr_equalizer
         .i_target_iti      (target_iti_r[track]),
         .i_lms_shift       (i_zone.lms_shift),
         .i_var_shift       (i_zone.var_shift),
+        .i_var_seed        (var_seed[track]),
+        .i_var_seed_value  (var_acc[0]),
         .i_lms_sample      (lms_pipe_r[10+2*track]),
         .i_below           (below),
         .i_below_history   (below_history),
@@ -256,6 +278,7 @@ module sbr_equalizer
         .o_error           (o_eq_error[track]),
         .o_valid           (track_valid[track]),
         .o_var             (o_var[track]),
+        .o_var_acc         (var_acc[track]),
         .o_mse             (o_mse[track])
     );
   end
@@ -275,6 +298,9 @@ module sbr_equalizer
   a_tracks_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       (track_valid == '0) || (track_valid == '1));
+
+  a_t0_never_seeded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !var_seed[0]);
 
   a_live_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $rose(

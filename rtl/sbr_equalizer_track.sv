@@ -22,6 +22,8 @@ module sbr_equalizer_track
     input  logic        [   ITI_TAPS-1:0][       TAP_W-1:0]             i_target_iti,
     input  logic        [            3:0]                               i_lms_shift,
     input  logic        [            3:0]                               i_var_shift,
+    input  logic                                                        i_var_seed,
+    input  logic        [  VAR_ACC_W-1:0]                               i_var_seed_value,
     input  logic        [NUM_READERS-1:0][    FIR_TAPS-1:0][  FE_W-1:0] i_lms_sample,
     /* verilator lint_off UNUSEDSIGNAL */
     // T0 takes K and ignores the substitution input, T1 and T2 the reverse.
@@ -38,6 +40,7 @@ module sbr_equalizer_track
     output logic        [      LANES-1:0][        EQ_W-1:0]             o_error,
     output logic                                                        o_valid,
     output logic        [      VAR_W-1:0]                               o_var,
+    output logic        [  VAR_ACC_W-1:0]                               o_var_acc,
     output logic        [      MSE_W-1:0]                               o_mse
 );
 
@@ -535,7 +538,9 @@ module sbr_equalizer_track
       square_sum = '0;
       for (int lane = 0; lane < LANES; lane++) square_sum += square_r[lane];
       mean_square_r <= VAR_W'(square_sum >> 2);
-      if (var_update) begin
+      if (i_var_seed) begin
+        var_acc_r <= i_var_seed_value;
+      end else if (var_update) begin
         var_acc_r <= var_acc_r - (var_acc_r >> i_var_shift) +
             (VAR_ACC_W'(mean_square_r) << (VAR_FRAC - int'(i_var_shift)));
       end
@@ -548,6 +553,7 @@ module sbr_equalizer_track
     end
   end
 
+  assign o_var_acc = var_acc_r;
   assign o_var = (var_acc_r >> VAR_OUT_SHIFT) > VAR_ACC_W'(SQUARE_MAX) ?
       VAR_W'(SQUARE_MAX) : VAR_W'(var_acc_r >> VAR_OUT_SHIFT);
   assign o_mse = (mse_acc_r >> VAR_OUT_SHIFT) > VAR_ACC_W'(SQUARE_MAX) ?
@@ -620,6 +626,12 @@ module sbr_equalizer_track
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
         substitute |-> (decision == sliced));
   end
+
+  a_var_seed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_var_seed |=> (var_acc_r == $past(
+      i_var_seed_value
+  )));
 
   a_substitute_in_preamble :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -96,3 +96,43 @@ def test_clear_mid_sector(harness, tmp_path):
     sectors = [stimulus.EqSector(1, 384, True), stimulus.EqSector(1, 256, True, slot=1)]
     expected, actual = run(harness, tmp_path, sectors, seed=4, clear_at=120)
     assert actual == expected, first_difference(expected, actual)
+
+
+def sector_starts(cycles):
+    """Cycles in which i_seq.active rises, with the sector's mode."""
+    starts = []
+    previous = 0
+    for index, entry in enumerate(cycles):
+        active = entry["rst_n"] and not entry["clear"] and entry["seq"]["active"]
+        if active and not previous:
+            starts.append((index, entry["seq"]["mode"]))
+        previous = active
+    return starts
+
+
+def test_variance_seed_on_mode_change(harness, tmp_path):
+    """One-, two-, one- and three-track sectors: a track that becomes detected
+    starts from T0's variance instead of the value it kept while idle."""
+    sectors = [stimulus.EqSector(0, 384, True), stimulus.EqSector(1, 256, True, slot=1),
+               stimulus.EqSector(0, 256, True, slot=2), stimulus.EqSector(2, 256, True, slot=3)]
+    rng = np.random.default_rng(5)
+    cycles, _, _ = stimulus.equalizer_run(rng, sectors, snr_db=18.0)
+    expected, actual = run(harness, tmp_path, sectors, seed=5, snr_db=18.0)
+
+    # The seed rule read off the RTL's own outputs: in the cycle after the
+    # start, a newly detected track shows T0's variance of the start cycle
+    var = NAMES.index("var0")
+    detected = 1
+    seeded = 0
+    for start, mode in sector_starts(cycles):
+        now = (1, 3, 7)[mode]
+        for track in (1, 2):
+            if (now >> track) & 1 and not (detected >> track) & 1:
+                t0_variance = actual[start][var]
+                assert t0_variance > 0, f"T0's variance is still zero at the start in {start}"
+                assert actual[start + 1][var + track] == t0_variance, \
+                    f"T{track} not seeded at the start in cycle {start}"
+                seeded += 1
+        detected = now
+    assert seeded == 3, f"{seeded} seeds, the run should make three"
+    assert actual == expected, first_difference(expected, actual)
