@@ -92,15 +92,20 @@ cycle y, the front-end word on its input in cycle y is eq word y + 14, so it is
        was first detected, and falls in the cycle ``sync_pulse`` rises or
        ``active`` falls, whichever comes first. The rise is the
        zero-phase start of the timing loop. It marks a phase of the sequencer,
-       not the preamble words themselves.
+       not the preamble words themselves, and stays high through a preamble
+       re-acquisition (see :doc:`sync`), so it can last longer than one search
+       window without rising again.
    * - ``sync_pulse``
-     - High for the one cycle s + 4, where eq word s holds the last bit of the
-       sync mark.
+     - High for the one cycle s + 4, where eq word s is the word in which the
+       sync unit finds the mark. With the hard search that word holds the
+       mark's last bit, and with the soft search the last bit is in eq word
+       s − 2.
    * - ``step``
      - From cycle s + 4 through the last ``active`` cycle, the step of lane 0 of
-       the front-end word of the same cycle (lane i carries ``step`` + i). It
-       is 135 − l in cycle s + 4, where l is the lane of the mark's last bit in
-       eq word s, and grows by 4 each cycle. Zero in every other cycle.
+       the front-end word of the same cycle (lane i carries ``step`` + i). With
+       l the lane of the mark's last bit, it is 135 − l in cycle s + 4 with the
+       hard search and 143 − l with the soft search, and grows by 4 each cycle.
+       Zero in every other cycle.
    * - ``data``
      - High in the cycles from s + 4 on in which ``active`` is high and
        ``step`` ≤ ``STEP_BIAS`` + L − 1 (L the command's ``data_len``), that
