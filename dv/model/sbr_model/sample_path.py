@@ -22,6 +22,8 @@ MAX_ROUNDS = 40
 SOFT_RESET = 1 << 1
 FETCH_VISIBLE = 2
 BEAT_BITS = 128
+READER_FAIL = 0x0014
+READERS = 3
 
 
 def neighbor_fetches(commands, axi_r, package=FULL):
@@ -75,7 +77,10 @@ def _sectors(commands):
         zone = command.zone
         sector = sync.Sector(index % 4, command.tag, command.mode, command.data_len,
                              command.nbr_enable, zone["preamble_len"], zone["sync_len"],
-                             zone["sync_pattern"], zone["sync_tolerance"], zone["sync_window"])
+                             zone["sync_pattern"], zone["sync_tolerance"], zone["sync_window"],
+                             sync_threshold=zone.get("sync_threshold", 0),
+                             sync_retry_limit=zone.get("sync_retry_limit", 0),
+                             target_own=tuple(zone["own"][0]), target_iti=tuple(zone["iti"][0]))
         sector.index = index
         sector.push = command.cycle
         sectors.append(sector)
@@ -112,6 +117,29 @@ def _enable(total, ctrl):
     return enable
 
 
+def reader_fail_clears(apb):
+    """Cycles of the READER_FAIL writes and the readers each one clears.
+
+    Every write acts on its whole data, whatever PSTRB is, and one without
+    PSLVERR drives the clear of its readers in the cycle after it.
+    """
+    clears = []
+    for cycle, kind, addr, data, _, slverr in apb:
+        if kind == "W" and int(addr, 16) & ~3 == READER_FAIL and not int(slverr):
+            mask = int(data, 16) & ((1 << READERS) - 1)
+            if mask:
+                clears.append((int(cycle), mask))
+    return clears
+
+
+def _fail_clear(total, writes):
+    mask = np.zeros(total, dtype=np.int64)
+    for cycle, value in writes:
+        if cycle + 1 < total:
+            mask[cycle + 1] |= value
+    return mask
+
+
 def _drain_and_epoch(total, ctrl, clears, resets):
     """o_drain from the cycle after a soft-reset write through its clear, and
     the epoch, which steps at the end of every clear and is 0 after reset."""
@@ -139,12 +167,14 @@ class _Replay:
     round restarts at the first cycle whose sequencer or defect input changed."""
 
     def __init__(self, adc, commands, fetches, enable, nbr_complete, package, clears=(),
-                 drain=None, epoch=None):
+                 drain=None, epoch=None, fail_clear=None):
         self.adc, self.commands, self.fetches = adc, commands, fetches
         self.enable, self.nbr_complete, self.package = enable, nbr_complete, package
         self.clears = set(clears)
         self.drain = drain if drain is not None else np.zeros(len(adc), dtype=np.int64)
         self.epoch = epoch if epoch is not None else np.zeros(len(adc), dtype=np.int64)
+        self.fail_clear = (fail_clear if fail_clear is not None
+                           else np.zeros(len(adc), dtype=np.int64))
         self.zero_zone = records.empty_zone()
         self.checkpoints = {}
         self.fe_cycles, self.eq_cycles, self.afe = [], [], []
@@ -188,7 +218,8 @@ class _Replay:
         fe_samples = fe["samples"] if fe["known"] else [[0] * 4 for _ in range(3)]
         fe_valid = int(fe["known"] and fe["valid"])
         self.fe_cycles.append({"rst_n": rst_n, "clear": clear, "active": here["active"],
-                               "fe_valid": fe_valid, "fail_clear": 0,
+                               "fe_valid": fe_valid,
+                               "fail_clear": int(self.fail_clear[cycle]),
                                "clip": fe.get("clip", 0), "samples": fe_samples})
 
         eq = equalizer.step({"rst_n": rst_n, "clear": clear, "fe_valid": fe_valid, "hold": hold,
@@ -223,18 +254,20 @@ def _first_change(old, new):
     return next((cycle for cycle, (a, b) in enumerate(zip(old, new)) if a != b), None)
 
 
-def run(adc, commands, ctrl, axi_r, package=FULL, clears=()):
+def run(adc, commands, ctrl, axi_r, package=FULL, clears=(), fail_clears=()):
     """Converged sample path: AFE codes, sync lines and the per-cycle inputs.
 
-    clears lists the cycles with the datapath clear high, from the recording.
-    Start and end lines get the command's index in push order appended.
+    clears lists the cycles with the datapath clear high, from the recording,
+    and fail_clears the READER_FAIL writes (see reader_fail_clears). Start and
+    end lines get the command's index in push order appended.
     """
     total = len(adc)
     fetches = neighbor_fetches(commands, axi_r, package)
     resets = {cycle for cycle in range(total) if not adc[cycle][1]}
     drain, epoch = _drain_and_epoch(total, ctrl, set(clears), resets)
     replay = _Replay(adc, commands, fetches, _enable(total, ctrl),
-                     _nbr_complete(total, commands, fetches), package, clears, drain, epoch)
+                     _nbr_complete(total, commands, fetches), package, clears, drain, epoch,
+                     _fail_clear(total, fail_clears))
     seq = [dict(pop=0, active=0, mode=0, slot=0, preamble=0, data=0, sync_pulse=0,
                 end_pulse=0, nbr_use=0, seed_set=0, step=0, command=-1) for _ in range(total)]
     defect_out = [(0, 0, 0, 0, 0, 0)] * total

@@ -6,7 +6,7 @@ import numpy as np
 
 from . import bmu, design, media
 from .params import FULL
-from .sync import GATE_DELAY, Sector
+from .sync import GATE_DELAY, Sector, soft_taps
 
 
 @dataclass
@@ -661,6 +661,11 @@ def sync_run(rng, plans, tail=120, enable=1, epoch=1):
     gate rises), mark_errors (track -> number of flipped mark bits), and
     optional events as data-relative cycles: lock_lost, servo, overflow,
     gate_fall (read gate falls early), no_command (a rise with no command).
+
+    For the soft mark search a plan may give threshold, retry_limit and T0's
+    taps own and iti. T0's samples of such a sector are then its ideal values
+    with K's bits equal to T0's, plus Gaussian noise of deviation noise (in
+    LSBs). written_preamble lays a longer preamble than the zone's.
     """
     cycles = []
     commands = []
@@ -676,17 +681,22 @@ def sync_run(rng, plans, tail=120, enable=1, epoch=1):
 
     idle(4, rst_n=0)
     idle(30)
+    ideal_spans = []
     for plan in plans:
         idle(plan.get("gap", 20))
         rise = len(cycles)
         length = min(plan["sync_len"], 32)
+        own, iti = tuple(plan.get("own", (0, 0, 0, 0))), tuple(plan.get("iti", (0, 0, 0)))
         if not plan.get("no_command"):
             commands.append(Sector(plan["slot"], plan["tag"], plan["mode"], plan["data_len"],
                                    plan["nbr_enable"], plan["preamble_len"], plan["sync_len"],
-                                   plan["pattern"], plan["tolerance"], plan["window"]))
+                                   plan["pattern"], plan["tolerance"], plan["window"],
+                                   sync_threshold=plan.get("threshold", 0),
+                                   sync_retry_limit=plan.get("retry_limit", 0),
+                                   target_own=own, target_iti=iti))
         # Bits on eq words: the rise shows at eq word rise + 21, the preamble starts 3 words on
         start_bit = 4 * (rise + GATE_DELAY + 3) + int(rng.integers(0, 4))
-        mark_bit = start_bit + plan["preamble_len"]
+        mark_bit = start_bit + plan.get("written_preamble", plan["preamble_len"])
         data_bit = mark_bit + length
         total_bits = data_bit + plan["data_len"] + 64 + 40
         for track in range(3):
@@ -707,6 +717,9 @@ def sync_run(rng, plans, tail=120, enable=1, epoch=1):
         gate_cycles = (total_bits - 40) // 4 - GATE_DELAY - rise + 4
         fall = plan.get("gate_fall")
         span = gate_cycles if fall is None else fall
+        if "own" in plan:
+            ideal_spans.append((rise, rise + span + GATE_DELAY + 8, soft_taps(own, iti),
+                                plan.get("noise", 0.0)))
         first_data = data_bit // 4 - GATE_DELAY
         for offset in range(span):
             cycle = len(cycles)
@@ -736,6 +749,17 @@ def sync_run(rng, plans, tail=120, enable=1, epoch=1):
         entry["erase"] = int(rng.integers(0, 16)) if rng.random() < 0.05 else 0
         entry["defect_event"] = int(rng.random() < 0.02)
         entry["reader_failed"] = int(rng.choice([0, 0, 0, 2, 4, 6]))
+
+    # T0's ideal samples, z = (sum of g_j a[k - j]) / 2 with a level of 32 LSBs
+    bits = tracks_bits[0]
+    for first, last, taps, noise in ideal_spans:
+        for cycle in range(first, min(last, len(cycles))):
+            for lane in range(4):
+                position = 4 * cycle + lane
+                level = sum(tap * (2 * bits[position - j] - 1) for j, tap in enumerate(taps)
+                            if 0 <= position - j < len(bits))
+                value = level / 2 + noise * rng.standard_normal()
+                cycles[cycle]["samples"][0][lane] = int(np.clip(np.floor(value), -256, 255))
     return cycles, commands
 
 

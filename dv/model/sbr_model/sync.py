@@ -8,6 +8,11 @@ from .params import FULL
 GATE_DELAY = 21
 PREAMBLE_STEPS = 32
 PREAMBLE_TOLERANCE_MAX = 2
+# Soft mark search: preamble bits correlated ahead of the mark, the words its
+# result lags the mark word, and the range of the filtered samples
+SOFT_PREAMBLE_BITS = 8
+SOFT_LAG = 2
+SOFT_MIN, SOFT_MAX = -512, 511
 
 
 def known_bit(step, preamble_len, sync_len, pattern):
@@ -42,6 +47,35 @@ class Sector:
     dropped: int = None       # first cycle of a drain that dropped the sector
     index: int = 0            # position in push order
     push: int = None          # cycle of the CMD_PUSH write, None if queued from the start
+    sync_threshold: int = 0   # 0 for the hard mark search
+    sync_retry_limit: int = 0
+    target_own: tuple = (0, 0, 0, 0)    # T0's own taps of the zone
+    target_iti: tuple = (0, 0, 0)       # T0's taps of K
+    mark_word: int = None     # eq word s_m holding the mark's last bit
+    first_detect: int = None  # first detection, where seq.preamble rises
+    retries: int = 0          # re-acquisitions made
+
+
+def soft_taps(own, iti):
+    """Taps of T0's ideal value with K's bits equal to T0's."""
+    return (64 + iti[0], own[0] + iti[1], own[1] + iti[2], own[2], own[3])
+
+
+def soft_known(sector):
+    """The known bits ending with the mark as +1 or -1, x(0) at step 63."""
+    count = min(sector.sync_len, 32) + SOFT_PREAMBLE_BITS
+    return [2 * known_bit(63 - i, sector.preamble_len, sector.sync_len, sector.sync_pattern) - 1
+            for i in range(count)]
+
+
+def soft_correlation(sample, step, taps, known):
+    """C(k) of the soft mark search, sample(k) giving T0's equalized sample."""
+    total = 0
+    for i, bit in enumerate(known):
+        k = step - i
+        filtered = sum(tap * sample(k + j) for j, tap in enumerate(taps)) >> 6
+        total += bit * min(max(filtered, SOFT_MIN), SOFT_MAX)
+    return total
 
 
 def run_sync(cycles, commands, package=FULL):
@@ -78,6 +112,12 @@ def run_sync(cycles, commands, package=FULL):
             return 0
         return (cycles[word]["decisions"] >> (4 * track + lane)) & 1
 
+    def sample(step):
+        word, lane = divmod(step, 4)
+        if word < 0 or word >= total:
+            return 0
+        return cycles[word]["samples"][0][lane]
+
     # Idle until a read-gate rise; a sector then runs to its end word
     sectors = []
     empty_events = []
@@ -101,7 +141,8 @@ def run_sync(cycles, commands, package=FULL):
                     sector.rise = word
                     sector.epoch = control["epoch"]
                     sectors.append(sector)
-                    _search(sector, word, cycles, gate, decision, total, package, blocked)
+                    _search(sector, word, cycles, gate, decision, total, package, blocked,
+                            sample)
                     if sector.end >= total:
                         break
                     previous_gate = gate("read_gate", sector.end)
@@ -113,16 +154,34 @@ def run_sync(cycles, commands, package=FULL):
     return _lines(cycles, sectors, empty_events, package)
 
 
-def _search(sector, rise, cycles, gate, decision, total, package, blocked=lambda cycle: False):
-    """Preamble detection, mark search and end word of one sector."""
+def _search(sector, rise, cycles, gate, decision, total, package, blocked=lambda cycle: False,
+            sample=lambda step: 0):
+    """Preamble detection, mark search, re-acquisitions and end word of one sector."""
     tracks = {0: 1, 1: 2}.get(sector.mode, 3)
     bias = package.STEP_BIAS
-    # Steps before lane 0 of eq word x + 2 count as failed checks
-    fails = [[1] * PREAMBLE_STEPS for _ in range(tracks)]
     fail_limit = 2 * min(sector.sync_tolerance, PREAMBLE_TOLERANCE_MAX)
-    detected_in = [None] * tracks
-    limit = None
     length = min(sector.sync_len, 32)
+    soft = sector.sync_threshold > 0
+    taps = soft_taps(sector.target_own, sector.target_iti)
+    known = soft_known(sector)
+
+    def hard_lanes(track, word):
+        lanes = []
+        for lane in range(4):
+            step = 4 * word + lane
+            errors = sum(decision(track, step - j) ^ ((sector.sync_pattern >> j) & 1)
+                         for j in range(length))
+            if errors <= sector.sync_tolerance:
+                lanes.append(lane)
+        return lanes
+
+    def acquire(first_counted):
+        """Preamble search state: steps before first_counted count as failed."""
+        return ([[1] * PREAMBLE_STEPS for _ in range(tracks)], [None] * tracks, first_counted)
+
+    # Steps before lane 0 of eq word x + 2 count as failed checks
+    fails, detected_in, first_counted = acquire(4 * (rise + 2))
+    limit = None
     word = rise + 1
     while word < total:
         # A drain drops the sector from the cycle that evaluates this word on
@@ -136,43 +195,50 @@ def _search(sector, rise, cycles, gate, decision, total, package, blocked=lambda
             for track in range(tracks):
                 for lane in range(4):
                     step = 4 * word + lane
-                    differs = decision(track, step) != decision(track, step - 2)
+                    differs = (step >= first_counted
+                               and decision(track, step) != decision(track, step - 2))
                     fails[track] = fails[track][1:] + [0 if differs else 1]
                     if sum(fails[track]) <= fail_limit and detected_in[track] is None:
                         detected_in[track] = word
             if sector.detect is None and any(value is not None for value in detected_in):
                 sector.detect = word
+                if sector.first_detect is None:
+                    sector.first_detect = word
                 limit = word + ((sector.preamble_len + sector.sync_window) >> 2)
 
-        # Mark search in the window after detection
+        # Mark search in the window after detection. The soft search takes its
+        # candidates from the mark word two words back.
         found = None
-        if sector.mark is None and sector.detect is not None and sector.detect < word <= limit:
+        if sector.mark is None and sector.detect is not None and not soft \
+                and sector.detect < word <= limit:
             matches = {}
             for track in range(tracks):
                 if detected_in[track] is None or detected_in[track] >= word:
                     continue
-                lanes = []
-                for lane in range(4):
-                    step = 4 * word + lane
-                    errors = sum(decision(track, step - j) ^ ((sector.sync_pattern >> j) & 1)
-                                 for j in range(length))
-                    if errors <= sector.sync_tolerance:
-                        lanes.append(lane)
+                lanes = hard_lanes(track, word)
                 if lanes:
                     matches[track] = lanes
             if matches:
-                lowest = min(matches)
-                found = matches[lowest][0]
-                miss = 0
-                for track in range(tracks):
-                    if found not in matches.get(track, []):
-                        miss |= 1 << track
-                found = (found, miss)
+                lane = matches[min(matches)][0]
+                miss = sum(1 << track for track in range(tracks)
+                           if lane not in matches.get(track, []))
+                found = (lane, miss, word)
+        if sector.mark is None and sector.detect is not None and soft \
+                and sector.detect + SOFT_LAG < word <= limit:
+            mark_word = word - SOFT_LAG
+            lanes = [lane for lane in range(4)
+                     if soft_correlation(sample, 4 * mark_word + lane, taps, known)
+                     >= sector.sync_threshold]
+            if lanes:
+                lane = lanes[0]
+                miss = sum(1 << track for track in range(tracks)
+                           if lane not in hard_lanes(track, mark_word))
+                found = (lane, miss, mark_word)
 
         # End conditions of this word
         status = {}
         if sector.mark is not None:
-            last_word = sector.mark + (bias + sector.data_len + 31 - (63 - sector.lane)) // 4
+            last_word = sector.mark_word + (bias + sector.data_len + 31 - (63 - sector.lane)) // 4
             if word == last_word + 1:
                 status["normal"] = 1
         if gate("servo_gate", word):
@@ -181,12 +247,19 @@ def _search(sector, rise, cycles, gate, decision, total, package, blocked=lambda
             status["abort_lock"] = 1
         if not gate("read_gate", word):
             status["abort_read_gate" if sector.mark is not None else "sync_fail"] = 1
-        if sector.mark is None and limit is not None and word == limit + 1:
+        window_closed = sector.mark is None and limit is not None and word == limit + 1
+        if window_closed and not status and sector.retries < sector.sync_retry_limit:
+            # Re-acquisition: detections cleared, a new d and window to come
+            sector.retries += 1
+            sector.detect = None
+            limit = None
+            fails, detected_in, first_counted = acquire(4 * (word + 4))
+        elif window_closed:
             status["sync_fail"] = 1
         aborting = any(key != "normal" for key in status)
         if found is not None and not aborting:
             sector.mark = word
-            sector.lane, sector.sync_miss = found
+            sector.lane, sector.sync_miss, sector.mark_word = found
         if status:
             sector.end = word
             sector.status = status
@@ -235,9 +308,9 @@ def _lines(cycles, sectors, empty_events, package):
             seq[cycle]["active"] = 1
         if z + 4 < total and sector.dropped is None:
             seq[z + 4]["end_pulse"] = 1
-        if sector.detect is not None:
+        if sector.first_detect is not None:
             stop = sector.mark + 4 if sector.mark is not None else z + 4
-            for cycle in range(sector.detect + 4, min(stop, z + 4, total)):
+            for cycle in range(sector.first_detect + 4, min(stop, z + 4, total)):
                 seq[cycle]["preamble"] = 1
         data_steps = bias + sector.data_len
         nbr_in_time = 0
@@ -250,15 +323,16 @@ def _lines(cycles, sectors, empty_events, package):
             if sample_cycle < total:
                 nbr_in_time = int(sector.nbr_enable
                                   and (cycles[sample_cycle]["nbr_complete"] >> sector.slot) & 1)
+            first_step = 135 - lane + 4 * (s - sector.mark_word)
             for cycle in range(pulse, min(z + 4, total)):
-                step = 135 - lane + 4 * (cycle - pulse)
+                step = first_step + 4 * (cycle - pulse)
                 seq[cycle]["step"] = step
                 seq[cycle]["nbr_use"] = nbr_in_time
                 seq[cycle]["data"] = int(step <= data_steps - 1)
 
         # Records and writes
         status = dict(sector.status)
-        start_cycle = sector.mark + 8 if sector.mark is not None else z + 15
+        start_cycle = sector.mark_word + 8 if sector.mark is not None else z + 15
         record_cycle = z + 16 if sector.dropped is None else min(sector.dropped, total)
         overflow_cycle = None
         for cycle in range(start_cycle, min(record_cycle, total)):
@@ -268,7 +342,7 @@ def _lines(cycles, sectors, empty_events, package):
         writes_made = 0
         erased = 0
         if sector.mark is not None:
-            s, lane = sector.mark, sector.lane
+            s, lane = sector.mark_word, sector.lane
             count = (sector.data_len + 64) // 4
             for m in range(count):
                 cycle = s + 9 + m
@@ -316,7 +390,7 @@ def _lines(cycles, sectors, empty_events, package):
                 status["abort_overflow"] = 1
             last_data_word = z
             if sector.mark is not None:
-                candidate = sector.mark + (data_steps - 1 - (63 - sector.lane)) // 4
+                candidate = sector.mark_word + (data_steps - 1 - (63 - sector.lane)) // 4
                 last_data_word = min(candidate, z)
             var_end = list(cycles[last_data_word]["var"])
             mse = list(cycles[last_data_word]["mse"])
@@ -329,9 +403,9 @@ def _lines(cycles, sectors, empty_events, package):
                          status.get("abort_servo", 0), status.get("abort_overflow", 0),
                          status.get("abort_read_gate", 0), *var_end, *mse,
                          sector.sync_miss if sector.mark is not None else 0, failed,
-                         min(4 * (sector.mark - sector.detect) + sector.lane, 4095)
+                         min(4 * (sector.mark_word - sector.detect) + sector.lane, 4095)
                          if sector.mark is not None else 0,
-                         min(erased, 65535), min(defects, 255)))
+                         min(erased, 65535), min(defects, 255), sector.retries))
             seq[record_cycle]["ev_sync_fail"] = status.get("sync_fail", 0)
             seq[record_cycle]["ev_abort"] = int(any(key.startswith("abort") for key in status))
             seq[record_cycle]["ev_overflow"] = status.get("abort_overflow", 0)

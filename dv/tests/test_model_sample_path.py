@@ -1,0 +1,146 @@
+"""Sample-path model rules checked on the model alone."""
+
+import copy
+
+import numpy as np
+import pytest
+
+from sbr_model import sample_path, stimulus, sync
+
+MARK = 0xA3B5
+# T0's taps in the one-track zone the testbench designs at 20 dB, g = 88, 59, 11, 0, 0
+OWN = (59, 11, 0, 0)
+ITI = (24, 0, 0)
+THRESHOLD = 830
+START, END = 0, 1
+WRITE_STEP, WRITE_SAMPLES = 2, 4
+
+
+def ideal(taps, bits, step):
+    """T0's ideal sample at a step with K's bits equal to T0's."""
+    level = sum(tap * (2 * bits[step - j] - 1) for j, tap in enumerate(taps))
+    return level // 2
+
+
+def test_soft_correlation_example():
+    # The document's example: C is 1,517 at the mark behind a 160-bit preamble,
+    # and the largest side lobe in the preamble is 602, four steps early. The
+    # first data bits (0 then 1) are the ones that give exactly 1,517.
+    sector = sync.Sector(0, 0, 0, 64, 0, 160, 16, MARK, 1, 64)
+    taps = sync.soft_taps(OWN, ITI)
+    assert taps == (88, 59, 11, 0, 0)
+    bits = {step: sync.known_bit(step, 160, 16, MARK) for step in range(-160, 64)}
+    bits.update({64: 0, 65: 1, 66: 0, 67: 0})
+    known = sync.soft_known(sector)
+    assert len(known) == 24
+
+    def sample(step):
+        return ideal(taps, bits, step) if step - 4 >= -160 and step <= 67 else 0
+
+    correlation = {step: sync.soft_correlation(sample, step, taps, known)
+                   for step in range(-100, 64)}
+    assert correlation[63] == 1517
+    side = max((value, step) for step, value in correlation.items() if step < 63)
+    assert side == (602, 59)
+
+
+def plan(**fields):
+    base = {"mode": 0, "data_len": 256, "preamble_len": 160, "sync_len": 16, "pattern": MARK,
+            "tolerance": 1, "window": 64, "slot": 0, "tag": 1, "nbr_enable": 1,
+            "nbr_complete": 0b1111, "own": OWN, "iti": ITI}
+    base.update(fields)
+    return base
+
+
+def run(seed, plans):
+    cycles, commands = stimulus.sync_run(np.random.default_rng(seed), plans)
+    return cycles, sync.run_sync(cycles, copy.deepcopy(commands))
+
+
+def pulses(lines, field):
+    return [cycle for cycle, entry in enumerate(lines["seq"]) if entry[field]]
+
+
+def check_mark_samples(lines, taps, preamble_len=160):
+    """The written T0 samples of steps 32 to 63 are the ideal values of the
+    known bits, so the writes start exactly at the mark."""
+    bits = {step: sync.known_bit(step, preamble_len, 16, MARK) for step in range(20, 64)}
+    written = {}
+    for line in lines["write"][:8]:
+        for lane in range(4):
+            written[line[WRITE_STEP] + lane] = line[WRITE_SAMPLES + lane]
+    assert [written[step] for step in range(36, 64)] == \
+        [ideal(taps, bits, step) for step in range(36, 64)]
+
+
+@pytest.mark.parametrize("mode", [0, 2])
+def test_soft_search_keeps_mark_timing(mode):
+    # On clean samples and decisions the soft and the hard search find the
+    # same mark. The soft one raises the pulse two cycles later with the step
+    # 8 further on, and everything tied to the mark word stays where it was.
+    _, hard = run(5, [plan(mode=mode)])
+    _, soft = run(5, [plan(mode=mode, threshold=THRESHOLD)])
+    assert [cycle + 2 for cycle in pulses(hard, "sync_pulse")] == pulses(soft, "sync_pulse")
+    pulse = pulses(soft, "sync_pulse")[0]
+    assert soft["seq"][pulse]["step"] == hard["seq"][pulse - 2]["step"] + 8
+    assert soft["write"] == hard["write"]
+    assert [line[:4] for line in soft["start"]] == [line[:4] for line in hard["start"]]
+    assert [line[-2:] for line in soft["start"]] == [line[-2:] for line in hard["start"]]
+    assert soft["start"][0][0] == pulse + 2
+    assert [line[2:8] for line in soft["end"]] == [line[2:8] for line in hard["end"]]
+    assert [line[17:] for line in soft["end"]] == [line[17:] for line in hard["end"]]
+    check_mark_samples(soft, sync.soft_taps(OWN, ITI))
+
+
+def test_soft_search_below_threshold():
+    # A threshold above the clean peak finds nothing, and the window closes
+    # with sync_fail
+    _, lines = run(6, [plan(threshold=1700)])
+    assert not pulses(lines, "sync_pulse")
+    assert lines["end"][0][3] == 1 and not lines["write"]
+
+
+@pytest.mark.parametrize("threshold", [0, THRESHOLD], ids=["hard", "soft"])
+def test_reacquisition(threshold):
+    # The written preamble is 160 bits longer than the zone says, so the first
+    # window (N = 56 words) closes before the mark. Without retries the sector
+    # fails. With them each window closes, the search starts over, and the
+    # mark is found in a later window while seq.preamble stays high.
+    long_preamble = dict(written_preamble=320, threshold=threshold)
+    _, failed = run(7, [plan(**long_preamble)])
+    assert failed["end"][0][3] == 1, "expected sync_fail without retries"
+    assert failed["end"][0][19] == 0
+    assert not failed["write"]
+
+    _, lines = run(7, [plan(retry_limit=5, **long_preamble)])
+    end = lines["end"][0]
+    assert end[3:8] == (0, 0, 0, 0, 0), f"status {end[3:8]}"
+    assert end[2] == 64 + 256 + 32
+    retries = end[19]
+    assert 1 <= retries <= 5
+    check_mark_samples(lines, sync.soft_taps(OWN, ITI))
+
+    # One rise of seq.preamble, held to the pulse through every re-acquisition
+    preamble = pulses(lines, "preamble")
+    pulse = pulses(lines, "sync_pulse")[0]
+    assert preamble == list(range(preamble[0], pulse))
+
+    # Too few retries for the distance fail as before, and count what they made
+    _, short = run(7, [plan(retry_limit=retries - 1, **long_preamble)])
+    assert short["end"][0][3] == 1 and short["end"][0][19] == retries - 1
+
+
+def test_reader_fail_clear():
+    # READER_FAIL writes clear their readers in the cycle after the write
+    # edge, a write with PSLVERR or of zero bits clears nothing
+    apb = [("100", "W", "0014", "00000002", "1", "0"),
+           ("120", "W", "0014", "fffffff5", "0", "0"),
+           ("130", "W", "0014", "00000001", "f", "1"),
+           ("140", "W", "0014", "00000000", "f", "0"),
+           ("150", "R", "0014", "00000002", "0", "0"),
+           ("160", "W", "0010", "00000007", "f", "0")]
+    writes = sample_path.reader_fail_clears(apb)
+    assert writes == [(100, 0b010), (120, 0b101)]
+    mask = sample_path._fail_clear(200, writes)
+    assert [int(c) for c in np.nonzero(mask)[0]] == [101, 121]
+    assert (mask[101], mask[121]) == (0b010, 0b101)
