@@ -1,0 +1,376 @@
+"""Defects end to end: asperities and drop-outs through the front end, the
+defect monitor and the erasure spans into detection, and a reader failing
+mid-sector with the fallback to the zone's two-reader seeds."""
+
+import pytest
+
+from test_top_onetrack import compare_with_model, needs_units, tb_run
+from test_top_threetrack import (RUN_TIMEOUT, THREE_TRACKS, ZONES, beats, finish, sector,
+                                 track_packets)
+from tb_run import Format, Script
+
+READER_FAIL = 0x0014
+SYNC_FAIL = 1 << 16
+READER_FAILED_SHIFT = 28
+
+# Defect fields of the tests' zones. On the study's channel, with the AGC at
+# its target of 160, random data gives |S| up to about 3,250 and Q down to
+# about 140 front-end LSBs, so the asperity threshold sits above the first and
+# the drop-out threshold (8 x 20 = 160) just above the second. The drop-out
+# run then needs 16 quiet steps in a row, which data does not give.
+DEFECT_ZONE = {"ta_threshold": 3600, "dropout_threshold": 20, "dropout_len": 16,
+               "erase_pre": 8, "erase_post": 16, "fail_len": 400}
+FULL_SCALE = 64
+# Front-end word f is ADC word f - 7, and o_erase in cycle y is front-end
+# word y - 29
+FE_LATENCY = 7
+ERASE_DELAY = 29
+FLAG_LIMIT_BITS = 8
+HOLD_SETTLE = 24
+HOLD_LEAD = 18
+
+long_run = pytest.mark.long
+
+
+def _model_takes_reader_clears():
+    import inspect
+    top = tb_run.model_top()
+    return top is not None and "reader_fail_clears" in inspect.getsource(top)
+
+
+needs_reader_clears = pytest.mark.xfail(
+    not _model_takes_reader_clears(),
+    reason="the model's top-level run does not pass the READER_FAIL writes to the sample "
+    "path yet, so after the firmware clear it keeps the reader failed", run=True)
+if tb_run.stub_mode():
+    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
+
+
+def defect_zone_words(mode, zone=DEFECT_ZONE, fmt=Format(), design_snr=20.0):
+    words = tb_run.zone_words(mode, fmt, snr_db=design_snr)
+    words[7] = zone["ta_threshold"] | zone["dropout_threshold"] << 16
+    words[8] = zone["dropout_len"] | zone["erase_pre"] << 8 | zone["erase_post"] << 16
+    words[9] = zone["fail_len"]
+    return words
+
+
+def setup(data_len=1008, snr=99, seed=7, modes=(THREE_TRACKS,), zone=DEFECT_ZONE,
+          design_snr=20.0):
+    s = Script().set("seed", seed).set("snr", snr).set("gap", 400).set("apb_gap", 1)
+    tb_run.media_format(s, Format(), data_len)
+    for mode in modes:
+        tb_run.program_zone(s, ZONES[mode], defect_zone_words(mode, zone, design_snr=design_snr))
+    return s
+
+
+def asperity(s, at, length=48, height=FULL_SCALE, readers=0b111):
+    s.set("ta_reader", readers).set("ta_at", at).set("ta_len", length).set("ta_height", height)
+
+
+# At the testbench's default gain of 0.1 a drop-out keeps about 4 ADC codes of
+# signal, whose differences still sum above 160, so the tests collapse it further
+def dropout(s, at, length=64, gain=0.02, readers=0b001):
+    s.set("dropout_reader", readers).set("dropout_at", at).set("dropout_len", length)
+    s.set("dropout_gain", gain)
+
+
+def rows(records, name):
+    return [[int(x) for x in row] for row in tb_run._rows(records.folder / name)]
+
+
+# Block traces
+
+def positions(records):
+    return dict(tb_run.positions(records))
+
+
+def fe_position(position, step):
+    """Media position of front-end step n, taken at its ADC sample. The
+    interpolator delays the sample by one bit at the tests' zero delay, which
+    this leaves out, so flag latencies come out a bit late if anything."""
+    word, lane = divmod(step, 4)
+    return position[word - FE_LATENCY] + lane
+
+
+def erased_fe_steps(records):
+    steps = []
+    for cycle, _, erase, *_ in rows(records, "defect.txt"):
+        for lane in range(4):
+            if erase >> lane & 1:
+                steps.append(4 * (cycle - ERASE_DELAY) + lane)
+    return steps
+
+
+def spans(steps):
+    """(first, last) runs of consecutive steps."""
+    out = []
+    for step in sorted(steps):
+        if out and step == out[-1][1] + 1:
+            out[-1][1] = step
+        else:
+            out.append([step, step])
+    return [tuple(span) for span in out]
+
+
+def hold_intervals(records):
+    out = []
+    for cycle, hold, *_ in rows(records, "defect.txt"):
+        if hold and out and cycle == out[-1][1] + 1:
+            out[-1][1] = cycle
+        elif hold:
+            out.append([cycle, cycle])
+    return [tuple(interval) for interval in out]
+
+
+def sector_writes(records):
+    """Buffer writes of each sector, in start-record order. A write belongs to
+    the latest start record of its slot."""
+    sectors, current = [], {}
+    events = [(int(r[1]), 0, r) for r in tb_run._rows(records.folder / "sector.txt")
+              if r[0] == "S"]
+    events += [(row[0], 1, row) for row in rows(records, "write.txt")]
+    for cycle, kind, row in sorted(events, key=lambda e: (e[0], e[1])):
+        if kind == 0:
+            current[int(row[2])] = len(sectors)
+            sectors.append([])
+        else:
+            sectors[current[row[1]]].append(row)
+    return sectors
+
+
+def erased_data_bits(writes, data_len):
+    bits = set()
+    for _, _, step, erase, *_ in writes:
+        for lane in range(4):
+            bit = step + lane - tb_run.STEP_BIAS
+            if erase >> lane & 1 and 0 <= bit < data_len:
+                bits.add(bit)
+    return bits
+
+
+# Direct checks
+
+def check_llrs_zero_on_span(records, index, tag, data_len, mode=THREE_TRACKS, llrs=None):
+    """The LLRs of every detected track are zero exactly on the erased data
+    steps. The sign rule makes every other LLR nonzero. llrs gives the tracks'
+    LLRs where the tag alone does not pick the sector."""
+    erased = erased_data_bits(sector_writes(records)[index], data_len)
+    for track in range(mode + 1):
+        values = (llrs[track] if llrs
+                  else track_packets(records.llr(), tag, 0, track, data_len, mode=mode))
+        zero = {bit for bit, llr in enumerate(values) if llr == 0}
+        assert zero == erased, (f"T{track}: zero LLRs off the span at "
+                                f"{sorted(zero - erased)[:8]}, nonzero on it at "
+                                f"{sorted(erased - zero)[:8]}")
+    return erased
+
+
+def check_loops_held(records):
+    """The AFE codes stay put while the loops hold. The timing loop sees a
+    hold on its equalized words 14 cycles on and moves the codes 6 cycles
+    after an update, so the codes are checked from HOLD_SETTLE cycles after a
+    hold rises until HOLD_LEAD cycles after it falls."""
+    codes = {cycle: (phase, freq) for cycle, phase, freq in records.afe()}
+    checked = 0
+    for first, last in hold_intervals(records):
+        window = range(first + HOLD_SETTLE, last + HOLD_LEAD)
+        values = {codes[c] for c in window if c in codes}
+        assert len(values) <= 1, f"AFE codes move in the hold of cycles {first} to {last}"
+        checked += len(window)
+    return checked
+
+
+def check_status_counts(records, status, index):
+    """erased_steps and defect_events of the record against the block's own
+    writes and defect events."""
+    writes = sector_writes(records)[index]
+    erased = sum(bin(row[3]).count("1") for row in writes)
+    assert status[2] & 0xFFFF == erased, f"erased_steps {status[2] & 0xFFFF}, written {erased}"
+    starts = [int(r[1]) for r in tb_run._rows(records.folder / "sector.txt") if r[0] == "S"]
+    ends = [int(r[1]) for r in tb_run._rows(records.folder / "sector.txt") if r[0] == "E"]
+    events = sum(row[5] for row in rows(records, "defect.txt")
+                 if starts[index] <= row[0] < ends[index])
+    assert (status[2] >> 16) & 0xFF == events
+
+
+def event_positions(records, pre=DEFECT_ZONE["erase_pre"]):
+    """Media positions of the first event of every span. It lies erase_pre
+    steps after the span's first erased step. With both margins zero every
+    erased step is an event step."""
+    position = positions(records)
+    pre = min(pre, 63)
+    return [fe_position(position, first + pre) for first, _ in spans(erased_fe_steps(records))
+            if first + pre - 4 * FE_LATENCY >= 0]
+
+
+def flag_latencies(records, onsets, pre=DEFECT_ZONE["erase_pre"]):
+    """For each onset (media position in bits), the position of the first
+    event at or after it less the onset, or None."""
+    events = event_positions(records, pre)
+    out = []
+    for onset in onsets:
+        later = [p for p in events if p >= onset - 1]
+        out.append(min(later) - onset if later else None)
+    return out
+
+
+def onset(records, index, at):
+    return records.media()[(index, 1)]["data_start"] + at
+
+
+# Tests
+
+@needs_units
+def test_top_defect_asperity():
+    s = setup(seed=61)
+    asperity(s, at=300, length=48)
+    sector(s, 0x31, 1008, first=True)
+    finish(s, beats(1008), 1)
+    records = tb_run.run(s, "defect_asperity", timeout=RUN_TIMEOUT)
+    compare_with_model(records)
+
+    found = spans(erased_fe_steps(records))
+    assert len(found) == 1, f"spans {found}"
+    latency = flag_latencies(records, [onset(records, 0, 300)])[0]
+    assert latency is not None and latency <= FLAG_LIMIT_BITS, f"flagged {latency} bits late"
+    erased = check_llrs_zero_on_span(records, 0, 0x31, 1008)
+    assert 300 in erased
+    status = tb_run.status_records(records)[0]
+    check_status_counts(records, status, 0)
+    assert (status[2] >> 16) & 0xFF == 1
+    assert check_loops_held(records) > 0
+
+
+@long_run
+@needs_units
+def test_top_defect_dropout():
+    s = setup(seed=62)
+    dropout(s, at=400, length=96, readers=0b010)
+    sector(s, 0x32, 1008, first=True)
+    finish(s, beats(1008), 1)
+    records = tb_run.run(s, "defect_dropout", timeout=RUN_TIMEOUT)
+    compare_with_model(records)
+
+    # The drop-out opens its span once its run reaches dropout_len, so the
+    # span's first event is that many quiet steps into it
+    found = spans(erased_fe_steps(records))
+    assert len(found) == 1, f"spans {found}"
+    erased = check_llrs_zero_on_span(records, 0, 0x32, 1008)
+    assert 400 + DEFECT_ZONE["dropout_len"] + FLAG_LIMIT_BITS in erased
+    status = tb_run.status_records(records)[0]
+    check_status_counts(records, status, 0)
+    assert check_loops_held(records) > 0
+
+
+@needs_reader_clears
+@long_run
+@needs_units
+@pytest.mark.parametrize("stuck", [False, True], ids=["dead", "stuck"])
+def test_top_defect_reader_failure(stuck):
+    # Reader 1 dies 200 bits into the first sector. It is failed fail_len quiet
+    # steps later, the equalizer takes seed set 2, and the state lasts through
+    # the next sector until firmware clears it. The reader stays dead, so the
+    # third sector fails it again.
+    reader, tags = 1, (0x41, 0x42, 0x43)
+    s = setup(seed=63 + int(stuck))
+    s.set("dead_reader", reader).set("dead_at", 200)
+    if stuck:
+        s.set("dead_stuck", 1).set("dead_value", 5)
+    sector(s, tags[0], 1008, first=True)
+    s.idle(3000)
+    s.expect(READER_FAIL, 1 << reader, 0x7)
+    sector(s, tags[1], 1008)
+    s.idle(3000)
+    s.expect(READER_FAIL, 1 << reader, 0x7)
+    s.write_expect(READER_FAIL, 1 << reader)
+    s.expect(READER_FAIL, 0, 0x7)
+    sector(s, tags[2], 1008)
+    s.idle(3000)
+    tb_run.read_status(s, 3)
+    records = tb_run.run(s, f"defect_reader_{'stuck' if stuck else 'dead'}", timeout=RUN_TIMEOUT)
+    compare_with_model(records)
+
+    status = tb_run.status_records(records)
+    assert [r[0] & 0xFF for r in status] == list(tags)
+    assert [(r[0] >> READER_FAILED_SHIFT) & 0x7 for r in status] == [1 << reader] * 3
+
+    # The failure is found fail_len quiet steps after the reader went quiet,
+    # that is within the quiet detector's eight-step window of fail_len after
+    # the death, and seed_set follows one cycle later
+    defect = rows(records, "defect.txt")
+    rises = [row[0] for previous, row in zip(defect, defect[1:])
+             if row[3] >> reader & 1 and not previous[3] >> reader & 1]
+    assert len(rises) == 2, f"failures at cycles {rises}"
+    # o_reader_failed rises in cycle f + 6 for the front-end word f
+    late = fe_position(positions(records), 4 * (rises[0] - 6)) - onset(records, 0, 200)
+    assert DEFECT_ZONE["fail_len"] - 4 <= late <= DEFECT_ZONE["fail_len"] + 16, \
+        f"failed {late} bits after the death"
+    seq = {row[0]: row for row in rows(records, "seq.txt")}
+    for rise in rises:
+        assert seq[rise][10] == 0 and seq[rise + 1][10] == 1 + reader, "seed_set"
+
+    # Erasures: the span of the first sector runs from the drop-out flag to
+    # erase_post steps past the failure, and the second sector, with the
+    # reader already masked, has none
+    writes = sector_writes(records)
+    assert erased_data_bits(writes[0], 1008), "no erasure around the failure"
+    assert not erased_data_bits(writes[1], 1008), "erasures with the reader masked"
+    for index, tag in enumerate(tags):
+        check_llrs_zero_on_span(records, index, tag, 1008)
+        check_status_counts(records, status[index], index)
+    assert check_loops_held(records) > 0
+
+
+@long_run
+@needs_units
+def test_top_defect_asperity_on_sync_mark():
+    # The asperity covers the mark's 16 bits, so the block may miss the mark.
+    # What it does must match the model, and a found mark must carry the span.
+    s = setup(seed=65)
+    asperity(s, at=-20, length=40)
+    sector(s, 0x51, 1008, first=True)
+    s.idle(3000)
+    tb_run.read_status(s, 1)
+    records = tb_run.run(s, "defect_sync_mark", timeout=RUN_TIMEOUT)
+    compare_with_model(records)
+    latency = flag_latencies(records, [onset(records, 0, -20)])[0]
+    assert latency is not None and latency <= FLAG_LIMIT_BITS, f"flagged {latency} bits late"
+    status = tb_run.status_records(records)[0]
+    if not status[0] & SYNC_FAIL:
+        erased = check_llrs_zero_on_span(records, 0, 0x51, 1008)
+        assert 0 in erased
+
+
+@long_run
+@needs_units
+def test_top_defect_dropout_at_data_start():
+    s = setup(seed=66)
+    dropout(s, at=0, length=80, readers=0b001)
+    sector(s, 0x52, 1008, first=True)
+    finish(s, beats(1008), 1)
+    records = tb_run.run(s, "defect_dropout_start", timeout=RUN_TIMEOUT)
+    compare_with_model(records)
+    erased = check_llrs_zero_on_span(records, 0, 0x52, 1008)
+    assert DEFECT_ZONE["dropout_len"] + FLAG_LIMIT_BITS in erased
+    check_status_counts(records, tb_run.status_records(records)[0], 0)
+
+
+@long_run
+@needs_units
+def test_top_defect_overlapping_spans():
+    # An asperity on reader 0 inside a drop-out on reader 2. Their spans
+    # overlap, so they merge into one span and one event.
+    s = setup(seed=67)
+    dropout(s, at=300, length=160, readers=0b100)
+    asperity(s, at=380, length=48, readers=0b001)
+    sector(s, 0x53, 1008, first=True)
+    finish(s, beats(1008), 1)
+    records = tb_run.run(s, "defect_overlap", timeout=RUN_TIMEOUT)
+    compare_with_model(records)
+    found = spans(erased_fe_steps(records))
+    assert len(found) == 1, f"spans {found}"
+    erased = check_llrs_zero_on_span(records, 0, 0x53, 1008)
+    assert {330, 380, 420} <= erased
+    status = tb_run.status_records(records)[0]
+    check_status_counts(records, status, 0)
+    assert (status[2] >> 16) & 0xFF == 1

@@ -1,0 +1,359 @@
+"""Three-track FDTS/DF end to end: K known below T0, T0 detected alone, T1 and
+T2 detected as a pair on T0's final decisions."""
+
+import pytest
+
+from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_IN_TIME, PREPARED,
+                               compare_with_model, nbr_addr, needs_model, needs_units, tb_run)
+from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
+                    Script, prepare_gap_bits, sequence_gap_bits)
+
+ONE_TRACK, TWO_TRACKS, THREE_TRACKS = 0, 1, 2
+# Zone m is designed for mode m
+ZONES = (0, 1, 2)
+PASS_FIRST = 0
+SYNC_FAIL = 1 << 16
+ABORT_BITS = 0xF << 17
+SYNC_MISS = 0x7 << 24
+READER_FAILED = 0x7 << 28
+NBR_ERROR_COUNT = ERR_COUNT[4]
+UPPER_FIRST_CORE = tb_run.WIN_CORE + 48
+READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
+TREADY_MARGIN = 16
+RUN_TIMEOUT = 1800
+# Three-track operating point of the accuracy run (BER 1e-3 at 26.07 dB)
+ACCURACY_SNR = 26
+# T2's reader also sees the track above T2, which is neither detected nor
+# known, so even a noiseless sector is not on a matching target there. T2 is
+# judged on bit-exactness with the model, the tracks below on their bits.
+NOISELESS_CLEAN_TRACKS = (0, 1)
+
+long_run = pytest.mark.long
+if tb_run.stub_mode():
+    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
+
+
+def setup(data_len=512, snr=99, seed=7, modes=(THREE_TRACKS,), fmt=Format(), design_snr=20.0):
+    s = Script().set("seed", seed).set("snr", snr).set("gap", 400).set("apb_gap", 1)
+    tb_run.media_format(s, fmt, data_len)
+    for mode in modes:
+        tb_run.program_zone(s, ZONES[mode], tb_run.zone_words(mode, fmt, snr_db=design_snr))
+    return s
+
+
+def push(s, tag, data_len, mode=THREE_TRACKS):
+    tb_run.push_command(s, tag, data_len, mode=mode, zone=ZONES[mode], nbr_addr=nbr_addr(tag))
+
+
+def sector(s, tag, data_len, mode=THREE_TRACKS, first=False, wait=True):
+    """Lay a sector with K in memory, push its command and wait until it is
+    prepared, then for the read gate to pass."""
+    s.set("nbr_addr", f"{nbr_addr(tag):x}")
+    s.set("data_len", data_len)
+    s.set("gap", prepare_gap_bits(data_len))
+    s.set("preamble", FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
+    s.add("sector")
+    push(s, tag, data_len, mode)
+    s.write_expect(CTRL, 0x1)
+    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+    if wait:
+        s.add("wait_gate", 40000)
+    s.set("nbr_addr", -1)
+
+
+def back_to_back(s, sectors):
+    """Lay every sector, then push their commands, so each K is in memory
+    before its fetch. sectors holds (tag, data_len, mode)."""
+    for index, (tag, length, _) in enumerate(sectors):
+        if index == 0:
+            gap = (prepare_gap_bits(length)
+                   + 4 * APB_CYCLES * COMMAND_WRITES * (len(sectors) - 1))
+        else:
+            gap = sequence_gap_bits(sectors[index - 1][1], length)
+        s.set("data_len", length).set("nbr_addr", f"{nbr_addr(tag):x}")
+        s.set("gap", gap).set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
+        s.add("sector")
+    s.set("nbr_addr", -1)
+    for tag, length, mode in sectors:
+        push(s, tag, length, mode)
+    s.write_expect(CTRL, 0x1)
+    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+    s.add("wait_gate", 40000)
+
+
+def beats(data_len, mode=THREE_TRACKS):
+    return (mode + 1) * data_len // 16
+
+
+def finish(s, count, records, limit=30000):
+    s.add("wait_llr", count, limit)
+    s.idle(200)
+    tb_run.read_status(s, records)
+
+
+def upper_windows(data_len):
+    """Core data-step ranges of the upper windows: a first core 48 steps
+    longer, then the lower tiling 48 steps behind."""
+    ranges = [(0, min(UPPER_FIRST_CORE, data_len) - 1)]
+    first = UPPER_FIRST_CORE
+    while first < data_len:
+        ranges.append((first, min(first + tb_run.WIN_CORE, data_len) - 1))
+        first += tb_run.WIN_CORE
+    return ranges
+
+
+def track_packets(beats_, tag, epoch, track, data_len, pass_=PASS_FIRST, mode=THREE_TRACKS):
+    """LLRs of one track and pass in step order, after checking the packets
+    against the tiling of the track's window kind."""
+    if track == 0 or mode != THREE_TRACKS:
+        return tb_run.check_packets(beats_, tag, epoch, track, data_len, pass_)
+    groups, left_open = tb_run.packets(beats_)
+    key = (tag, epoch, track, pass_, 0)
+    assert key not in left_open, f"packet of {key} without TLAST"
+    assert key in groups, f"no packets for {key}"
+    windows = upper_windows(data_len)
+    got = groups[key]
+    assert len(got) == len(windows), f"T{track}: {len(got)} packets for {len(windows)} windows"
+    llrs = []
+    for index, (packet, (first, last)) in enumerate(zip(got, windows)):
+        assert [b.step for b in packet] == list(range(first, last + 1, 16)), \
+            f"T{track} window {index}"
+        assert [b.first for b in packet] == [1] + [0] * (len(packet) - 1)
+        final = 1 if index == len(windows) - 1 else 0
+        assert all(b.final == final and b.abort == 0 for b in packet), \
+            f"T{track} window {index} flags"
+        for b in packet:
+            llrs += b.llrs
+    return llrs
+
+
+def track_errors(records, index, tag, data_len, mode=THREE_TRACKS, epoch=0):
+    """Bit errors of every detected track against the written bits. Media
+    track t + 1 is T(t)."""
+    media = records.media()
+    errors = {}
+    for track in range(mode + 1):
+        llrs = track_packets(records.llr(), tag, epoch, track, data_len, mode=mode)
+        errors[track] = tb_run.bit_errors(llrs, media[(index, track + 1)]["bits"])
+    return errors
+
+
+def check_tracks(records, index, tag, data_len, mode=THREE_TRACKS):
+    for track, errors in track_errors(records, index, tag, data_len, mode).items():
+        if mode == THREE_TRACKS and track not in NOISELESS_CLEAN_TRACKS:
+            continue
+        assert not errors, (f"sector {index} T{track}: {len(errors)} bit errors, "
+                            f"first at {errors[:8]}")
+
+
+def check_status(record, tag, data_len, noiseless=False):
+    word0 = record[0]
+    assert word0 & 0xFF == tag, f"status {word0:08x}"
+    assert not word0 & (SYNC_FAIL | ABORT_BITS | READER_FAILED), f"error bits in {word0:08x}"
+    if noiseless:
+        assert not word0 & SYNC_MISS, f"sync_miss in {word0:08x}"
+    assert record[1] & 0xFFFF == tb_run.STEP_BIAS + data_len + 32
+
+
+def tready_low_allowance(fmt, gap_bits):
+    """Cycles a sector that the decoder contract lets TREADY stay low: the
+    non-data time, with the low read gate before the next sector, less the
+    margin."""
+    non_data = (fmt.preamble_len + fmt.sync_len + fmt.postamble_len + gap_bits) // 4
+    return non_data - TREADY_MARGIN - 1
+
+
+@needs_units
+@needs_model
+def test_top_threetrack_noiseless():
+    s = setup(data_len=1008)
+    sector(s, 0x14, 1008, first=True)
+    finish(s, beats(1008), 1)
+    records = tb_run.run(s, "threetrack_noiseless", timeout=RUN_TIMEOUT)
+    check_tracks(records, 0, 0x14, 1008)
+    check_status(tb_run.status_records(records)[0], 0x14, 1008, noiseless=True)
+    compare_with_model(records)
+
+
+@long_run
+@needs_units
+@needs_model
+@pytest.mark.parametrize("snr", [18, 24])
+def test_top_threetrack_noisy_bitexact(snr):
+    s = setup(data_len=512, snr=snr, seed=600 + snr)
+    sector(s, 0x20 + snr, 512, first=True)
+    sector(s, 0x40 + snr, 512)
+    s.idle(4000)
+    tb_run.read_status(s, 2)
+    records = tb_run.run(s, f"threetrack_snr{snr}", timeout=RUN_TIMEOUT)
+    assert [r[0] & 0xFF for r in tb_run.status_records(records)] == [0x20 + snr, 0x40 + snr]
+    compare_with_model(records)
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_threetrack_back_to_back():
+    # One sector for each of the four slots, lengths across the upper tiling's
+    # first core of 528 steps
+    lengths = [256, 528, 64, 1008]
+    sectors = [(0x90 + index, length, THREE_TRACKS) for index, length in enumerate(lengths)]
+    s = setup(data_len=lengths[0], seed=51)
+    back_to_back(s, sectors)
+    finish(s, sum(beats(length) for length in lengths), len(lengths))
+    records = tb_run.run(s, "threetrack_back_to_back", timeout=RUN_TIMEOUT)
+    status = tb_run.status_records(records)
+    assert len(status) == len(lengths)
+    for index, (tag, length, _) in enumerate(sectors):
+        check_status(status[index], tag, length, noiseless=True)
+        check_tracks(records, index, tag, length)
+    compare_with_model(records)
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_threetrack_llr_backpressure():
+    # Back-to-back sectors, TREADY held low for the contract's allowance once a
+    # sector's upper windows are in flight. The watchdog is the check that the
+    # cascade never deadlocks, and the values must equal an unstalled run.
+    fmt = Format()
+    lengths = [1008, 1008, 1008]
+    sectors = [(0xB0 + index, length, THREE_TRACKS) for index, length in enumerate(lengths)]
+    hold = tready_low_allowance(fmt, sequence_gap_bits(1008, 1008))
+    runs = {}
+    for name in ("free", "hold"):
+        s = setup(data_len=1008, snr=24, seed=52)
+        s.set("max_cycles", 60000)
+        back_to_back(s, sectors)
+        if name == "hold":
+            for tag, _, _ in sectors:
+                # First upper packet of the sector is out, lower windows remain
+                s.add("wait_llr", 3, 40000, tag)
+                s.add("llr_ready", READY_HOLD, hold, 0)
+        finish(s, sum(beats(length) for length in lengths), len(lengths), limit=60000)
+        runs[name] = tb_run.run(s, f"threetrack_ready_{name}", timeout=RUN_TIMEOUT)
+
+    cycles = [b.cycle for b in runs["hold"].llr()]
+    assert max(b - a for a, b in zip(cycles, cycles[1:])) >= hold
+    reference = sorted((b.tag, b.track, b.step, b.llrs) for b in runs["free"].llr())
+    got = sorted((b.tag, b.track, b.step, b.llrs) for b in runs["hold"].llr())
+    assert got == reference
+    assert tb_run.status_records(runs["hold"]) == tb_run.status_records(runs["free"])
+    for records in runs.values():
+        for index, (tag, length, _) in enumerate(sectors):
+            for track in range(3):
+                track_packets(records.llr(), tag, 0, track, length)
+        compare_with_model(records)
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_threetrack_neighbor_error_response():
+    s = setup(data_len=512, seed=53)
+    s.add("axi_error", 2)
+    sector(s, 0xD2, 512, first=True)
+    finish(s, beats(512), 1)
+    s.expect(NBR_ERROR_COUNT, 1)
+    records = tb_run.run(s, "threetrack_nbr_error", timeout=RUN_TIMEOUT)
+
+    # The third beat of K came back with SLVERR, so its 128 bits add no ITI
+    status = tb_run.status_records(records)[0]
+    check_status(status, 0xD2, 512)
+    assert status[3] & 0xFFFF == 128
+    r = list(tb_run._rows(records.folder / "axi_r.txt"))
+    assert [int(row[3]) for row in r] == [0, 0, 2, 0]
+    for track in range(3):
+        track_packets(records.llr(), 0xD2, 0, track, 512)
+    compare_with_model(records)
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_threetrack_neighbor_late():
+    # K's beats come long after the sector has passed. The lower windows must
+    # stall on K rather than detect without it.
+    s = setup(data_len=512, seed=54)
+    s.set("axi_lat_min", 2500).set("axi_lat_max", 2503)
+    sector(s, 0xE1, 512, first=True)
+    finish(s, beats(512), 1, limit=200000)
+    records = tb_run.run(s, "threetrack_nbr_late", timeout=RUN_TIMEOUT)
+
+    r = list(tb_run._rows(records.folder / "axi_r.txt"))
+    assert len(r) == 512 // 128
+    media = records.media()[(0, 1)]
+    end = media["data_start"] + 512
+    end_cycle = next(c for c, p in tb_run.positions(records) if p >= end)
+    assert int(r[-1][0]) > end_cycle, "K was not late"
+
+    status = tb_run.status_records(records)[0]
+    check_status(status, 0xE1, 512)
+    assert not status[0] & NBR_IN_TIME
+
+    # No T0 beat leaves before the R beat that carries K under its last step,
+    # and the upper tracks hang on T0's decisions
+    for beat in records.llr():
+        carrier = (beat.step + 15) // 128
+        assert beat.cycle > int(r[carrier][0]), \
+            f"T{beat.track} step {beat.step} left before K's beat {carrier}"
+    check_tracks(records, 0, 0xE1, 512)
+    compare_with_model(records)
+
+
+# Block and model agree on this run, so it waits on the equalizer's
+# specification, not on an RTL fix
+@pytest.mark.xfail(
+    reason="known issue: T2 is not detected in the two-track sector, so its noise variance "
+    "restarts from zero and the next three-track sector syncs with T2's variance at 322 "
+    "against about 4,000 for T0 and T1. That pass weighs T2 too heavily, and T1 and T2 of "
+    "the noiseless sector have 40 and 38 bit errors", run=True, strict=False)
+@long_run
+@needs_units
+@needs_model
+def test_top_threetrack_mode_change():
+    # Into and out of three-track mode with the buffer still holding the
+    # sector before, so the window kinds, the zone and the target change
+    # between sectors in flight
+    modes = [TWO_TRACKS, THREE_TRACKS, ONE_TRACK, THREE_TRACKS]
+    sectors = [(0xA8 + index, 512, mode) for index, mode in enumerate(modes)]
+    s = setup(data_len=512, seed=55, modes=(ONE_TRACK, TWO_TRACKS, THREE_TRACKS))
+    back_to_back(s, sectors)
+    finish(s, sum(beats(512, mode) for mode in modes), len(modes))
+    records = tb_run.run(s, "threetrack_mode_change", timeout=RUN_TIMEOUT)
+    status = tb_run.status_records(records)
+    assert len(status) == len(modes)
+    for index, (tag, length, mode) in enumerate(sectors):
+        check_status(status[index], tag, length, noiseless=True)
+        check_tracks(records, index, tag, length, mode)
+        assert not [b for b in records.llr() if b.tag == tag and b.track > mode], \
+            f"LLRs of an undetected track in sector {index}"
+    compare_with_model(records)
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_threetrack_accuracy_snr():
+    # A few sectors at the accuracy run's three-track operating point, against
+    # the fixed-point model bit for bit. The error count is printed to compare
+    # with the model-only figure at this SNR.
+    length, count = 1008, 3
+    s = setup(data_len=length, snr=ACCURACY_SNR, seed=56, design_snr=ACCURACY_SNR)
+    for index in range(count):
+        sector(s, 0x70 + index, length, first=index == 0)
+    s.idle(4000)
+    tb_run.read_status(s, count)
+    records = tb_run.run(s, "threetrack_accuracy_snr", timeout=RUN_TIMEOUT)
+    compare_with_model(records)
+    status = tb_run.status_records(records)
+    synced = [index for index, r in enumerate(status) if not r[0] & SYNC_FAIL]
+    assert synced, "no sector synced"
+    totals = [0, 0, 0]
+    for index in synced:
+        for track, errors in track_errors(records, index, 0x70 + index, length).items():
+            totals[track] += len(errors)
+    bits = len(synced) * length
+    print(f"three-track at {ACCURACY_SNR} dB: {len(synced)} sectors, bit errors per track "
+          f"{totals}, BER {sum(totals) / (3 * bits):.2e}")
