@@ -5,7 +5,8 @@ import copy
 import numpy as np
 import pytest
 
-from sbr_model import sample_path, stimulus, sync
+from sbr_model import equalizer, sample_path, stimulus, sync
+from sbr_model.params import FULL
 
 MARK = 0xA3B5
 # T0's taps in the one-track zone the testbench designs at 20 dB, g = 88, 59, 11, 0, 0
@@ -144,3 +145,30 @@ def test_reader_fail_clear():
     mask = sample_path._fail_clear(200, writes)
     assert [int(c) for c in np.nonzero(mask)[0]] == [101, 121]
     assert (mask[101], mask[121]) == (0b010, 0b101)
+
+
+def test_variance_seed_of_new_track():
+    # At a sector start a track detected in the new mode and not at the last
+    # start takes T0's V as held in that cycle, and T0 is never seeded
+    modes = [0, 1, 0, 2, 2, 1]
+    sectors = [stimulus.EqSector(mode, 256, True, slot=index % 4)
+               for index, mode in enumerate(modes)]
+    rng = np.random.default_rng(8)
+    cycles, zones, neighbors = stimulus.equalizer_run(rng, sectors)
+    model = equalizer.Equalizer(FULL)
+    pending = list(neighbors)
+    seeded = []
+    for index, entry in enumerate(cycles):
+        while pending and pending[0][0] == index:
+            model.neighbor = pending.pop(0)[1]
+        held = model.variance.copy()
+        model.step(dict(entry, zone=zones[min(index + 1, len(zones) - 1)]))
+        if entry["seq"]["active"] and not (index and cycles[index - 1]["seq"]["active"]):
+            seeded.append([track for track in (1, 2) if model.variance[track] == held[0]
+                           and held[track] != held[0]])
+            if seeded[1:]:
+                assert held[0] > 0
+
+    # One to two tracks seeds T1, one to three T1 and T2, three to three and
+    # three to two nothing
+    assert seeded == [[], [1], [], [1, 2], [], []]

@@ -54,6 +54,7 @@ class Equalizer:
         self.previous_preamble = False
         self.previous_active = False
         self.variance = np.zeros(3, dtype=np.int64)
+        self.detected_at_start = 0b001     # tracks detected at the last sector start
         self.mse = np.zeros(3, dtype=np.int64)
         self.stat_pending = []
         self.stream_slot = 0
@@ -113,7 +114,10 @@ class Equalizer:
         elif start:
             self._load(zone, seq["seed_set"])
         self._apply_pending()
+        t0_variance = int(self.variance[0])
         self._apply_statistics(zone, start)
+        if start:
+            self._seed_variance(seq["mode"], t0_variance)
 
         # Neighbor stream request, on the port in the next cycle
         if seq["sync_pulse"]:
@@ -127,6 +131,15 @@ class Equalizer:
         word = self._word(inputs, seq, zone) if inputs["fe_valid"] else None
         self.previous_lms_shift = lms_shift
         return self._emit(word, out, statistics)
+
+    def _seed_variance(self, mode, t0_variance):
+        """A track detected now and not at the last sector start takes T0's V
+        as held in the start cycle, in place of its own update of the cycle."""
+        now = sum(1 << track for track in range(3) if detected(mode, track))
+        for track in (1, 2):
+            if now >> track & 1 and not self.detected_at_start >> track & 1:
+                self.variance[track] = t0_variance
+        self.detected_at_start = now
 
     def _apply_statistics(self, zone, start):
         """V and M take a word's q 12 + 2t cycles after it was presented."""
