@@ -78,8 +78,8 @@ def _sectors(commands):
         sector = sync.Sector(index % 4, command.tag, command.mode, command.data_len,
                              command.nbr_enable, zone["preamble_len"], zone["sync_len"],
                              zone["sync_pattern"], zone["sync_tolerance"], zone["sync_window"],
-                             sync_threshold=zone.get("sync_threshold", 0),
-                             sync_retry_limit=zone.get("sync_retry_limit", 0),
+                             sync_threshold=zone["sync_threshold"],
+                             sync_retry_limit=zone["sync_retry_limit"],
                              target_own=tuple(zone["own"][0]), target_iti=tuple(zone["iti"][0]))
         sector.index = index
         sector.push = command.cycle
