@@ -23,26 +23,29 @@ def ideal(taps, bits, step):
     return level // 2
 
 
-def test_soft_correlation_example():
-    # The document's example: C is 1,517 at the mark behind a 160-bit preamble,
-    # and the largest side lobe in the preamble is 602, four steps early. The
-    # first data bits (0 then 1) are the ones that give exactly 1,517.
-    sector = sync.Sector(0, 0, 0, 64, 0, 160, 16, MARK, 1, 64)
+@pytest.mark.parametrize("mark, length, peak, side", [
+    (MARK, 16, 1517, (602, 59)),
+    (0x5A3C9D, 24, 2529, (1325, 55)),
+])
+def test_soft_correlation_example(mark, length, peak, side):
+    # The document's examples behind a 160-bit preamble: C at the mark and the
+    # largest side lobe in the preamble. The first data bits (0 then 1) are the
+    # ones that give exactly the peaks the document quotes.
+    sector = sync.Sector(0, 0, 0, 64, 0, 160, length, mark, 1, 64)
     taps = sync.soft_taps(OWN, ITI)
     assert taps == (88, 59, 11, 0, 0)
-    bits = {step: sync.known_bit(step, 160, 16, MARK) for step in range(-160, 64)}
+    bits = {step: sync.known_bit(step, 160, length, mark) for step in range(-160, 64)}
     bits.update({64: 0, 65: 1, 66: 0, 67: 0})
     known = sync.soft_known(sector)
-    assert len(known) == 24
+    assert len(known) == length + 8
 
     def sample(step):
         return ideal(taps, bits, step) if step - 4 >= -160 and step <= 67 else 0
 
     correlation = {step: sync.soft_correlation(sample, step, taps, known)
                    for step in range(-100, 64)}
-    assert correlation[63] == 1517
-    side = max((value, step) for step, value in correlation.items() if step < 63)
-    assert side == (602, 59)
+    assert correlation[63] == peak
+    assert max((value, step) for step, value in correlation.items() if step < 63) == side
 
 
 def plan(**fields):

@@ -13,6 +13,9 @@ PREAMBLE_TOLERANCE_MAX = 2
 SOFT_PREAMBLE_BITS = 8
 SOFT_LAG = 2
 SOFT_MIN, SOFT_MAX = -512, 511
+# First found word after the rise, so the correlation sees only samples
+# filtered with the zone loaded at the pop
+SOFT_FIRST_WORD = 15
 
 
 def known_bit(step, preamble_len, sync_len, pattern):
@@ -224,7 +227,7 @@ def _search(sector, rise, cycles, gate, decision, total, package, blocked=lambda
                            if lane not in matches.get(track, []))
                 found = (lane, miss, word)
         if sector.mark is None and sector.detect is not None and soft \
-                and sector.detect + SOFT_LAG < word <= limit:
+                and sector.detect + SOFT_LAG < word <= limit and word >= rise + SOFT_FIRST_WORD:
             mark_word = word - SOFT_LAG
             lanes = [lane for lane in range(4)
                      if soft_correlation(sample, 4 * mark_word + lane, taps, known)
