@@ -50,6 +50,7 @@ rtl/sbr_sova_path.sv
 rtl/sbr_sova_rel_update.sv
 rtl/sbr_sync.sv
 rtl/sbr_sync_detect.sv
+rtl/sbr_sync_soft.sv
 rtl/sbr_sync_writer.sv
 rtl/sbr_timing.sv
 rtl/sbr_timing_zps.sv
