@@ -363,10 +363,10 @@ def test_top_capture_backpressure(stall, overrun):
     assert bursts[0]["cycle"] >= armed_cycle(records) + stall, "the stall missed the capture"
     status, written = register_reads(records)
 
-    # The FIFO is full after 64 beats. The beat that found it full and every
-    # later one are dropped, but a beat may already sit in the W register.
+    # The FIFO is full after 64 beats and the first burst's first beat waits
+    # in the W register, so 65 are kept
     if overrun:
-        assert FIFO_BEATS <= written < beats, f"{written} beats written after an overrun"
+        assert written == FIFO_BEATS + 1, f"{written} beats written after an overrun"
     else:
         assert written == beats
     check_bursts(bursts, address, beats, whole=not overrun)

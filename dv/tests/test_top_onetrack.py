@@ -41,12 +41,15 @@ if tb_run.stub_mode():
     pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
-def setup(fmt=Format(), data_len=256, snr=99, seed=7, gap=400):
+def setup(fmt=Format(), data_len=256, snr=99, seed=7, gap=400, sync_threshold=0):
     """Hardware reset and zone 0 programmed for one track. APB transfers get
-    one idle cycle between them, back-to-back ones are a register test."""
+    one idle cycle between them, back-to-back ones are a register test. A
+    nonzero sync_threshold selects the soft mark search."""
     s = Script().set("seed", seed).set("snr", snr).set("gap", gap).set("apb_gap", 1)
     tb_run.media_format(s, fmt, data_len)
-    tb_run.program_zone(s, 0, tb_run.zone_words(0, fmt))
+    words = tb_run.zone_words(0, fmt)
+    words[0] |= sync_threshold << 16
+    tb_run.program_zone(s, 0, words)
     return s
 
 
@@ -213,6 +216,34 @@ def test_top_onetrack_noisy_bitexact(snr):
         assert len(synced) == 2
 
 
+# About 0.55 of the soft search's noiseless peak for the 0xA3B5 mark and the
+# one-track zone that tb_run designs
+SOFT_SYNC_THRESHOLD = 830
+
+
+@pytest.mark.xfail(
+    reason="with the soft search on, block and model part at seq.preamble in the first "
+    "sector's preamble (cycle 939, block 0, model 1), and the block loses the second "
+    "sector's mark that the model finds", run=True, strict=False)
+@long_run
+@needs_units
+@needs_model
+@pytest.mark.parametrize("snr", [14, 18])
+def test_top_onetrack_soft_sync(snr):
+    # The same sectors as the hard-search runs above, which lose marks at
+    # these SNRs. With the soft search both sectors must sync.
+    s = setup(fmt=Format(sync_tolerance=2), data_len=512, snr=snr, seed=100 + snr,
+              sync_threshold=SOFT_SYNC_THRESHOLD)
+    sector(s, 0x20 + snr, 512, first=True)
+    sector(s, 0x40 + snr, 512)
+    s.idle(3000)
+    tb_run.read_status(s, 2)
+    records = tb_run.run(s, f"onetrack_soft_snr{snr}")
+    compare_with_model(records)
+    synced = [r for r in tb_run.status_records(records) if not r[0] & SYNC_FAIL]
+    assert len(synced) == 2
+
+
 @needs_units
 def test_top_onetrack_back_to_back_short():
     lengths = [64, 16, 128, 48, 256]
@@ -243,10 +274,15 @@ def test_top_onetrack_back_to_back_short():
         compare_with_model(records)
 
 
+# Frequency settling figure of the timing loop
+SETTLED_CYCLES = 512
+SETTLED_ERROR = 0.1
+
+
 @needs_units
 @pytest.mark.parametrize("ppm", [-300, 300])
 def test_top_onetrack_frequency_offset(ppm):
-    # The frequency path needs more than 2,000 bits to settle with ki 2
+    # The frequency path's time constant is 512 cycles with kp 1 and ki 2
     length = 8192
     s = setup(data_len=length)
     s.set("offset_ppm", ppm)
@@ -255,13 +291,16 @@ def test_top_onetrack_frequency_offset(ppm):
     records = tb_run.run(s, f"onetrack_ppm{ppm}")
     check_sector(records, 0, 0x31, length)
 
-    # By the end of the sector the frequency code has taken up the offset:
-    # (1 + ppm 1e-6)(1 + f 2^-18) = 1 gives f = -0.262 ppm
+    # The settled code wanders around the offset's code, so its mean over the
+    # last 512 cycles before the last data bit is checked against 10 %
     media = records.media()[(0, 1)]
     end = media["data_start"] + length
     cycle = next(c for c, p in tb_run.positions(records) if p >= end)
-    freq = dict((c, f) for c, _, f in records.afe())[cycle]
+    codes = [f for c, _, f in records.afe() if cycle - SETTLED_CYCLES < c <= cycle]
+    mean = sum(codes) / len(codes)
     wanted = -ppm * 1e-6 * 2 ** 18
-    assert abs(freq - wanted) < 0.4 * abs(wanted), f"freq code {freq}, offset needs {wanted:.0f}"
+    assert len(codes) == SETTLED_CYCLES
+    assert abs(mean - wanted) < SETTLED_ERROR * abs(wanted), \
+        f"mean freq code {mean:.1f}, offset needs {wanted:.1f}"
     if tb_run.model_top() is not None:
         compare_with_model(records)

@@ -250,7 +250,8 @@ def run(folder, package=None):
     if package is None:
         package = SMALL if os.environ.get("SBR_TB_SMALL") == "1" else FULL
     recording = records.load(folder)
-    commands, ctrl, _ = records.decode_apb(recording.apb)
+    commands, ctrl, status_reads = records.decode_apb(recording.apb)
+    seen = record_reads(status_reads)
     clears = list(recording.clear)
     # Firmware clears of failed readers, where the sample-path model takes them
     fail_clears = getattr(sample_path, "reader_fail_clears", None)
@@ -314,16 +315,18 @@ def run(folder, package=None):
                                           package)
             words = _status_words(command, start, end, epoch, sector_pass.quality, error_bits,
                                   cfg["end_step"], sector_pass.kind, sector_pass.iteration)
-            records_done.append((done, words))
+            key = (command.tag, epoch, sector_pass.kind, sector_pass.iteration)
+            records_done.append((min(done, seen.get(key, done)), words))
 
         # A held sector runs the retries of its zone's policy, each one taken
         # from a RETRY write for its tag that comes after the previous record
         # and before any clear. The block's own order of events decides closer
         # calls.
         if command.hold:
+            held = records_done[-1][0]
             for sector_pass, words in retry_passes(command, cfg, store, stream, epoch, retries,
-                                                   clears, done, error_bits, start, end,
-                                                   package):
+                                                   clears, held, error_bits, start, end,
+                                                   package, seen):
                 passes.append(sector_pass)
                 records_done.append(words)
                 done = words[0]
@@ -423,8 +426,20 @@ def retry_setting(policy, number, command, retry):
     return command.mode + 1, command.llr_scale, True
 
 
+def record_reads(status_reads):
+    """First cycle at which firmware read each record's word 0, by (tag, epoch,
+    pass, iteration). The record was in the queue by then, which bounds the
+    model's rough pass times."""
+    seen = {}
+    for cycle, word, data in status_reads:
+        if word == 0:
+            key = (data & 0xFF, (data >> 8) & 3, (data >> 10) & 3, (data >> 12) & 3)
+            seen.setdefault(key, cycle)
+    return seen
+
+
 def retry_passes(command, cfg, store, stream, epoch, retries, clears, held, error_bits, start,
-                 end, package):
+                 end, package, seen=None):
     """Retry passes of a held sector and their (done cycle, status words).
 
     The sector is held from `held`, the cycle its last commanded record is
@@ -469,6 +484,7 @@ def retry_passes(command, cfg, store, stream, epoch, retries, clears, held, erro
             held = _apriori_pass_done(entry.cycle, ready, packets, package)
         else:
             held = ready + _pass_cycles(packets, package)
+        held = min(held, (seen or {}).get((command.tag, epoch, PASS_RETRY, number), held))
         out.append((sector_pass, (held, _status_words(command, start, end, epoch,
                                                       sector_pass.quality, error_bits,
                                                       cfg["end_step"], PASS_RETRY, number))))
