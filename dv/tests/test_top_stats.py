@@ -187,6 +187,34 @@ def test_top_stats_counter_saturation():
     assert irq & (1 << (1 + EV_APR_DISCARD)) and irq & (1 << (1 + EV_CMD_EMPTY))
 
 
+@long_run
+@needs_units
+def test_top_stats_counter_clear_in_stream():
+    # A clear in the middle of a stream of discarded a-priori beats, one a
+    # cycle, then a read at once. The event of the clearing write's cycle
+    # counts, and the read data is taken in the first cycle of the access, so
+    # the read returns one event for every cycle from the write's to the one
+    # before that first cycle.
+    s = setup({}, 1008)
+    s.add("sector")
+    s.add("wait_gate", 20000)
+    s.add("apr", 0, 0x5B, 0, 7, 10, 0, 20)
+    s.idle(60)
+    s.write_expect(ERR_COUNT[EV_APR_DISCARD], 0)
+    s.read(ERR_COUNT[EV_APR_DISCARD])
+    s.idle(300)
+    records = tb_run.run(s, "stats_clear_in_stream")
+
+    write = next(a.cycle for a in records.apb()
+                 if a.write and a.addr == ERR_COUNT[EV_APR_DISCARD])
+    read = next(a for a in records.reads() if a.addr == ERR_COUNT[EV_APR_DISCARD])
+    beats = {int(row[0]) for row in tb_run._rows(records.folder / "apr.txt")}
+    assert all(cycle in beats for cycle in range(write - 30, read.cycle + 1)), \
+        "the a-priori stream was not continuous around the clear"
+    assert read.data == read.cycle - write - 1, \
+        f"read {read.data} at cycle {read.cycle} after the clear at {write}"
+
+
 sync_retries_not_built = pytest.mark.xfail(
     reason="preamble re-acquisition and the sync_retries field (STATUS_WORD2 bits 31:24) are "
     "specified but not yet in the RTL and the sync model this was last run on",
