@@ -3,10 +3,10 @@ iteration pass over the buffered samples, extrinsic LLRs out."""
 
 import pytest
 
-from test_top_onetrack import ERR_COUNT, compare_with_model, needs_model, needs_units, tb_run
+from test_top_onetrack import ERR_COUNT, needs_model, needs_units, tb_run
 from test_top_twotrack import (ONE_TRACK, PASS_FIRST, PASS_ITER, RUN_TIMEOUT, TWO_TRACKS,
-                               back_to_back, beats, check_status, check_tracks, finish,
-                               long_run, sector, setup)
+                               back_to_back, beats, check_status, check_tracks,
+                               check_with_model, finish, long_run, sector, setup)
 
 APR_DISCARD = ERR_COUNT[5]
 # A-priori clip per trellis, one track and two tracks
@@ -53,7 +53,7 @@ def test_top_iteration_bitexact(mode, values, magnitude, snr):
     status = tb_run.status_records(records)
     assert [((r[0] >> 10) & 3, (r[0] >> 12) & 3) for r in status] == [(PASS_FIRST, 0),
                                                                        (PASS_ITER, 1)]
-    compare_with_model(records)
+    check_with_model(records)
 
 
 @long_run
@@ -85,7 +85,7 @@ def test_top_iteration_wrong_apriori_clipped(mode):
     saturated, at_clip, below = (iteration_llrs(records, tag, n) for n in (1, 2, 3))
     assert saturated == at_clip, "a-priori of 127 and of A_MAX gave different LLRs"
     assert at_clip != below, "a-priori of A_MAX and of A_MAX - 1 gave the same LLRs"
-    compare_with_model(records)
+    check_with_model(records)
 
 
 @long_run
@@ -112,11 +112,12 @@ def test_top_iteration_apriori_not_waited_for():
     for track in range(2):
         tb_run.check_packets(records.llr(), waiting, 0, track, data_len, PASS_ITER, 1)
     assert not [b for b in records.llr() if b.tag == other and b.pass_ != PASS_FIRST]
-    compare_with_model(records)
+    check_with_model(records)
 
 
 @long_run
 @needs_units
+@needs_model
 def test_top_iteration_noiseless_signs():
     """A decoder that agrees with the written bits keeps every decision, so every
     extrinsic LLR of the iteration carries the written bit's sign."""
@@ -129,3 +130,4 @@ def test_top_iteration_noiseless_signs():
     records = tb_run.run(s, "iteration_noiseless", timeout=RUN_TIMEOUT)
     check_tracks(records, 0, tag, data_len, TWO_TRACKS, PASS_ITER, 1)
     check_status(tb_run.status_records(records)[1], tag, data_len, PASS_ITER, 1, noiseless=True)
+    check_with_model(records)
