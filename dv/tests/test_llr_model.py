@@ -193,7 +193,12 @@ def test_packed_struct_codec():
     assert FULL.widths["eng_out_t"] == 1 + 1 + 1 + 2 + 4 * 7
     assert value >> 32 == 1 and (value >> 28) & 3 == 2 and value & 127 == 0
     assert FULL.unpack("eng_out_t", value) == fields
-    assert FULL.LLR_USER_W == 35 and FULL.APR_USER_W == 28
+    assert FULL.LLR_USER_W == 35 and FULL.APR_USER_W == FULL.widths["apr_user_t"]
+
+    # A-priori TUSER fields at the interface document's bits. Fields added above
+    # the tag leave these where they are.
+    user = FULL.pack("apr_user_t", {"tag": 0xA5, "epoch": 2, "track": 1, "step": 0x1230})
+    assert user & (1 << 28) - 1 == 0xA5 << 20 | 2 << 18 | 1 << 16 | 0x1230
 
 
 def test_media_generator():
