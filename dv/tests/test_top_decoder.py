@@ -1,0 +1,416 @@
+"""The decoder contract end to end: the stand-in at and past its bounds, a random
+decoder inside them, backpressure and a soft reset during an iteration, and
+a-priori beats that no pass waits for."""
+
+from collections import defaultdict
+
+import pytest
+
+from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr, needs_model,
+                               needs_units)
+from test_top_twotrack import (PASS_FIRST, PASS_ITER, RUN_TIMEOUT, TWO_TRACKS, ZONES,
+                               back_to_back, beats, check_signs, check_status, check_with_model,
+                               model_decisions, sector, setup, tb_run)
+from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
+                    prepare_gap_bits, sequence_gap_bits)
+
+IRQ_STATUS = 0x0020
+STATUS_AVAILABLE = 1 << 0
+ABORT_BITS = 0xF << 17
+ABORT_OVERFLOW = 1 << 19
+OVERFLOW_COUNT = ERR_COUNT[3]
+APR_DISCARD = ERR_COUNT[5]
+READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
+APR_WRITTEN, APR_WRONG, APR_ZERO, APR_RANDOM = range(4)
+BOTH_TRACKS = 0x3
+
+# Contract bounds. The script sees a sector's last first-pass beat a cycle or
+# two after it leaves, so the stand-in waits a few cycles less than 7,000.
+APR_BOUND = 7000
+APR_AT_BOUND = 6995
+# One two-track beat every second cycle is 8 LLRs a cycle
+APR_PERIOD_AT_BOUND = 2
+TREADY_MARGIN = 16
+# Two ADC words of low read gate between the tests' back-to-back sectors
+GATE_LOW_WORDS = 2
+
+FULL_SECTOR = 36864
+FULL_SECTORS = 3
+# Beyond the bounds: a-priori 5,000 cycles late, at half the rate, or TREADY
+# held low for 3,000 cycles just before the first sector's last first-pass
+# beats. Each leaves the first sector's segments in the buffer long past the
+# point where the third sector needs them (sample buffer document, buffer
+# size and the decoder contract), so the third sector must overflow. A hold
+# earlier in the sector does not do it, because the retirement slots catch up
+# before the sector ends.
+PAST_BOUNDS = {
+    "late": dict(delay=APR_BOUND + 5000, period=APR_PERIOD_AT_BOUND, hold=0),
+    "slow": dict(delay=APR_AT_BOUND, period=2 * APR_PERIOD_AT_BOUND, hold=0),
+    "tready": dict(delay=APR_AT_BOUND, period=APR_PERIOD_AT_BOUND, hold=3000),
+}
+HOLD_BEATS_LEFT = 60
+OVERFLOWING = 2
+
+long_run = pytest.mark.long
+if tb_run.stub_mode():
+    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
+
+
+def tready_allowance(fmt=Format(), gate_low_words=GATE_LOW_WORDS):
+    """Longest TREADY-low stretch a sector that the contract allows."""
+    non_data = (fmt.preamble_len + fmt.sync_len + fmt.postamble_len) // 4 + gate_low_words
+    return non_data - TREADY_MARGIN - 1
+
+
+def tag_of(index):
+    return 0x10 + index
+
+
+def lay_full_sectors(s, count):
+    """Lay count 4 KB sectors back to back, push their commands and start. The
+    script goes on at once, so the decoder can answer each sector as its first
+    pass leaves."""
+    for index in range(count):
+        if index == 0:
+            gap = prepare_gap_bits(FULL_SECTOR) + 4 * APB_CYCLES * COMMAND_WRITES * (count - 1)
+        else:
+            gap = sequence_gap_bits(FULL_SECTOR, FULL_SECTOR)
+        s.set("nbr_addr", f"{nbr_addr(tag_of(index)):x}").set("data_len", FULL_SECTOR)
+        s.set("gap", gap).set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
+        s.add("sector")
+    s.set("nbr_addr", -1)
+    for index in range(count):
+        tb_run.push_command(s, tag_of(index), FULL_SECTOR, mode=TWO_TRACKS,
+                            zone=ZONES[TWO_TRACKS], iterations=1,
+                            nbr_addr=nbr_addr(tag_of(index)))
+    s.write_expect(CTRL, 0x1)
+    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+
+
+def pop_records(s, count):
+    """Pop count status records as they come. A record that never comes fails
+    the poll, so a hang shows as a failed run."""
+    for _ in range(count):
+        s.poll(IRQ_STATUS, STATUS_AVAILABLE, STATUS_AVAILABLE, reads=20000)
+        tb_run.read_status(s, 1)
+
+
+def passes_of(status):
+    return sorted((r[0] & 0xFF, (r[0] >> 10) & 3) for r in status)
+
+
+def check_pass_packets(records, tag, data_len, pass_, iteration):
+    for track in range(2):
+        tb_run.check_packets(records.llr(), tag, 0, track, data_len, pass_, iteration)
+
+
+def check_overflowed_packets(records, tag, end_step):
+    """An overflowed sector's first pass: the windows whose core starts below the
+    end step, in order, the last one of each track with abort and final set."""
+    windows = [w for w in tb_run.core_windows(FULL_SECTOR)
+               if w[0] + tb_run.STEP_BIAS < end_step]
+    assert windows, f"end step {end_step} leaves no window"
+    groups, left_open = tb_run.packets(records.llr())
+    for track in range(2):
+        key = (tag, 0, track, PASS_FIRST, 0)
+        assert key not in left_open, f"packet of {key} without TLAST"
+        got = groups.get(key, [])
+        assert len(got) == len(windows), f"{len(got)} packets of T{track}, {len(windows)} windows"
+        for index, (packet, (first, last)) in enumerate(zip(got, windows)):
+            assert [b.step for b in packet] == list(range(first, last + 1, 16))
+            closing = index == len(windows) - 1
+            assert all(b.abort == closing and b.final == closing for b in packet), \
+                f"abort and final flags of T{track} window {index}"
+
+
+def compare_tags(records, result, tags):
+    """LLR beats and status records of some sectors against the model. Records
+    are compared as a set, because the model only estimates when an iteration
+    pass completes and so may queue a long sector's records in another order
+    than the block."""
+    got, want = defaultdict(list), defaultdict(list)
+    for b in records.llr():
+        if b.tag in tags:
+            got[(b.tag, b.epoch, b.track, b.pass_, b.iteration)].append(
+                (b.tag, b.epoch, b.track, b.pass_, b.iteration, b.step, b.first, b.abort,
+                 b.final, b.last, list(b.llrs)))
+    for beat in result.llr:
+        if beat[0] in tags:
+            want[tuple(beat[:5])].append(tuple(beat[:10]) + (list(beat[10]),))
+    assert got.keys() == want.keys()
+    for key in want:
+        assert len(got[key]) == len(want[key]), f"{key}: {len(got[key])} beats, model {len(want[key])}"
+        for index, (g, w) in enumerate(zip(got[key], want[key])):
+            assert g == w, f"{key} beat {index}: block {g}, model {w}"
+    block = sorted(r for r in tb_run.status_records(records) if r[0] & 0xFF in tags)
+    model = sorted(tuple(r) for r in result.status if r[0] & 0xFF in tags)
+    assert block == model
+
+
+# Three 4 KB two-track sectors with one iteration each, back to back, are the
+# case the 7,000-cycle bound is derived for
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_decoder_at_bounds():
+    """The decoder answers every sector 7,000 cycles after its last first-pass
+    LLR, at 8 LLRs a cycle, and holds TREADY low for the whole allowance once a
+    sector. Nothing overflows, every pass completes and every beat is the
+    model's. The written bits are not checked here, because 4 KB two-track
+    sectors do not yet decode (test_top_twotrack_4k_noiseless)."""
+    s = setup(data_len=FULL_SECTOR, snr=99, seed=600)
+    s.set("max_cycles", 200000).set("apr_period", APR_PERIOD_AT_BOUND)
+    lay_full_sectors(s, FULL_SECTORS)
+    hold = tready_allowance()
+    for index in range(FULL_SECTORS):
+        s.add("wait_llr", beats(FULL_SECTOR), 40000, tag_of(index))
+        s.add("apr", index, tag_of(index), 0, BOTH_TRACKS, APR_AT_BOUND, APR_RANDOM, 60)
+        s.add("llr_ready", READY_HOLD, hold, 0)
+    s.add("wait_llr", 2 * FULL_SECTORS * beats(FULL_SECTOR), 60000)
+    s.idle(200)
+    tb_run.read_status(s, 2 * FULL_SECTORS)
+    s.read(OVERFLOW_COUNT).read(APR_DISCARD)
+    records = tb_run.run(s, "decoder_at_bounds", timeout=3 * RUN_TIMEOUT)
+
+    status = tb_run.status_records(records)
+    assert passes_of(status) == sorted((tag_of(i), p) for i in range(FULL_SECTORS)
+                                       for p in (PASS_FIRST, PASS_ITER))
+    assert not [r for r in status if r[0] & ABORT_BITS], "abort bit in a status record"
+    assert records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF == 0, "EV_OVERFLOW counted"
+    assert records.reads(APR_DISCARD)[-1].data & 0xFFFF == 0, "a-priori beat discarded"
+    for index in range(FULL_SECTORS):
+        check_pass_packets(records, tag_of(index), FULL_SECTOR, PASS_FIRST, 0)
+        check_pass_packets(records, tag_of(index), FULL_SECTOR, PASS_ITER, 1)
+    with model_decisions() as decisions:
+        result = tb_run.model_top().run(records.folder)
+    compare_tags(records, result, {tag_of(i) for i in range(FULL_SECTORS)})
+    afe = {c: (p, f) for c, p, f in records.afe()}
+    for cycle, phase, freq in result.afe:
+        if cycle >= tb_run.FIRST_COMPARED_CYCLE:
+            assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
+    check_signs(records, decisions)
+
+
+@long_run
+@needs_units
+@needs_model
+@pytest.mark.parametrize("bound", list(PAST_BOUNDS))
+def test_top_decoder_past_bound(bound):
+    """Past a bound the third sector overflows. It is aborted with its overflow
+    bit, sends the windows it has and runs no iteration, and its a-priori beats
+    are discarded. The first two sectors finish both passes as the model has
+    them, and the block does not hang."""
+    knobs = PAST_BOUNDS[bound]
+    s = setup(data_len=FULL_SECTOR, snr=99, seed=610)
+    s.set("max_cycles", 300000).set("apr_period", knobs["period"])
+    lay_full_sectors(s, FULL_SECTORS)
+    if knobs["hold"]:
+        s.add("wait_llr", beats(FULL_SECTOR) - HOLD_BEATS_LEFT, 40000, tag_of(0))
+        s.add("llr_ready", READY_HOLD, knobs["hold"], 0)
+    for index in range(FULL_SECTORS - 1):
+        s.add("wait_llr", beats(FULL_SECTOR), 60000, tag_of(index))
+        s.add("apr", index, tag_of(index), 0, BOTH_TRACKS, knobs["delay"], APR_RANDOM, 60)
+    s.add("wait_gate", 60000)
+    s.add("apr", OVERFLOWING, tag_of(OVERFLOWING), 0, BOTH_TRACKS, 16, APR_RANDOM, 60)
+    pop_records(s, 2 * FULL_SECTORS - 1)
+    s.idle(2 * beats(FULL_SECTOR) * knobs["period"] + 500)
+    s.read(OVERFLOW_COUNT).read(APR_DISCARD).read(IRQ_STATUS)
+    records = tb_run.run(s, f"decoder_past_{bound}", timeout=4 * RUN_TIMEOUT)
+
+    status = tb_run.status_records(records)
+    passes = sorted((tag_of(i), p) for i in range(FULL_SECTORS - 1)
+                    for p in (PASS_FIRST, PASS_ITER)) + [(tag_of(OVERFLOWING), PASS_FIRST)]
+    assert passes_of(status) == sorted(passes)
+    overflowed = [r for r in status if r[0] & ABORT_OVERFLOW]
+    assert [r[0] & 0xFF for r in overflowed] == [tag_of(OVERFLOWING)]
+    assert not [r for r in status if r[0] & ABORT_BITS and r not in overflowed]
+    assert records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF == 1
+    assert records.reads(APR_DISCARD)[-1].data & 0xFFFF == beats(FULL_SECTOR)
+    assert not records.reads(IRQ_STATUS)[-1].data & STATUS_AVAILABLE, "records left over"
+    assert not [b for b in records.llr()
+                if b.tag == tag_of(OVERFLOWING) and b.pass_ != PASS_FIRST]
+
+    end_step = overflowed[0][1] & 0xFFFF
+    check_overflowed_packets(records, tag_of(OVERFLOWING), end_step)
+    for index in range(FULL_SECTORS - 1):
+        check_pass_packets(records, tag_of(index), FULL_SECTOR, PASS_FIRST, 0)
+        check_pass_packets(records, tag_of(index), FULL_SECTOR, PASS_ITER, 1)
+    # The model does not see the overflow, so the third sector is left out
+    tags = {tag_of(i) for i in range(FULL_SECTORS - 1)}
+    with model_decisions() as decisions:
+        result = tb_run.model_top().run(records.folder)
+    compare_tags(records, result, tags)
+    check_signs(records, decisions, lambda beat: beat.tag in tags)
+
+
+# Short sectors: the decoder's behavior rather than the buffer's
+
+
+@long_run
+@needs_units
+@needs_model
+@pytest.mark.parametrize("seed", [620, 621])
+def test_top_decoder_random_inside(seed):
+    """A decoder that stays inside the contract at random: a-priori delays up to
+    3,000 cycles, beats held back at random but faster than 8 LLRs a cycle on
+    average, TREADY low about one cycle in twenty, random a-priori values."""
+    import random
+    rng = random.Random(seed)
+    lengths = [rng.choice([256, 512, 1008]) for _ in range(4)]
+    sectors = [(0xB0 + index, length, TWO_TRACKS, 1) for index, length in enumerate(lengths)]
+    s = setup(data_len=lengths[0], snr=24, seed=seed)
+    s.set("apr_gap", 30)
+    s.add("llr_ready", READY_RANDOM, 95, 0)
+    back_to_back(s, sectors)
+    for index, (tag, length, _, _) in enumerate(sectors):
+        s.add("wait_llr", beats(length), 30000, tag)
+        s.add("apr", index, tag, 0, BOTH_TRACKS, rng.randint(16, 3000), APR_RANDOM,
+              rng.choice([20, 60, 127]))
+    s.add("wait_llr", 2 * sum(beats(length) for length in lengths), 60000)
+    s.idle(200)
+    tb_run.read_status(s, 2 * len(sectors))
+    s.read(OVERFLOW_COUNT).read(APR_DISCARD)
+    records = tb_run.run(s, f"decoder_random_{seed}", timeout=RUN_TIMEOUT)
+
+    status = tb_run.status_records(records)
+    assert passes_of(status) == sorted((tag, p) for tag, _, _, _ in sectors
+                                       for p in (PASS_FIRST, PASS_ITER))
+    assert records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF == 0
+    assert records.reads(APR_DISCARD)[-1].data & 0xFFFF == 0
+    for tag, length, _, _ in sectors:
+        check_pass_packets(records, tag, length, PASS_ITER, 1)
+    check_with_model(records)
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_decoder_llr_backpressure_in_iteration():
+    """TREADY low for the sector's whole allowance while the iteration's packets
+    leave. The held beats stay steady (the testbench's protocol checks) and
+    the iteration is the model's."""
+    data_len, tag = 2048, 0xC4
+    s = setup(data_len=data_len, snr=24, seed=630)
+    s.set("apr_period", APR_PERIOD_AT_BOUND)
+    sector(s, tag, data_len, iterations=1, first=True)
+    s.add("wait_llr", beats(data_len), 30000, tag)
+    s.add("apr", 0, tag, 0, BOTH_TRACKS, 16, APR_WRITTEN, 20)
+    s.add("wait_llr", beats(data_len) + 40, 30000, tag)
+
+    # One sector and nothing behind it, so no low read gate counts
+    hold = tready_allowance(Format(preamble_len=FIRST_SECTOR_PREAMBLE), gate_low_words=0)
+    s.add("llr_ready", READY_HOLD, hold, 0)
+    s.add("wait_llr", 2 * beats(data_len), 30000, tag)
+    s.idle(200)
+    tb_run.read_status(s, 2)
+    records = tb_run.run(s, "decoder_backpressure_iteration", timeout=RUN_TIMEOUT)
+
+    # The hold must have met a beat of the iteration waiting
+    iteration = [b for b in records.llr() if b.pass_ == PASS_ITER]
+    gaps = [later.cycle - earlier.cycle for earlier, later in zip(iteration, iteration[1:])]
+    assert max(gaps) >= hold, f"longest gap between iteration beats {max(gaps)} cycles"
+    check_pass_packets(records, tag, data_len, PASS_ITER, 1)
+    check_status(tb_run.status_records(records)[1], tag, data_len, PASS_ITER, 1)
+    check_with_model(records)
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_decoder_soft_reset_mid_iteration():
+    """A soft reset while an iteration's packets leave and its a-priori beats
+    still come in. The open packet is closed, the a-priori packet is taken to
+    its TLAST without being counted, beats of the old epoch that come later are
+    discarded and counted, and a sector after the reset iterates as the model
+    has it."""
+    data_len, short_len = 8192, 512
+    old, new = 0xD1, 0xD2
+    s = setup(data_len=data_len, snr=99, seed=640)
+    s.set("apr_period", APR_PERIOD_AT_BOUND)
+    sector(s, old, data_len, iterations=1, first=True)
+    s.add("wait_llr", beats(data_len), 30000, old)
+    s.add("apr", 0, old, 0, BOTH_TRACKS, 16, APR_WRITTEN, 20)
+    s.add("wait_llr", beats(data_len) + 16, 30000, old)
+    s.write_expect(CTRL, 0x3)
+    s.add("wait_soft_reset", 40000)
+    s.expect(BLOCK_STATUS, 1 << 2)
+
+    sector(s, new, short_len, iterations=1, first=True)
+    s.add("wait_llr", beats(short_len), 30000, new)
+    s.add("apr", 0, old, 0, BOTH_TRACKS, 16, APR_WRITTEN, 20)
+    s.add("apr", 1, new, 1, BOTH_TRACKS, 16, APR_WRITTEN, 20)
+    s.add("wait_llr", 2 * beats(short_len), 30000, new)
+    s.idle(200)
+    tb_run.read_status(s, 2)
+    s.read(APR_DISCARD)
+    records = tb_run.run(s, "decoder_soft_reset_iteration", timeout=RUN_TIMEOUT)
+
+    clear = [int(row[0]) for row in tb_run._rows(records.folder / "clear.txt")]
+    assert len(clear) == 1
+    apr = [(int(row[0]), int(row[1]), int(row[2]), int(row[5]))
+           for row in tb_run._rows(records.folder / "apr.txt")]
+
+    # Both streams were busy when the drain started
+    drain = next(a.cycle for a in records.apb() if a.write and a.addr == CTRL and a.data == 3)
+    before = [b for b in records.llr() if b.tag == old]
+    assert [b for b in before if b.pass_ == PASS_ITER and b.cycle <= drain]
+    assert [a for a in apr if a[1] == old and a[0] > drain]
+
+    # The iteration's last packet is closed, nothing of it leaves after the clear
+    assert all(b.epoch == 0 and b.cycle <= clear[0] for b in before)
+    closing = before[-1]
+    assert closing.last == 1, "the interrupted packet was not closed"
+    if closing.abort:
+        assert closing.final == 1 and not any(closing.llrs)
+        assert before[-2].last == 0, "closing beat after a complete packet"
+
+    # Every a-priori beat of the old sector was taken, up to TLAST, before the
+    # clear, and only the ones sent after the reset were counted
+    first_answer = [a for a in apr if a[1] == old and a[0] <= clear[0]]
+    assert len(first_answer) == beats(data_len) and first_answer[-1][3] == 1
+    late = [a for a in apr if a[1] == old and a[0] > clear[0]]
+    assert len(late) == beats(data_len)
+    assert records.reads(APR_DISCARD)[-1].data & 0xFFFF == len(late)
+
+    after = [b for b in records.llr() if b.tag == new]
+    assert all(b.epoch == 1 for b in after)
+    for track in range(2):
+        tb_run.check_packets(after, new, 1, track, short_len, PASS_ITER, 1)
+    status = tb_run.status_records(records)
+    assert [(r[0] & 0xFF, (r[0] >> 8) & 3, (r[0] >> 10) & 3) for r in status] == \
+        [(new, 1, PASS_FIRST), (new, 1, PASS_ITER)]
+    check_with_model(records, epoch=1)
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_decoder_apriori_not_waited_for():
+    """A-priori beats out of order (T1 alone), for a sector with no iteration,
+    of another epoch, and again after the iteration has run. All are dropped
+    and counted, and the waiting sector's iteration is as if they never came."""
+    data_len = 512
+    waiting, other = 0x5C, 0x5D
+    sectors = [(waiting, data_len, TWO_TRACKS, 1), (other, data_len, TWO_TRACKS, 0)]
+    s = setup(data_len=data_len, snr=24, seed=650)
+    back_to_back(s, sectors)
+    s.add("wait_llr", 2 * beats(data_len), 30000)
+    s.add("apr", 0, waiting, 0, 0x2, 16, APR_WRITTEN, 20)
+    s.add("apr", 1, other, 0, BOTH_TRACKS, 16, APR_WRITTEN, 20)
+    s.add("apr", 0, waiting, 1, BOTH_TRACKS, 16, APR_WRITTEN, 20)
+    s.add("apr", 0, waiting, 0, BOTH_TRACKS, 16, APR_WRITTEN, 20)
+    s.add("wait_llr", 3 * beats(data_len), 30000)
+    s.add("apr", 0, waiting, 0, BOTH_TRACKS, 16, APR_WRONG, 127)
+    s.idle(4 * beats(data_len))
+    tb_run.read_status(s, 3)
+    s.read(APR_DISCARD)
+    records = tb_run.run(s, "decoder_not_waited_for", timeout=RUN_TIMEOUT)
+
+    dropped = beats(data_len) // 2 + 3 * beats(data_len)
+    assert records.reads(APR_DISCARD)[-1].data & 0xFFFF == dropped
+    check_pass_packets(records, waiting, data_len, PASS_ITER, 1)
+    assert not [b for b in records.llr() if b.tag == other and b.pass_ != PASS_FIRST]
+    assert not [b for b in records.llr() if b.pass_ == PASS_ITER and b.iteration != 1]
+    check_with_model(records)
