@@ -11,17 +11,19 @@ synth_sources = $(addprefix $(SYNTH_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$
   -e '/^[-+]/d' $(SYNTH_ROOT)/rtl/sbr_top.f))
 
 # Units in run order, each after the boxes it instantiates
-SYNTH_UNITS ?= sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer sbr_defect \
-  sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu_lane sbr_bmu sbr_top
+SYNTH_UNITS ?= sbr_regs sbr_axi sbr_frontend_lane sbr_frontend sbr_timing sbr_sync \
+  sbr_equalizer sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine \
+  sbr_bmu_lane sbr_top
 
-SYNTH_BOXES_sbr_bmu := sbr_bmu_lane
+# The front end's three lanes are one box, mapped once. The BMU is only wiring
+# around its ten lanes, so the top boxes the lanes and flattens the BMU,
+# because a timing model of the BMU took longer to write than the lane took to
+# synthesize. The engine stays flat: with its reliability update as a box, ABC
+# cannot map the update together with the context select in front of it, and
+# the loop came out 680 ps slower than in the flat netlist.
+SYNTH_BOXES_sbr_frontend := sbr_frontend_lane
 SYNTH_BOXES_sbr_top := sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer \
-  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu
-
-# The engine repeats its reliability update 240 times, close to the platform's
-# keep threshold. A lower threshold keeps every copy whole, so ABC never gets
-# one path memory of several hundred thousand cells in a single job.
-SYNTH_MIN_KEEP_sbr_sova_engine := 200
+  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu_lane
 
 synth_flow = $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(SYNTH_SYN_DIR)/synth_config.mk \
@@ -32,7 +34,6 @@ synth_flow = $(MAKE) -C $(FLOW_HOME) \
   UNIT_DEFINES= \
   SDC_FILE=$(SYNTH_SYN_DIR)/synth_unit.sdc \
   SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
-  $(if $(SYNTH_MIN_KEEP_$(1)),SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_MIN_KEEP_$(1))) \
   SYNTH_MODELS=$(SYNTH_MODELS) \
   SYNTH_TOP=sbr_top \
   NUM_CORES=$(SYNTH_CORES) \
@@ -41,11 +42,12 @@ synth_flow = $(MAKE) -C $(FLOW_HOME) \
 .PHONY: synth synth-report
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
-	@failed=""; \
+	@failed=""; start=$$(date +%s); \
 	for unit in $(SYNTH_UNITS); do \
 	  $(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-report; \
+	echo "make synth wall time $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-report || failed="$$failed report"; \
 	test -z "$$failed" || { echo "synthesis failed:$$failed"; exit 1; }
 
 # One unit: netlist, then timing and its model at both corners
