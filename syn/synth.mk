@@ -18,12 +18,16 @@ SYNTH_UNITS ?= sbr_regs sbr_axi sbr_frontend_lane sbr_frontend sbr_timing sbr_sy
 # The front end's three lanes are one box, mapped once. The BMU is only wiring
 # around its ten lanes, so the top boxes the lanes and flattens the BMU,
 # because a timing model of the BMU took longer to write than the lane took to
-# synthesize. The engine stays flat: with its reliability update as a box, ABC
-# cannot map the update together with the context select in front of it, and
-# the loop came out 680 ps slower than in the flat netlist.
+# synthesize.
 SYNTH_BOXES_sbr_frontend := sbr_frontend_lane
 SYNTH_BOXES_sbr_top := sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer \
   sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu_lane
+
+# The engine is mapped flat, as make synth-unit maps it. Its reliability update
+# is over the keep threshold, and mapped on its own, apart from the context
+# select in front of it, it left the engine 683 ps worse than the flat netlist
+# (-335.8 ps against +347.2).
+SYNTH_FLAT := sbr_sova_engine
 
 synth_flow = $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(SYNTH_SYN_DIR)/synth_config.mk \
@@ -34,6 +38,7 @@ synth_flow = $(MAKE) -C $(FLOW_HOME) \
   UNIT_DEFINES= \
   SDC_FILE=$(SYNTH_SYN_DIR)/synth_unit.sdc \
   SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
+  SYNTH_FLATTEN=$(filter $(1),$(SYNTH_FLAT)) \
   SYNTH_MODELS=$(SYNTH_MODELS) \
   SYNTH_TOP=sbr_top \
   NUM_CORES=$(SYNTH_CORES) \
