@@ -12,8 +12,8 @@ synth_sources = $(addprefix $(SYNTH_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$
 
 # Units in run order, each after the boxes it instantiates
 SYNTH_UNITS ?= sbr_regs sbr_axi sbr_frontend_lane sbr_frontend sbr_timing sbr_sync \
-  sbr_equalizer sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine \
-  sbr_bmu_lane sbr_top
+  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_bmu_lane sbr_sova_engine \
+  sbr_equalizer sbr_top
 
 # The front end's three lanes are one box, mapped once. The BMU is only wiring
 # around its ten lanes, so the top boxes the lanes and flattens the BMU,
