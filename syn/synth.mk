@@ -10,10 +10,12 @@ SYNTH_CORES  ?= 2
 synth_sources = $(addprefix $(SYNTH_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
   -e '/^[-+]/d' $(SYNTH_ROOT)/rtl/sbr_top.f))
 
-# Units in run order, each after the boxes it instantiates
-SYNTH_UNITS ?= sbr_regs sbr_axi sbr_frontend_lane sbr_frontend sbr_timing sbr_sync \
+# Units in run order. The top's netlist needs no models, so it is made first
+# and timed again once every unit has its models. A unit with boxes of its own
+# comes after them.
+SYNTH_UNITS ?= sbr_top sbr_regs sbr_axi sbr_frontend_lane sbr_frontend sbr_timing sbr_sync \
   sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_bmu_lane sbr_sova_engine \
-  sbr_equalizer sbr_top
+  sbr_equalizer
 
 # The front end's three lanes are one box, mapped once. The BMU is only wiring
 # around its ten lanes, so the top boxes the lanes and flattens the BMU,
@@ -51,6 +53,7 @@ synth:
 	for unit in $(SYNTH_UNITS); do \
 	  $(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-$$unit || failed="$$failed $$unit"; \
 	done; \
+	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_top || failed="$$failed sbr_top"; \
 	echo "make synth wall time $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-report || failed="$$failed report"; \
 	test -z "$$failed" || { echo "synthesis failed:$$failed"; exit 1; }
