@@ -27,10 +27,13 @@ module sbr_sync_soft
   localparam int CHAIN_W = 17;
   localparam int STAGES = (SOFT_KNOWN_MAX + 2 * LANES - 2) / LANES;
 
+  // Sums that scale to the clip limits of the filter output
   localparam logic signed [FILTER_SUM_W-1:0] FILTER_MAX =
-      FILTER_SUM_W'(((1 << (FILTER_W - 1)) - 1) <<< FILTER_SHIFT) + FILTER_SUM_W'((1 << FILTER_SHIFT) - 1);
+      FILTER_SUM_W'((1 << (FILTER_W - 1 + FILTER_SHIFT)) - 1);
   localparam logic signed [FILTER_SUM_W-1:0] FILTER_MIN =
-      -FILTER_SUM_W'((1 << (FILTER_W - 1)) <<< FILTER_SHIFT);
+      -FILTER_SUM_W'(1 << (FILTER_W - 1 + FILTER_SHIFT));
+  localparam logic signed [CHAIN_W-1:0] CHAIN_BOUND =
+      CHAIN_W'(SOFT_KNOWN_MAX * (1 << (FILTER_W - 1)) + (1 << 12));
 
   // Set-up at the pop
   logic [SOFT_TAPS-1:0][SOFT_TAP_W-1:0] taps_r;
@@ -168,5 +171,27 @@ module sbr_sync_soft
       o_candidate[lane] = !chain_r[0][lane][CHAIN_W-1];
     end
   end
+
+`ifndef SYNTHESIS
+  // Assertions
+  // The datapath is not reset, so the range checks start once the pipeline has
+  // been refilled after reset.
+  localparam int FILL_CYCLES = STAGES + 4;
+  int filled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) filled_r <= 0;
+    else if (filled_r < FILL_CYCLES) filled_r <= filled_r + 1;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_range
+    a_chain_range :
+    assert property (@(posedge i_clk) disable iff (filled_r < FILL_CYCLES) $signed(
+        chain_r[0][lane]
+    ) <= CHAIN_BOUND && $signed(
+        chain_r[0][lane]
+    ) >= -CHAIN_BOUND);
+  end
+`endif
 
 endmodule
