@@ -170,9 +170,14 @@ steps early), and random data reach about 1,100. We set ``sync_threshold`` to
 lobe pass at low SNR, and a higher one loses marks. Some marks look more like
 the preamble (0x5A3C9D has a side lobe of 1,325 eight steps early against a
 peak of 2,529), and for them the threshold goes midway between side lobe and
-peak. Because the first
-candidate is taken, a mark that is missed can still be replaced by a false
-candidate in the data, which the sector then reports as a normal sync.
+peak. Because the first candidate is taken, a mark that is missed can still be
+replaced by a false candidate in the data, which the sector then reports as a
+normal sync.
+
+With the soft search, ``sync_tolerance`` only sets the preamble detector's
+limit and the hard rule behind ``sync_miss``. At 14 dB a tolerance of 2 lets
+the detector find more 160-bit preambles than 1 does, and it no longer risks a
+false mark.
 
 Search window and retries
 -------------------------
