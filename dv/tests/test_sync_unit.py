@@ -509,14 +509,16 @@ def test_overflow_and_back_to_back(sync, tmp_path):
     assert sum(e[6] for e in ends) == 1, "overflow abort expected once"
 
 
-def test_drain_and_clear_mid_sector(sync, tmp_path):
+@pytest.mark.parametrize("soft", [None, dict(threshold=830, retry_limit=2, own=[59, 11, 0, 0],
+                                               iti=[24, 0, 0])])
+def test_drain_and_clear_mid_sector(sync, tmp_path, soft):
     def build(with_first):
         scn = Scenario(np.random.default_rng(33), 1400)
         if with_first:
             scn.sector(60, mode=1, length=512, preamble=120, pattern=0xB38F, sync_len=16,
-                       tolerance=1, window=64, slot=2)
+                       tolerance=1, window=64, slot=2, soft=soft)
         scn.sector(600, mode=0, length=128, preamble=120, pattern=0xC5A1, sync_len=16,
-                   tolerance=1, window=64, slot=1, tag=9)
+                   tolerance=1, window=64, slot=1, tag=9, soft=soft)
         return scn
 
     scn = build(True)
