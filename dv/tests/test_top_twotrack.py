@@ -19,13 +19,6 @@ ABORT_BITS = 0xF << 17
 SYNC_MISS = 0x7 << 24
 READER_FAILED = 0x7 << 28
 
-# Listed in the README's known issues. Block and model agree on this run, so
-# it is a question for the specification, not an RTL bug.
-variance_issue = pytest.mark.xfail(
-    reason="known issue: after a one-track sector T1's noise variance restarts from zero, "
-    "so the two-track sector's first pass weighs T1 with a variance at sync about ten "
-    "times too low (344 against 4,015 for T0) and a noiseless sector has bit errors",
-    run=True, strict=False)
 long_run = pytest.mark.long
 # Seconds of simulation allowed a run. The full-size top runs a few hundred
 # cycles a second on a loaded machine.
@@ -301,7 +294,6 @@ def test_top_twotrack_back_to_back():
     check_with_model(records)
 
 
-@variance_issue
 @long_run
 @needs_units
 @needs_model
