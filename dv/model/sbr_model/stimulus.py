@@ -764,8 +764,16 @@ def sync_run(rng, plans, tail=120, enable=1, epoch=1):
 
 
 def write_sync_stimulus(path, cycles, commands):
-    lines = [f"command {c.slot} {c.tag} {c.mode} {c.data_len} {c.nbr_enable} {c.preamble_len} "
-             f"{c.sync_len} {c.sync_pattern} {c.sync_tolerance} {c.sync_window}" for c in commands]
+    """Command lines, each followed by a soft line when the sector sets a soft-search
+    field or T0's taps, then the cycle lines."""
+    lines = []
+    for c in commands:
+        lines.append(f"command {c.slot} {c.tag} {c.mode} {c.data_len} {c.nbr_enable} "
+                     f"{c.preamble_len} {c.sync_len} {c.sync_pattern} {c.sync_tolerance} "
+                     f"{c.sync_window}")
+        soft = (c.sync_threshold, c.sync_retry_limit, *c.target_own, *c.target_iti)
+        if any(soft):
+            lines.append("soft " + " ".join(str(int(value)) for value in soft))
     for entry in cycles:
         fields = [entry[key] for key in ("rst_n", "clear", "drain", "enable", "epoch", "read_gate",
                                          "servo_gate", "lock_lost", "nbr_complete",
