@@ -26,6 +26,7 @@ module sbr_scheduler_tiler
 
   logic [ STEP_W-1:0] core_first_r;
   logic [COUNT_W-1:0] issued_r;
+  logic [COUNT_W-1:0] issued_next_r;
   logic               done_r;
   logic [ STEP_W-1:0] core_len;
   logic [ STEP_W-1:0] data_end;
@@ -42,17 +43,22 @@ module sbr_scheduler_tiler
   assign last_window = next_first >= data_end;
   assign stopped = i_abort_known && core_first_r >= i_end_step;
 
+  // The count's successor is kept in a register, because the issue pick
+  // leaves no time for an increment behind it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      core_first_r <= STEP_W'(STEP_BIAS);
-      issued_r     <= '0;
-      done_r       <= 1'b1;
+      core_first_r  <= STEP_W'(STEP_BIAS);
+      issued_r      <= '0;
+      issued_next_r <= COUNT_W'(1);
+      done_r        <= 1'b1;
     end else if (i_start) begin
-      core_first_r <= STEP_W'(STEP_BIAS);
-      issued_r     <= '0;
-      done_r       <= !i_enable || i_data_len == '0;
+      core_first_r  <= STEP_W'(STEP_BIAS);
+      issued_r      <= '0;
+      issued_next_r <= COUNT_W'(1);
+      done_r        <= !i_enable || i_data_len == '0;
     end else if (i_issue) begin
-      issued_r <= issued_r + 1'b1;
+      issued_r      <= issued_next_r;
+      issued_next_r <= issued_next_r + 1'b1;
       if (last_window) done_r <= 1'b1;
       else core_first_r <= next_first;
     end
@@ -73,6 +79,10 @@ module sbr_scheduler_tiler
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_issue |-> o_pending)
   else $error("sbr_scheduler_tiler: window issued with none pending");
 
+  a_next_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) issued_next_r == issued_r + 1'b1)
+  else $error("sbr_scheduler_tiler: count successor out of step");
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_start |-> !i_issue)
   else $error("sbr_scheduler_tiler: pass starts while a window is issued");
@@ -83,6 +93,7 @@ module sbr_scheduler_tiler
     if (i_rst_n && !i_clear) begin
       assert (!i_issue || o_pending);
       assert (!(i_start && i_issue));
+      assert (issued_next_r == issued_r + 1'b1);
     end
   end
 `endif
