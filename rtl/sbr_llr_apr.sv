@@ -310,25 +310,36 @@ module sbr_llr_apr
     assign request_pair[req] = i_apr_rd_track[req] + 2'd1 < tracks[slot];
   end
 
+  // Round robin as two lowest-first picks, one over the requesters at or
+  // above the pointer and one over all of them. Ready comes out one-hot, so
+  // the request ports reach it without an index being encoded and decoded.
+  function automatic logic [NUM_REQ-1:0] lowest_one(input logic [NUM_REQ-1:0] bits);
+    logic [NUM_REQ-1:0] lowest;
+    logic seen;
+    seen = 1'b0;
+    for (int req = 0; req < NUM_REQ; req++) begin
+      lowest[req] = bits[req] && !seen;
+      seen        = seen || bits[req];
+    end
+    return lowest;
+  endfunction
+
+  logic [NUM_REQ-1:0] rr_mask;
+  logic [NUM_REQ-1:0] eligible_high;
+  logic [NUM_REQ-1:0] grant_onehot;
+
   always_comb begin
-    grant_any   = 1'b0;
-    grant_index = '0;
-    for (int offset = NUM_REQ - 1; offset >= 0; offset--) begin
-      logic [REQ_W:0] index;
-      index = {1'b0, rr_r} + unsigned'((REQ_W + 1)'(offset));
-      if (index >= unsigned'((REQ_W + 1)'(NUM_REQ)))
-        index = index - unsigned'((REQ_W + 1)'(NUM_REQ));
-      if (eligible[index[REQ_W-1:0]]) begin
-        grant_any   = 1'b1;
-        grant_index = index[REQ_W-1:0];
-      end
+    for (int req = 0; req < NUM_REQ; req++) rr_mask[req] = unsigned'(REQ_W'(req)) >= rr_r;
+    eligible_high = eligible & rr_mask;
+    grant_onehot  = (eligible_high != '0) ? lowest_one(eligible_high) : lowest_one(eligible);
+    grant_any     = eligible != '0;
+    grant_index   = '0;
+    for (int req = 0; req < NUM_REQ; req++) begin
+      if (grant_onehot[req]) grant_index = grant_index | unsigned'(REQ_W'(req));
     end
   end
 
-  always_comb begin
-    o_apr_rd_ready = '0;
-    if (grant_any) o_apr_rd_ready[grant_index] = 1'b1;
-  end
+  assign o_apr_rd_ready = grant_onehot;
 
   // Grant, RAM read, response push
   logic [REQ_W-1:0] grant_req_r;
@@ -385,8 +396,7 @@ module sbr_llr_apr
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_clear) in_flight_r[req] <= '0;
       else begin
-        in_flight_r[req] <= in_flight_r[req] + 2'(grant_any && grant_index == unsigned'(REQ_W'(req)))
-            - 2'(push);
+        in_flight_r[req] <= in_flight_r[req] + 2'(grant_onehot[req]) - 2'(push);
       end
     end
 
