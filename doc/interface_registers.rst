@@ -651,6 +651,14 @@ command names it. Signed fields are two's complement.
      - 11:0
      - preamble_len
      -
+   * - 0
+     - 27:16
+     - sync_threshold
+     - Soft mark search threshold, 0 for the hard search (see :doc:`sync`)
+   * - 0
+     - 31:28
+     - sync_retry_limit
+     - Re-acquisitions allowed in a sector
    * - 1
      - 31:0
      - sync_pattern

@@ -10,18 +10,26 @@ SYNTH_CORES  ?= 2
 synth_sources = $(addprefix $(SYNTH_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
   -e '/^[-+]/d' $(SYNTH_ROOT)/rtl/sbr_top.f))
 
-# Units in run order, each after the boxes it instantiates
-SYNTH_UNITS ?= sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer sbr_defect \
-  sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu_lane sbr_bmu sbr_top
+# Units in run order. The top's netlist needs no models, so it is made first
+# and timed again once every unit has its models. A unit with boxes of its own
+# comes after them.
+SYNTH_UNITS ?= sbr_top sbr_regs sbr_axi sbr_frontend_lane sbr_frontend sbr_timing sbr_sync \
+  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_bmu_lane sbr_sova_engine \
+  sbr_equalizer
 
-SYNTH_BOXES_sbr_bmu := sbr_bmu_lane
+# The front end's three lanes are one box, mapped once. The BMU is only wiring
+# around its ten lanes, so the top boxes the lanes and flattens the BMU,
+# because a timing model of the BMU took longer to write than the lane took to
+# synthesize.
+SYNTH_BOXES_sbr_frontend := sbr_frontend_lane
 SYNTH_BOXES_sbr_top := sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equalizer \
-  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu
+  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_sova_engine sbr_bmu_lane
 
-# The engine repeats its reliability update 240 times, close to the platform's
-# keep threshold. A lower threshold keeps every copy whole, so ABC never gets
-# one path memory of several hundred thousand cells in a single job.
-SYNTH_MIN_KEEP_sbr_sova_engine := 200
+# The engine is mapped flat, as make synth-unit maps it. Its reliability update
+# is over the keep threshold, and mapped on its own, apart from the context
+# select in front of it, it left the engine 683 ps worse than the flat netlist
+# (-335.8 ps against +347.2).
+SYNTH_FLAT := sbr_sova_engine
 
 synth_flow = $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(SYNTH_SYN_DIR)/synth_config.mk \
@@ -32,7 +40,7 @@ synth_flow = $(MAKE) -C $(FLOW_HOME) \
   UNIT_DEFINES= \
   SDC_FILE=$(SYNTH_SYN_DIR)/synth_unit.sdc \
   SYNTH_BOXES="$(SYNTH_BOXES_$(1))" \
-  $(if $(SYNTH_MIN_KEEP_$(1)),SYNTH_MINIMUM_KEEP_SIZE=$(SYNTH_MIN_KEEP_$(1))) \
+  SYNTH_FLATTEN=$(filter $(1),$(SYNTH_FLAT)) \
   SYNTH_MODELS=$(SYNTH_MODELS) \
   SYNTH_TOP=sbr_top \
   NUM_CORES=$(SYNTH_CORES) \
@@ -41,11 +49,13 @@ synth_flow = $(MAKE) -C $(FLOW_HOME) \
 .PHONY: synth synth-report
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
-	@failed=""; \
+	@failed=""; start=$$(date +%s); \
 	for unit in $(SYNTH_UNITS); do \
 	  $(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-report; \
+	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_top || failed="$$failed sbr_top"; \
+	echo "make synth wall time $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-report || failed="$$failed report"; \
 	test -z "$$failed" || { echo "synthesis failed:$$failed"; exit 1; }
 
 # One unit: netlist, then timing and its model at both corners
