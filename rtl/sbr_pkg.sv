@@ -252,6 +252,7 @@ package sbr_pkg;
     logic [11:0]                      sync_offset;
     logic [STEP_W-1:0]                erased_steps;
     logic [7:0]                       defect_events;
+    logic [7:0]                       sync_retries;
     logic [STEP_W-1:0]                nbr_error_bits;
     logic [NUM_TRACKS-1:0][MSE_W-1:0] mse;
     logic [15:0]                      quality;

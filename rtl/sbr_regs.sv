@@ -214,6 +214,7 @@ module sbr_regs
       status_word[1][27:16] = status_head.sync_offset;
       status_word[2][15:0]  = status_head.erased_steps;
       status_word[2][23:16] = status_head.defect_events;
+      status_word[2][31:24] = status_head.sync_retries;
       status_word[3][15:0]  = status_head.nbr_error_bits;
       status_word[3][31:16] = status_head.quality;
       status_word[4][15:0]  = status_head.mse[0];

@@ -146,16 +146,18 @@ module sbr_regs_prep
   // Snapshot fields
   always_comb begin
     zone_cfg_t zone;
-    zone                = '0;
-    zone.preamble_len   = word_r[0][11:0];
-    zone.sync_pattern   = word_r[1][SYNC_MAX-1:0];
-    zone.sync_len       = word_r[2][5:0];
-    zone.sync_tolerance = word_r[2][11:8];
-    zone.sync_window    = word_r[2][27:16];
-    zone.postamble_len  = word_r[3][7:0];
-    zone.dc_shift       = word_r[3][11:8];
-    zone.agc_shift      = word_r[3][15:12];
-    zone.agc_target     = word_r[3][16+:FE_W];
+    zone                  = '0;
+    zone.preamble_len     = word_r[0][11:0];
+    zone.sync_pattern     = word_r[1][SYNC_MAX-1:0];
+    zone.sync_len         = word_r[2][5:0];
+    zone.sync_tolerance   = word_r[2][11:8];
+    zone.sync_window      = word_r[2][27:16];
+    zone.sync_threshold   = word_r[0][27:16];
+    zone.sync_retry_limit = word_r[0][31:28];
+    zone.postamble_len    = word_r[3][7:0];
+    zone.dc_shift         = word_r[3][11:8];
+    zone.agc_shift        = word_r[3][15:12];
+    zone.agc_target       = word_r[3][16+:FE_W];
     for (int r = 0; r < NUM_READERS; r++) begin
       zone.delay_int[r]  = word_r[4][4*r+:4];
       zone.delay_frac[r] = word_r[4][16+4*r+:4];

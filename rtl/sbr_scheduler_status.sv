@@ -57,6 +57,7 @@ module sbr_scheduler_status
     record.sync_offset     = i_end_record[pick].sync_offset;
     record.erased_steps    = i_end_record[pick].erased_steps;
     record.defect_events   = i_end_record[pick].defect_events;
+    record.sync_retries    = 8'(i_end_record[pick].sync_retries);
     record.nbr_error_bits  = i_sector_cfg[pick].nbr_enable ? i_nbr_error_bits[pick] : '0;
     record.mse             = i_end_record[pick].mse;
     record.quality         = i_quality[pick];

@@ -148,6 +148,7 @@
 #define SBR_ST1_SYNC_OFFSET(r)    SBR_GET(r, 16, 12)
 #define SBR_ST2_ERASED_STEPS(r)   SBR_GET(r, 0, 16)
 #define SBR_ST2_DEFECT_EVENTS(r)  SBR_GET(r, 16, 8)
+#define SBR_ST2_SYNC_RETRIES(r)   SBR_GET(r, 24, 8)
 #define SBR_ST3_NBR_ERROR_BITS(r) SBR_GET(r, 0, 16)
 #define SBR_ST3_QUALITY(r)        SBR_GET(r, 16, 16)
 #define SBR_ST4_MSE0(r)           SBR_GET(r, 0, 16)
@@ -156,7 +157,7 @@
 #define SBR_ST5_CAPTURE_ERRORS(r) SBR_GET(r, 16, 8)
 
 /* Zone table words */
-#define SBR_ZW_PREAMBLE     0u
+#define SBR_ZW_PREAMBLE     0u  /* preamble_len 11:0, sync_threshold 27:16, sync_retry_limit 31:28 */
 #define SBR_ZW_SYNC_PATTERN 1u
 #define SBR_ZW_SYNC         2u  /* sync_len 5:0, sync_tolerance 11:8, sync_window 27:16 */
 #define SBR_ZW_SHAPING      3u  /* postamble_len 7:0, dc_shift 11:8, agc_shift 15:12, agc_target 25:16 */

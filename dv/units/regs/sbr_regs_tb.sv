@@ -340,6 +340,8 @@ module sbr_regs_tb
     value.erase_pre         = zone_words[zone][8][15:8];
     value.erase_post        = zone_words[zone][8][23:16];
     value.fail_len          = zone_words[zone][9][15:0];
+    value.sync_threshold    = zone_words[zone][0][27:16];
+    value.sync_retry_limit  = zone_words[zone][0][31:28];
     value.retry.retries     = zone_words[zone][8][25:24];
     value.retry.keep        = zone_words[zone][8][26];
     value.retry.action[0]   = retry_action_e'(zone_words[zone][9][17:16]);
@@ -543,7 +545,7 @@ module sbr_regs_tb
         word[27] = noted && capture.overrun;
       end
       1:       word = {4'b0, record.sync_offset, record.end_step};
-      2:       word = {8'b0, record.defect_events, record.erased_steps};
+      2:       word = {record.sync_retries, record.defect_events, record.erased_steps};
       3:       word = {record.quality, record.nbr_error_bits};
       4:       word = {record.mse[1], record.mse[0]};
       default: word = {8'b0, noted ? capture.errors : 8'h00, record.mse[2]};

@@ -134,6 +134,7 @@ module sbr_scheduler_tb;
     int            end_eff;
     bit            aborted;
     int            nbr_errors;
+    int            sync_retries;
     int            next_pass;       // 0 first, 1.. iterations, RETRY_PASS retry
     bit            started;
     bit            ended;
@@ -472,6 +473,7 @@ module sbr_scheduler_tb;
                                  sectors[sector].quality)) begin
       fail($sformatf("quality %0d, expected %0d", record.quality, sectors[sector].quality));
     end
+    if (int'(record.sync_retries) != sectors[sector].sync_retries) fail("sync retries wrong");
     if (int'(record.nbr_error_bits) != (sectors[sector].nbr ? sectors[sector].nbr_errors : 0))
       fail("neighbor errors wrong");
 
@@ -559,6 +561,7 @@ module sbr_scheduler_tb;
       sectors[sector].written_stop = -1;
       sectors[sector].nbr = $urandom_range(0, 1);
       sectors[sector].nbr_errors = $urandom_range(0, 50);
+      sectors[sector].sync_retries = $urandom_range(0, 15);
       sectors[sector].len = WORD_STEPS * $urandom_range(1, 400);
       case (test_name)
         "one":   sectors[sector].mode = MODE_ONE;
@@ -691,6 +694,7 @@ module sbr_scheduler_tb;
           sector_end.slot               = SLOT_W'(media_slot);
           sector_end.end_step           = STEP_W'(stop);
           sector_end.abort_lock         = plan.abort_at >= 0;
+          sector_end.sync_retries       = 4'(plan.sync_retries);
           end_valid                     = 1'b1;
           sectors[media_sector].ended   = 1'b1;
           sectors[media_sector].aborted = plan.abort_at >= 0;
