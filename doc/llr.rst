@@ -205,10 +205,15 @@ window reads 34 words of three tracks, 102 beats).
 Synthesis
 ---------
 
-``make synth-sbr_llr`` (full size, ASAP7 slow corner, before placement) gives
+``make synth-sbr_llr`` (full size, ASAP7 slow corner, before placement) gave
 283,763 cells and 44 macros with a worst setup slack of +10.6 ps and no
-failing endpoint. The worst path runs from ``i_apr_rd_word`` through the read
-grant to ``o_apr_rd_ready``, with the 375 ps port budget at each end.
+failing endpoint before the a-priori retry. The worst path runs from
+``i_apr_rd_word`` through the read grant to ``o_apr_rd_ready``, with the
+375 ps port budget at each end. With the retry field, the ring alone
+(``make synth-sbr_llr_apr``) gave -109.4 ps on that path. The grant is now
+formed one-hot, the lowest eligible requester at or above the round-robin
+pointer or else the lowest of all, which keeps the order and takes the index
+encode and decode off the path. That version has not been synthesized yet.
 
 Soft reset
 ----------

@@ -479,9 +479,12 @@ Synthesis
 ---------
 
 ``make synth-sbr_scheduler`` (full size, ASAP7 slow corner, before placement)
-gives 71,400 cells and 144 macros with a worst setup slack of +37.2 ps and
-no failing endpoint. The worst path runs from a window generator through the
-issue choice back to its own count. Before the store was banked the worst
+gave 71,400 cells and 144 macros with a worst setup slack of +37.2 ps before
+the retry policy, and 72,332 cells with -37.2 ps on 3 endpoints after it. The
+worst path runs from a window generator's core start through the issue choice
+into a generator's count, and about 300 ps of it was the count's increment.
+Each generator now keeps the successor of its count in a register, so the
+issue only selects it. That version has not been synthesized yet. Before the store was banked the worst
 slack was -5,758.5 ps, almost all of it in the one enable net into every
 macro.
 
