@@ -25,6 +25,8 @@ FULL_SCALE = 64
 # word y - 29
 FE_LATENCY = 7
 ERASE_DELAY = 29
+INTERPOLATOR_DELAY = 1
+ADC_RAILS = (-64, 63)
 FLAG_LIMIT_BITS = 8
 HOLD_SETTLE = 24
 HOLD_LEAD = 18
@@ -85,9 +87,7 @@ def positions(records):
 
 
 def fe_position(position, step):
-    """Media position of front-end step n, taken at its ADC sample. The
-    interpolator delays the sample by one bit at the tests' zero delay, which
-    this leaves out, so flag latencies come out a bit late if anything."""
+    """Media position of the ADC sample in the lane of front-end step n."""
     word, lane = divmod(step, 4)
     return position[word - FE_LATENCY] + lane
 
@@ -150,11 +150,14 @@ def erased_data_bits(writes, data_len):
 
 # Direct checks
 
-def check_llrs_zero_on_span(records, index, tag, data_len, mode=THREE_TRACKS, llrs=None):
+def check_llrs_zero_on_span(records, index, tag, data_len, mode=THREE_TRACKS, llrs=None,
+                            writes=None):
     """The LLRs of every detected track are zero exactly on the erased data
     steps. The sign rule makes every other LLR nonzero. llrs gives the tracks'
-    LLRs where the tag alone does not pick the sector."""
-    erased = erased_data_bits(sector_writes(records)[index], data_len)
+    LLRs where the tag alone does not pick the sector, and writes the sectors'
+    writes when they are already read."""
+    writes = writes if writes is not None else sector_writes(records)
+    erased = erased_data_bits(writes[index], data_len)
     for track in range(mode + 1):
         values = (llrs[track] if llrs
                   else track_packets(records.llr(), tag, 0, track, data_len, mode=mode))
@@ -195,12 +198,24 @@ def check_status_counts(records, status, index):
 
 def event_positions(records, pre=DEFECT_ZONE["erase_pre"]):
     """Media positions of the first event of every span. It lies erase_pre
-    steps after the span's first erased step. With both margins zero every
-    erased step is an event step."""
+    steps after the span's first erased step, and with both margins zero every
+    erased step is an event step. A clip flag belongs to the ADC sample in its
+    own lane. The sums work on front-end samples, which the interpolator delays
+    by one bit at the tests' zero delay, so such an event lies a bit earlier."""
     position = positions(records)
-    pre = min(pre, 63)
-    return [fe_position(position, first + pre) for first, _ in spans(erased_fe_steps(records))
-            if first + pre - 4 * FE_LATENCY >= 0]
+    clipped = set()
+    for row in records.adc():
+        for lane in range(4):
+            if any(row[4 + 4 * reader + lane] in ADC_RAILS for reader in range(3)):
+                clipped.add(4 * row[0] + lane)
+    out = []
+    for first, _ in spans(erased_fe_steps(records)):
+        step = first + min(pre, 63)
+        if step - 4 * FE_LATENCY < 0:
+            continue
+        sample = step - 4 * FE_LATENCY
+        out.append(fe_position(position, step) - (0 if sample in clipped else INTERPOLATOR_DELAY))
+    return out
 
 
 def flag_latencies(records, onsets, pre=DEFECT_ZONE["erase_pre"]):

@@ -23,6 +23,9 @@ TREADY_MARGIN = 16
 RUN_TIMEOUT = 1800
 # Three-track operating point of the accuracy run (BER 1e-3 at 26.07 dB)
 ACCURACY_SNR = 26
+# Soft mark search threshold, 0.55 of the noiseless peak of 1,511 that the
+# three-track zone's T0 taps (88, 59, 12) give on the 0xA3B5 mark
+SOFT_THRESHOLD = 830
 # T2's reader also sees the track above T2, which is neither detected nor
 # known, so even a noiseless sector is not on a matching target there. T2 is
 # judged on bit-exactness with the model, the tracks below on their bits.
@@ -33,11 +36,14 @@ if tb_run.stub_mode():
     pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
-def setup(data_len=512, snr=99, seed=7, modes=(THREE_TRACKS,), fmt=Format(), design_snr=20.0):
+def setup(data_len=512, snr=99, seed=7, modes=(THREE_TRACKS,), fmt=Format(), design_snr=20.0,
+          sync_threshold=0):
     s = Script().set("seed", seed).set("snr", snr).set("gap", 400).set("apb_gap", 1)
     tb_run.media_format(s, fmt, data_len)
     for mode in modes:
-        tb_run.program_zone(s, ZONES[mode], tb_run.zone_words(mode, fmt, snr_db=design_snr))
+        words = tb_run.zone_words(mode, fmt, snr_db=design_snr)
+        words[0] |= sync_threshold << 16
+        tb_run.program_zone(s, ZONES[mode], words)
     return s
 
 
@@ -190,6 +196,29 @@ def test_top_threetrack_noisy_bitexact(snr):
     compare_with_model(records)
 
 
+@pytest.mark.xfail(
+    reason="known issue: with sync_threshold 830 in zone word 0 the block runs the hard "
+    "mark search (sync pulse with step 135 - l, var_sync of the mark word), as if the zone "
+    "load left zone_cfg_t.sync_threshold at 0, so block and model part at seq.preamble in "
+    "the first sector", run=True, strict=False)
+@long_run
+@needs_units
+@needs_model
+@pytest.mark.parametrize("snr", [14, 18])
+def test_top_threetrack_soft_sync(snr):
+    # The soft mark search at the SNRs where the hard one loses marks. Block and
+    # model must find the same marks and agree on every beat.
+    s = setup(data_len=512, snr=snr, seed=620 + snr, sync_threshold=SOFT_THRESHOLD)
+    sector(s, 0x60 + snr, 512, first=True)
+    sector(s, 0x70 + snr, 512)
+    s.idle(4000)
+    tb_run.read_status(s, 2)
+    records = tb_run.run(s, f"threetrack_soft_snr{snr}", timeout=RUN_TIMEOUT)
+    compare_with_model(records)
+    synced = [r for r in tb_run.status_records(records) if not r[0] & SYNC_FAIL]
+    print(f"three-track soft search at {snr} dB: {len(synced)} of 2 sectors synced")
+
+
 @long_run
 @needs_units
 @needs_model
@@ -302,13 +331,6 @@ def test_top_threetrack_neighbor_late():
     compare_with_model(records)
 
 
-# Block and model agree on this run, so it waits on the equalizer's
-# specification, not on an RTL fix
-@pytest.mark.xfail(
-    reason="known issue: T2 is not detected in the two-track sector, so its noise variance "
-    "restarts from zero and the next three-track sector syncs with T2's variance at 322 "
-    "against about 4,000 for T0 and T1. That pass weighs T2 too heavily, and T1 and T2 of "
-    "the noiseless sector have 40 and 38 bit errors", run=True, strict=False)
 @long_run
 @needs_units
 @needs_model
