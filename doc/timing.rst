@@ -76,8 +76,9 @@ Loop filter
 
 The phase accumulator PA has 12 bits, six of them below the phase code, and
 wraps modulo 2^12. The frequency accumulator FA has 18 bits with eight fraction
-bits below the frequency code and clamps to -2^17 to 2^17 - 1. With
-kp = ``timing_kp_shift``, ki = ``timing_ki_shift``, and round(v, s) =
+bits below the frequency code and clamps to -2^17 to 2^17 - 1. With kp and ki
+the shifts of the word (``timing_kp_shift`` and ``timing_ki_shift``, raised on
+words read without K as described below), and round(v, s) =
 (v + 2^(s-1)) >> s for s > 0 and v for s = 0 (arithmetic shift):
 
   P = clamp( round(pe, kp), -1023, 1023 )
@@ -102,6 +103,90 @@ delayed inputs show no hold, no servo gate and an active sector: ``i_hold`` and
 ``i_seq.active`` of cycle e - 14, ``i_servo_gate`` of cycle e - 21. The delays
 are the equalizer latency and the front end plus equalizer latency, so the
 flags belong to the same samples.
+
+Gains without K
+---------------
+
+T0's decisions are only as good as the ITI that its slicer can take off, and
+that ITI comes from K. In a sector read without K (``i_seq.nbr_use`` low after
+the mark, because the fetch was off, failed or not complete at sync) the slicer
+leaves K's ITI in, and on a noiseless sector about one T0 decision in ten is
+wrong. With the zone's gains the detector noise then walks the frequency code
+off within a few thousand cycles, and the loop slips. In closed-loop runs of
+the model with 4 KB sectors read this way, every run slipped, some to the
+clamp of the frequency code.
+
+So on a data word read without K (``i_seq.data`` high and ``i_seq.nbr_use``
+low, both taken from cycle e - 14 like the hold flag) the loop uses kp + 2 and
+ki + 4. That cuts the loop bandwidth by four and keeps its damping, and every
+other word keeps the zone's shifts. The closed-loop test of the model
+(``test_closed_loop_4k_without_k`` in ``dv/tests/test_timing.py``, run by
+``make test-long``) reads six noiseless 4 KB sectors without K in the three
+modes, and every one keeps the phase within 0.25 bit and the frequency code
+within 32 codes of zero.
+
+This makes a sector without K survive, but it does not make it as good as one
+with K. Decision errors still bias the detector a little, and in other
+closed-loop runs of the model one 4 KB sector in six still drifted off slowly.
+The price of the lower gains is a slower frequency path, so a sector read
+without K should not be the one that acquires a frequency offset. With 300 ppm
+still to take up, the proportional path holds a phase offset of about 0.24 bit
+at the reduced gain, and a first sector after reset at 300 ppm without K
+slipped in the model with and without the change. Sectors that have K set the
+frequency code, which the loop keeps across sectors, so the sequencer should
+read with K whenever it can.
+
+Frequency settling
+------------------
+
+While K is in use the loop is overdamped with the zone's shifts, so a frequency
+offset is taken up by the integral path with a single time constant of about
+Kp/Ki = 2^(ki − kp + 8) cycles, set by the loop filter alone. For kp = 1 and
+ki = 2 that is 512 cycles (2,048 bits). The code of an offset of p ppm is
+−p 2^18 10^-6, so −79 at +300 ppm. Without K the shifts of the data words are
+raised as above, and the time constant is four times longer.
+
+Every update moves FA by a multiple of pe, so the settled code is not still.
+It wanders around the offset's code, and a single reading can be far off while
+its average is close. The figure the loop meets is the mean: over the last 512
+cycles of a first one-track sector of 8,192 bits read with K, the frequency
+code averages within 10 % of the offset's code. A single reading at the end of
+the sector is only within about 25 %, which is why the top-level one-track
+runs at +300 and −300 ppm ended at −88 and +70.
+
+The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
+``dv/tests/test_timing.py``, run by ``make test-long``, figures printed with
+``-s``) gives, for noiseless sectors with kp = 1 and ki = 2:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Quantity
+     - +300 ppm, 2 runs
+     - −300 ppm, 2 runs
+   * - Cycles from the first update to 63 % of the offset's code
+     - 342 and 393
+     - slipped
+   * - Cycles from the first update to 90 % of the offset's code
+     - 833 and 843
+     - slipped
+   * - Standard deviation of the code over the last 1,024 cycles
+     - 7.1 and 8.4 codes
+     - slipped
+   * - Largest distance from the offset's code, last 1,024 cycles
+     - 19 codes
+     - slipped
+   * - Mean of the code over the last 512 cycles
+     - −80.8 and −77.3 (offset's code −78.6)
+     - 98.9 and 194.3 (offset's code 78.6)
+
+The measured time constant is a little below 512 cycles because the two poles
+of the loop are not far apart. At −300 ppm the phase settled 0.1 to 0.4 bit
+late in both runs and then slipped, with or without T0's LMS, while at
++300 ppm it stayed within 0.2 bit. We have not found the cause yet, and the
+−300 ppm cases of the test are marked as a known failure. The top-level run at
+−300 ppm does keep lock on its own media.
 
 Pipeline and latency
 --------------------

@@ -44,6 +44,9 @@ module sbr_timing
   localparam int INTEGRAL_W = PE_W + INTEGRAL_SHIFT + 1;
   localparam int FA_W = FREQ_W + FREQ_FRAC;
   localparam int STEP_LIMIT = 1023;
+  localparam int SHIFT_W = 5;
+  localparam logic [SHIFT_W-1:0] NO_K_KP_STEP = 2;
+  localparam logic [SHIFT_W-1:0] NO_K_KI_STEP = 4;
   localparam int SETTLE_W = 6;
   localparam int PATTERNS = 32;
   localparam logic [SETTLE_W-1:0] SETTLE_START = SETTLE_W'(LOOP_LATENCY - 1);
@@ -60,16 +63,19 @@ module sbr_timing
   // Flags lined up with the equalized word
   logic [ EQ_LATENCY-1:0] hold_delay_r;
   logic [ EQ_LATENCY-1:0] active_delay_r;
+  logic [ EQ_LATENCY-1:0] no_k_delay_r;
   logic [SERVO_DELAY-1:0] servo_delay_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       hold_delay_r   <= '0;
       active_delay_r <= '0;
+      no_k_delay_r   <= '0;
       servo_delay_r  <= '0;
     end else begin
       hold_delay_r   <= {hold_delay_r[EQ_LATENCY-2:0], i_hold};
       active_delay_r <= {active_delay_r[EQ_LATENCY-2:0], i_seq.active};
+      no_k_delay_r   <= {no_k_delay_r[EQ_LATENCY-2:0], i_seq.data && !i_seq.nbr_use};
       servo_delay_r  <= {servo_delay_r[SERVO_DELAY-2:0], i_servo_gate};
     end
   end
@@ -151,6 +157,7 @@ module sbr_timing
   logic signed [        PA_W-1:0] step_r;
   logic signed [  INTEGRAL_W-1:0] integral_r;
   logic        [             5:1] update_r;
+  logic        [             4:1] no_k_r;
   logic signed [        PA_W-1:0] step_nxt;
   logic signed [  INTEGRAL_W-1:0] integral_nxt;
   logic                           update;
@@ -192,6 +199,7 @@ module sbr_timing
       step_r     <= '0;
       integral_r <= '0;
       update_r   <= '0;
+      no_k_r     <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         late_r[lane]  <= MM_PRODUCT_W'(sample_r[lane+1]) * MM_PRODUCT_W'(ideal_r[lane]);
@@ -203,35 +211,41 @@ module sbr_timing
       step_r <= step_nxt;
       integral_r <= integral_nxt;
       update_r <= {update_r[4:1], update};
+      no_k_r <= {no_k_r[3:1], no_k_delay_r[EQ_LATENCY-1]};
     end
   end
 
   // Gains
+  // Words of a sector read without K use a quarter of the loop bandwidth,
+  // because T0's decisions then carry K's ITI.
+  logic [SHIFT_W-1:0] kp_shift;
+  logic [SHIFT_W-1:0] ki_shift;
+
+  assign kp_shift = SHIFT_W'(i_zone.timing_kp_shift) + (no_k_r[4] ? NO_K_KP_STEP : '0);
+  assign ki_shift = SHIFT_W'(i_zone.timing_ki_shift) + (no_k_r[4] ? NO_K_KI_STEP : '0);
 
   always_comb begin
-    logic signed [PE_W:0] pe_wide;
-    logic signed [PE_W:0] scaled;
+    logic signed [PE_W+1:0] pe_wide;
+    logic signed [PE_W+1:0] scaled;
     logic signed [INTEGRAL_W-1:0] pe_fine;
-    pe_wide = (PE_W + 1)'(pe_r);
-    if (i_zone.timing_kp_shift == 4'd0) begin
+    pe_wide = (PE_W + 2)'(pe_r);
+    if (kp_shift == '0) begin
       scaled = pe_wide;
     end else begin
-      scaled = (pe_wide + ((PE_W + 1)'(1) <<< (i_zone.timing_kp_shift - 4'd1))) >>>
-          i_zone.timing_kp_shift;
+      scaled = (pe_wide + ((PE_W + 2)'(1) <<< (kp_shift - SHIFT_W'(1)))) >>> kp_shift;
     end
-    if (scaled > (PE_W + 1)'(STEP_LIMIT)) begin
+    if (scaled > (PE_W + 2)'(STEP_LIMIT)) begin
       step_nxt = PA_W'(STEP_LIMIT);
-    end else if (scaled < -(PE_W + 1)'(STEP_LIMIT)) begin
+    end else if (scaled < -(PE_W + 2)'(STEP_LIMIT)) begin
       step_nxt = -PA_W'(STEP_LIMIT);
     end else begin
       step_nxt = PA_W'(scaled);
     end
     pe_fine = INTEGRAL_W'(pe_r) <<< INTEGRAL_SHIFT;
-    if (i_zone.timing_ki_shift == 4'd0) begin
+    if (ki_shift == '0) begin
       integral_nxt = pe_fine;
     end else begin
-      integral_nxt = (pe_fine + (INTEGRAL_W'(1) <<< (i_zone.timing_ki_shift - 4'd1))) >>>
-          i_zone.timing_ki_shift;
+      integral_nxt = (pe_fine + (INTEGRAL_W'(1) <<< (ki_shift - SHIFT_W'(1)))) >>> ki_shift;
     end
   end
 

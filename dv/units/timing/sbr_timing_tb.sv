@@ -3,11 +3,13 @@
 // Stimulus (+stim=<file>): whitespace-separated decimal, one item a line.
 //   gains <timing_kp_shift> <timing_ki_shift> <lol_threshold> <lol_count>
 //   own <tap> <value>                  T0's target_own tap, TAP_W bits
+//   seq <data> <nbr_use>               sequencer flags, 0 until the first seq line
 //   cycle <rst_n> <clear> <active> <preamble> <hold> <servo_gate> <fe_valid>
 //         <x0.0> .. <x0.3> <x1.0> .. <x2.3> <eq_valid> <z0> .. <z3> <decisions>
-// Zone lines apply from the next cycle line on. x<r>.<l> is the front-end sample
-// of reader r, lane l, z<l> T0's equalized sample of lane l, and decisions is
-// T0's decision mask (bit l is lane l). T1 and T2 inputs are held at zero.
+// Zone lines apply from the next cycle line on, and a seq line holds for every
+// cycle line after it. x<r>.<l> is the front-end sample of reader r, lane l,
+// z<l> T0's equalized sample of lane l, and decisions is T0's decision mask
+// (bit l is lane l). T1 and T2 inputs are held at zero.
 //
 // Output (+out=<file>): one line per cycle line, with the outputs present in the
 // same cycle as that line's inputs:
@@ -64,6 +66,8 @@ module sbr_timing_tb;
   logic signed [FREQ_W-1:0] freq;
   logic [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] fe_next;
   logic [LANES-1:0][EQ_W-1:0] eq_next;
+  logic data_next;
+  logic nbr_use_next;
 
   initial begin
     if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim=<file>");
@@ -72,18 +76,20 @@ module sbr_timing_tb;
     out  = $fopen(out_name, "w");
     if (stim == 0 || out == 0) $fatal(1, "cannot open the stimulus or output file");
 
-    zone        = '0;
-    seq         = '0;
-    hold        = 1'b0;
-    servo_gate  = 1'b0;
-    fe_sample   = '0;
-    fe_valid    = 1'b0;
-    eq_sample   = '0;
-    eq_decision = '0;
-    eq_valid    = 1'b0;
-    rst_n       = 1'b0;
-    clear       = 1'b0;
-    cycle       = 0;
+    zone         = '0;
+    seq          = '0;
+    hold         = 1'b0;
+    servo_gate   = 1'b0;
+    fe_sample    = '0;
+    fe_valid     = 1'b0;
+    eq_sample    = '0;
+    eq_decision  = '0;
+    eq_valid     = 1'b0;
+    rst_n        = 1'b0;
+    clear        = 1'b0;
+    cycle        = 0;
+    data_next    = 1'b0;
+    nbr_use_next = 1'b0;
 
     while ($fscanf(
         stim, "%s", keyword
@@ -97,6 +103,10 @@ module sbr_timing_tb;
       end else if (keyword == "own") begin
         void'($fscanf(stim, "%d %d", value[0], value[1]));
         zone.target_own[0][value[0]] = TAP_W'(value[1]);
+      end else if (keyword == "seq") begin
+        void'($fscanf(stim, "%d %d", value[0], value[1]));
+        data_next    = value[0][0];
+        nbr_use_next = value[1][0];
       end else if (keyword == "cycle") begin
         for (int index = 0; index < 7; index++) void'($fscanf(stim, "%d", field[index]));
         for (int reader = 0; reader < NUM_READERS; reader++) begin
@@ -118,6 +128,8 @@ module sbr_timing_tb;
         clear          = field[1][0];
         seq.active     = field[2][0];
         seq.preamble   = field[3][0];
+        seq.data       = data_next;
+        seq.nbr_use    = nbr_use_next;
         hold           = field[4][0];
         servo_gate     = field[5][0];
         fe_valid       = field[6][0];
