@@ -25,7 +25,7 @@ Port                   Dir  Meaning
 ``i_seq``              in   Sequencer state, describing the word on ``i_fe_sample``
 ``i_fe_sample``        in   Front-end samples, FE_W bits with FE_FRAC fraction bits
 ``i_fe_valid``         in   The word on ``i_fe_sample`` exists (low for dropped samples)
-``i_hold``             in   Loop hold for the word on ``i_fe_sample`` (defect span)
+``i_hold``             in   Loop hold for the word presented 7 cycles earlier
 ``i_reader_failed``    in   Failed readers, their samples are treated as zero
 ``i_fallback``         in   One-cycle pulse, load the two-reader seeds
 ``o_stream_start``     out  One-cycle request for the K bit stream
@@ -46,9 +46,13 @@ Timing
 Every output of the equalizer belongs to the word that was presented on
 ``i_fe_sample`` exactly 14 cycles earlier. ``o_eq_valid`` is ``i_fe_valid``
 delayed by 14 cycles, and while it is low ``o_eq_sample``, ``o_eq_decision`` and
-``o_eq_error`` are zero. The word's own ``i_seq``, ``i_hold`` and ``i_fe_valid``
-travel with it, so every per-word rule below uses the flags that were presented
-with that word. A cycle with ``i_fe_valid`` low carries no word: nothing in the
+``o_eq_error`` are zero. The word's own ``i_seq`` and ``i_fe_valid`` travel
+with it, so every per-word rule below uses the flags that were presented with
+that word. The one exception is the hold. The defect monitor gives its verdict
+on a front-end word 7 cycles after the word (see :doc:`defect`), so the hold of
+the word presented in cycle c is ``i_hold`` of cycle c + 7, and that is the
+hold the rules below mean. It is in time, because no update of a word lands
+before cycle c + 12. A cycle with ``i_fe_valid`` low carries no word: nothing in the
 sample history moves and no update is made.
 
 In the formulas, n is the step of a sample in the order the words arrive, and
@@ -178,7 +182,7 @@ cycle c, and ``var_shift`` below in cycle c + 12 + 2t.
 An update is made for a word when all of these hold for that word:
 
 * the word is valid, ``i_seq.active`` is high and ``i_seq.preamble`` is low,
-* ``i_hold`` is low,
+* the word's hold (``i_hold`` in cycle c + 7) is low,
 * the track is detected in the word's mode,
 * for T0 only, K is in use for the word,
 * no seed load happened after the cycle the word was presented, up to and

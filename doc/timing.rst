@@ -17,7 +17,7 @@ Port                   Dir  Meaning
 ``i_clear``            in   Datapath clear, same effect as reset
 ``i_zone``             in   Loop gains and loss-of-lock settings of the sector
 ``i_seq``              in   Sequencer state, aligned with ``i_fe_sample``
-``i_hold``             in   Loop hold, aligned with ``i_fe_sample``
+``i_hold``             in   Loop hold for the front-end word of 7 cycles earlier
 ``i_servo_gate``       in   Servo gate of the block port, aligned with ``i_adc_sample``
 ``i_fe_sample``        in   Front-end samples, used only by the zero-phase start
 ``i_fe_valid``         in   The front-end word exists
@@ -99,10 +99,12 @@ through the AFE's own integration of the frequency code.
 
 A loop update is made for an equalized word in cycle e when the word is valid,
 the loop is tracking in cycle e and still tracking in cycle e + 5, and these
-delayed inputs show no hold, no servo gate and an active sector: ``i_hold`` and
-``i_seq.active`` of cycle e - 14, ``i_servo_gate`` of cycle e - 21. The delays
-are the equalizer latency and the front end plus equalizer latency, so the
-flags belong to the same samples.
+delayed inputs show no hold, no servo gate and an active sector: ``i_hold`` of
+cycle e - 7, ``i_seq.active`` of cycle e - 14 and ``i_servo_gate`` of cycle
+e - 21. Eq word e is front-end word e - 14, and the defect monitor gives its
+verdict on front-end word f in cycle f + 7 (see :doc:`defect`), so all three
+flags belong to the same samples. With the hold of cycle e - 14 instead, the
+loop kept updating on the first seven words of an asperity.
 
 Gains without K
 ---------------
@@ -117,7 +119,7 @@ the model with 4 KB sectors read this way, every run slipped, some to the
 clamp of the frequency code.
 
 So on a data word read without K (``i_seq.data`` high and ``i_seq.nbr_use``
-low, both taken from cycle e - 14 like the hold flag) the loop uses kp + 2 and
+low, both taken from cycle e - 14 like the active flag) the loop uses kp + 2 and
 ki + 4. That cuts the loop bandwidth by four and keeps its damping, and every
 other word keeps the zone's shifts. The closed-loop test of the model
 (``test_closed_loop_4k_without_k`` in ``dv/tests/test_timing.py``, run by

@@ -256,6 +256,7 @@ module sbr_equalizer
         .i_clear           (i_clear),
         .i_window          (window_r),
         .i_flags           (flags_r),
+        .i_hold            (i_hold),
         .i_load            (load),
         .i_start           (start),
         .i_seed            (seed),

@@ -5,6 +5,9 @@ package sbr_equalizer_pkg;
   // Cycles from o_stream_start to the first word on i_stream_bits
   localparam int NBR_STREAM_LATENCY = 6;
 
+  // Cycles from a front-end word to the defect monitor's loop hold for it
+  localparam int HOLD_LATENCY = 7;
+
   localparam int ACC_EXTRA = 10;
   localparam int ACC_W = COEF_W + ACC_EXTRA;
   localparam int PRODUCT_W = COEF_W + FE_W;

@@ -15,6 +15,7 @@ module sbr_equalizer_track
     input  logic                                                        i_clear,
     input  logic        [NUM_READERS-1:0][     3*LANES-1:0][  FE_W-1:0] i_window,
     input  word_flags_t                                                 i_flags,
+    input  logic                                                        i_hold,
     input  logic                                                        i_load,
     input  logic                                                        i_start,
     input  logic        [NUM_READERS-1:0][MAX_FIR_TAPS-1:0][COEF_W-1:0] i_seed,
@@ -71,7 +72,9 @@ module sbr_equalizer_track
 
   // Word flags down the pipeline
   // A seed load clears lms_ok of every word already in flight, so that no update
-  // computed from the old coefficients lands on the fresh seeds.
+  // computed from the old coefficients lands on the fresh seeds. The hold flag
+  // is replaced by the defect monitor's verdict on the word, which comes
+  // HOLD_LATENCY cycles after the word.
   word_flags_t flags_r    [2:LAST_STAGE];
   word_flags_t flags_nxt  [2:LAST_STAGE];
   logic        below_use;
@@ -84,6 +87,7 @@ module sbr_equalizer_track
     end
     flags_nxt[TABLE_STAGE+1].below_use   = below_use;
     flags_nxt[DECIDE_STAGE+1].substitute = substitute;
+    flags_nxt[HOLD_LATENCY+1].hold       = i_hold;
     for (int stage = 2; stage <= LAST_STAGE; stage++) begin
       flags_nxt[stage].lms_ok = flags_nxt[stage].lms_ok & ~i_load;
     end

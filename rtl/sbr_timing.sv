@@ -32,6 +32,7 @@ module sbr_timing
   localparam int AFE_LATENCY = 2;
   localparam int LOOP_LATENCY = AFE_LATENCY + FE_LATENCY + EQ_LATENCY;
   localparam int SERVO_DELAY = FE_LATENCY + EQ_LATENCY;
+  localparam int HOLD_DELAY = EQ_LATENCY - HOLD_LATENCY;
   localparam int IDEAL_W = 12;
   localparam int MM_PRODUCT_W = EQ_W + IDEAL_W;
   localparam int MM_SUM_W = 22;
@@ -61,7 +62,7 @@ module sbr_timing
   } loop_state_e;
 
   // Flags lined up with the equalized word
-  logic [ EQ_LATENCY-1:0] hold_delay_r;
+  logic [ HOLD_DELAY-1:0] hold_delay_r;
   logic [ EQ_LATENCY-1:0] active_delay_r;
   logic [ EQ_LATENCY-1:0] no_k_delay_r;
   logic [SERVO_DELAY-1:0] servo_delay_r;
@@ -73,7 +74,7 @@ module sbr_timing
       no_k_delay_r   <= '0;
       servo_delay_r  <= '0;
     end else begin
-      hold_delay_r   <= {hold_delay_r[EQ_LATENCY-2:0], i_hold};
+      hold_delay_r   <= {hold_delay_r[HOLD_DELAY-2:0], i_hold};
       active_delay_r <= {active_delay_r[EQ_LATENCY-2:0], i_seq.active};
       no_k_delay_r   <= {no_k_delay_r[EQ_LATENCY-2:0], i_seq.data && !i_seq.nbr_use};
       servo_delay_r  <= {servo_delay_r[SERVO_DELAY-2:0], i_servo_gate};
@@ -162,7 +163,7 @@ module sbr_timing
   logic signed [  INTEGRAL_W-1:0] integral_nxt;
   logic                           update;
 
-  assign update = i_eq_valid && tracking && !hold_delay_r[EQ_LATENCY-1] &&
+  assign update = i_eq_valid && tracking && !hold_delay_r[HOLD_DELAY-1] &&
       !servo_delay_r[SERVO_DELAY-1] && active_delay_r[EQ_LATENCY-1];
   assign bits = {i_eq_decision[0], history_r};
 

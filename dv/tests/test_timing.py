@@ -58,9 +58,12 @@ def write_stimulus(path, cycles, zone):
     path.write_text("\n".join(out) + "\n")
 
 
-def run(harness, tmp_path, seed, sectors, nbr_use=None, data_starts=None, **options):
+def run(harness, tmp_path, seed, sectors, nbr_use=None, data_starts=None, hold_at=(),
+        **options):
     rng = np.random.default_rng(seed)
     cycles, zone = stimulus.timing_run(rng, sectors, **options)
+    for cycle in hold_at:
+        cycles[cycle]["hold"] = 1
     if nbr_use is not None:
         starts = mark_data(cycles, nbr_use)
         if data_starts is not None:
@@ -137,6 +140,24 @@ def test_gains_without_k(harness, tmp_path):
     assert abs(moves[1]) >= 100, f"the stimulus moved the frequency code by only {moves[1]}"
     ratio = moves[1] / moves[0] if moves[0] else 0
     assert 12 <= ratio <= 20, f"frequency moved {moves[1]} with K and {moves[0]} without"
+
+
+def test_hold_of_its_own_word(harness, tmp_path):
+    """The loop hold in cycle h is the defect monitor's verdict on the front-end
+    word of cycle h - 7, which is eq word h + 7, so the update it skips would
+    have reached the codes in cycle h + 13."""
+    sectors = [{"data_cycles": 300, "preamble_cycles": 40}]
+    lines = {}
+    for name, hold_at in (("free", ()), ("held", (150,))):
+        folder = tmp_path / name
+        folder.mkdir()
+        expected, actual = run(harness, folder, 7, sectors, hold_at=hold_at,
+                               gains=(1, 2, 600, 0), bias=0.2)
+        assert actual == expected, first_difference(expected, actual)
+        lines[name] = actual
+    first = next(index for index, (free, held) in enumerate(zip(lines["free"], lines["held"]))
+                 if free != held)
+    assert first == 150 + 13, f"the hold in cycle 150 first changed the codes in cycle {first}"
 
 
 # Closed loop on the model. The sample path drives a head model through its own
