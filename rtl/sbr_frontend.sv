@@ -49,6 +49,20 @@ module sbr_frontend
   assign word_end      = BIT_W'(FIRST_UPDATE_BIT + 4) + {1'b0, active_count_r, 2'b00};
   assign preamble_word = word_end <= BIT_W'(i_zone.preamble_len);
 
+  // Rise of the loop hold
+  logic hold_prev_r;
+  logic hold_rise;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      hold_prev_r <= 1'b0;
+    end else begin
+      hold_prev_r <= i_hold;
+    end
+  end
+
+  assign hold_rise = i_hold && !hold_prev_r;
+
   for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_reader
     logic loop_enable;
 
@@ -61,6 +75,7 @@ module sbr_frontend
         .i_adc           (i_adc_sample[reader]),
         .i_servo_gate    (i_servo_gate),
         .i_loop_enable   (loop_enable),
+        .i_hold_rise     (hold_rise),
         .i_tracking      (i_seq.data),
         .i_preamble_word (preamble_word),
         .i_dc_shift      (i_zone.dc_shift),

@@ -12,6 +12,7 @@ module sbr_frontend_lane
     input  logic [LANES-1:0][ADC_W-1:0] i_adc,
     input  logic                        i_servo_gate,
     input  logic                        i_loop_enable,
+    input  logic                        i_hold_rise,
     input  logic                        i_tracking,
     input  logic                        i_preamble_word,
     input  logic [      3:0]            i_dc_shift,
@@ -39,6 +40,8 @@ module sbr_frontend_lane
   localparam int TAP_PROD_W = V_W + COEF_TAP_W;
   localparam int PAIR_W = TAP_PROD_W + 1;
   localparam int SUM_W = TAP_PROD_W + 2;
+  localparam int DC_ROLLBACK = 11;
+  localparam int GAIN_ROLLBACK = 8;
   localparam logic [GAIN_ACC_W-1:0] GAIN_RESET = GAIN_ACC_W'(1 << 20);
   localparam logic signed [ADC_W-1:0] ADC_MIN = -(2 ** (ADC_W - 1));
   localparam logic signed [ADC_W-1:0] ADC_MAX = 2 ** (ADC_W - 1) - 1;
@@ -120,17 +123,35 @@ module sbr_frontend_lane
   end
 
   // DC loop update
+  // The hold for ADC word a comes in cycle a + 14, after the loop has updated on
+  // it in a + 3, so at a rise of the hold the loop goes back to its value of 11
+  // cycles earlier and drops the updates made on the held words.
   logic signed [DC_SUM_W+7:0] dc_step;
   logic signed [DC_ACC_W+3:0] dc_next;
+  logic signed [DC_ACC_W-1:0] dc_history_r[1:DC_ROLLBACK];
+  logic signed [DC_ACC_W-1:0] dc_rollback;
 
-  assign dc_step = $signed({dc_sum_r, 8'b0}) >>> i_dc_shift;
-  assign dc_next = (DC_ACC_W + 4)'(dc_acc_r) + (DC_ACC_W + 4)'(dc_step);
+  assign dc_rollback = dc_history_r[DC_ROLLBACK];
+
+  assign dc_step     = $signed({dc_sum_r, 8'b0}) >>> i_dc_shift;
+  assign dc_next     = (DC_ACC_W + 4)'(dc_acc_r) + (DC_ACC_W + 4)'(dc_step);
 
   always_ff @(posedge i_clk) begin
     if (reset) begin
       dc_acc_r <= '0;
+    end else if (i_hold_rise) begin
+      dc_acc_r <= dc_rollback;
     end else if (i_loop_enable && present_r[3] && !servo_r[3]) begin
       dc_acc_r <= saturate_dc(dc_next);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reset) begin
+      dc_history_r <= '{default: '0};
+    end else begin
+      dc_history_r[1] <= dc_acc_r;
+      for (int age = 2; age <= DC_ROLLBACK; age++) dc_history_r[age] <= dc_history_r[age-1];
     end
   end
 
@@ -268,9 +289,28 @@ module sbr_frontend_lane
   assign gain_update = i_loop_enable && present_r[6] && !servo_r[6] &&
                        (i_tracking || i_preamble_word);
 
+  // Rollback at a rise of the hold, as for the DC loop
+  logic [GAIN_ACC_W-1:0] gain_history_r[1:GAIN_ROLLBACK];
+  logic [GAIN_ACC_W-1:0] gain_rollback;
+
+  assign gain_rollback = gain_history_r[GAIN_ROLLBACK];
+
+  always_ff @(posedge i_clk) begin
+    if (reset) begin
+      gain_history_r <= '{default: GAIN_RESET};
+    end else begin
+      gain_history_r[1] <= gain_acc_r;
+      for (int age = 2; age <= GAIN_ROLLBACK; age++) begin
+        gain_history_r[age] <= gain_history_r[age-1];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (reset) begin
       gain_acc_r <= GAIN_RESET;
+    end else if (i_hold_rise) begin
+      gain_acc_r <= gain_rollback;
     end else if (gain_update) begin
       if (gain_next < 0) begin
         gain_acc_r <= '0;
@@ -404,5 +444,18 @@ module sbr_frontend_lane
   end
 
   assign o_clip = clip_delay_r[5];
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_dc_rollback :
+  assert property (@(posedge i_clk) disable iff (reset) i_hold_rise |=> (dc_acc_r == $past(
+      dc_rollback
+  )));
+
+  a_gain_rollback :
+  assert property (@(posedge i_clk) disable iff (reset) i_hold_rise |=> (gain_acc_r == $past(
+      gain_rollback
+  )));
+`endif
 
 endmodule

@@ -127,6 +127,12 @@ def model(stim):
                     shift = max(zone["agc_shift"] - 2, 0)
                 gain_acc[cycle + 1] = min(max(int(gain_acc[cycle]) + ((error * 1024) >> shift), 0),
                                           (1 << 24) - 1)
+            # A rise of the hold takes both loops back to their values of 11
+            # and 8 cycles earlier
+            rise = stim["hold"][cycle] and not (cycle > first and stim["hold"][cycle - 1])
+            if cycle >= first and rise:
+                dc_acc[cycle + 1] = dc_acc[max(cycle - 11, 0)]
+                gain_acc[cycle + 1] = gain_acc[max(cycle - 8, 0)]
             word = cycle - 1
             if word >= first:
                 offset = int(dc_acc[word + 1]) >> 8
