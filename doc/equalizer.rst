@@ -52,8 +52,8 @@ that word. The one exception is the hold. The defect monitor gives its verdict
 on a front-end word 7 cycles after the word (see :doc:`defect`), so the hold of
 the word presented in cycle c is ``i_hold`` of cycle c + 7, and that is the
 hold the rules below mean. It is in time, because no update of a word lands
-before cycle c + 12. A cycle with ``i_fe_valid`` low carries no word: nothing in the
-sample history moves and no update is made.
+before cycle c + 12. A cycle with ``i_fe_valid`` low carries no word: nothing
+in the sample history moves and no update is made.
 
 In the formulas, n is the step of a sample in the order the words arrive, and
 x_r[n] is reader r's front-end sample, taken as zero while ``i_reader_failed[r]``

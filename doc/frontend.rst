@@ -143,7 +143,12 @@ Loop hold
 A loop of reader r updates in a cycle only when all of these hold in that
 cycle: ``seq.active`` is high, ``i_hold`` is low, ``i_reader_failed[r]`` is
 low, and the servo gate carried with the word being added in is low. Otherwise
-the accumulator keeps its value.
+the accumulator keeps its value. A word presented in or before the cycle of the
+last reset or clear does not exist for the loops, so the first update after a
+clear is made by the first word presented after it. Both loops keep their state
+from one sector to the next and are reset only by ``i_rst_n`` and ``i_clear``.
+The zone fields are read in the cycle in which they are used, and both delays
+of word a in cycle a + 3.
 
 The defect monitor gives its verdict on ADC word a (front-end word a + 7) in
 cycle a + 14, while the DC loop has already updated on that word in cycle a + 3
@@ -156,12 +161,7 @@ No update is made in cycle h itself, because the hold is high. After reset or
 clear the hold counts as low in the previous cycle and both histories hold the
 reset values. For example, an asperity whose first event is in ADC word 1000
 raises the hold in cycle 1014, and the DC loop goes back to its value of cycle
-1003, the last one before it added word 1000. A word presented in or before the cycle of the
-last reset or clear does not exist for the loops, so the first update after a
-clear is made by the first word presented after it. Both loops keep their state
-from one sector to the next and are reset only by ``i_rst_n`` and ``i_clear``.
-The zone fields are read in the cycle in which they are used, and both delays
-of word a in cycle a + 3.
+1003, the last one before it added word 1000.
 
 Interpolator
 ------------
