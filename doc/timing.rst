@@ -188,7 +188,7 @@ of the loop are not far apart. At −300 ppm the phase settled 0.1 to 0.4 bit
 late in both runs and then slipped, while at 0 and +300 ppm it stayed within
 0.2 bit with a mean of about 0.05 bit. The offset is not the frequency path's
 doing: with the code right on the offset's (kp and ki of 1 and 3, or 2 and 4)
-the phase still averaged 0.17 to 0.27 bit late, and a run with T0's LMS off
+the phase still averaged 0.17 to 0.26 bit late, and a run with T0's LMS off
 did the same. We have not found the cause yet, and the −300 ppm cases of the
 test are marked as a known failure. The top-level run at −300 ppm does keep
 lock on its own media.
