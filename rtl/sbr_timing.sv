@@ -158,7 +158,9 @@ module sbr_timing
   logic signed [        PA_W-1:0] step_r;
   logic signed [  INTEGRAL_W-1:0] integral_r;
   logic        [             5:1] update_r;
-  logic        [             4:1] no_k_r;
+  logic        [             3:1] no_k_r;
+  logic        [     SHIFT_W-1:0] kp_shift_r;
+  logic        [     SHIFT_W-1:0] ki_shift_r;
   logic signed [        PA_W-1:0] step_nxt;
   logic signed [  INTEGRAL_W-1:0] integral_nxt;
   logic                           update;
@@ -201,6 +203,8 @@ module sbr_timing
       integral_r <= '0;
       update_r   <= '0;
       no_k_r     <= '0;
+      kp_shift_r <= '0;
+      ki_shift_r <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         late_r[lane]  <= MM_PRODUCT_W'(sample_r[lane+1]) * MM_PRODUCT_W'(ideal_r[lane]);
@@ -212,18 +216,22 @@ module sbr_timing
       step_r <= step_nxt;
       integral_r <= integral_nxt;
       update_r <= {update_r[4:1], update};
-      no_k_r <= {no_k_r[3:1], no_k_delay_r[EQ_LATENCY-1]};
+      no_k_r <= {no_k_r[2:1], no_k_delay_r[EQ_LATENCY-1]};
+      kp_shift_r <= SHIFT_W'(i_zone.timing_kp_shift) + (no_k_r[3] ? NO_K_KP_STEP : '0);
+      ki_shift_r <= SHIFT_W'(i_zone.timing_ki_shift) + (no_k_r[3] ? NO_K_KI_STEP : '0);
     end
   end
 
   // Gains
   // Words of a sector read without K use a quarter of the loop bandwidth,
-  // because T0's decisions then carry K's ITI.
+  // because T0's decisions then carry K's ITI. The shifts are registered next
+  // to pe so that their add stays off the shifter's path, which is safe because
+  // the zone does not change while the loop tracks.
   logic [SHIFT_W-1:0] kp_shift;
   logic [SHIFT_W-1:0] ki_shift;
 
-  assign kp_shift = SHIFT_W'(i_zone.timing_kp_shift) + (no_k_r[4] ? NO_K_KP_STEP : '0);
-  assign ki_shift = SHIFT_W'(i_zone.timing_ki_shift) + (no_k_r[4] ? NO_K_KI_STEP : '0);
+  assign kp_shift = kp_shift_r;
+  assign ki_shift = ki_shift_r;
 
   always_comb begin
     logic signed [PE_W+1:0] pe_wide;
