@@ -184,14 +184,16 @@ The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
      - 98.9 and 194.3 (offset's code 78.6)
 
 The measured time constant is a little below 512 cycles because the two poles
-of the loop are not far apart. At −300 ppm the phase settled 0.1 to 0.4 bit
-late in both runs and then slipped, while at 0 and +300 ppm it stayed within
-0.2 bit with a mean of about 0.05 bit. The offset is not the frequency path's
-doing: with the code right on the offset's (kp and ki of 1 and 3, or 2 and 4)
-the phase still averaged 0.17 to 0.26 bit late, and a run with T0's LMS off
-did the same. We have not found the cause yet, and the −300 ppm cases of the
-test are marked as a known failure. The top-level run at −300 ppm does keep
-lock on its own media.
+of the loop are not far apart. At −300 ppm both runs failed. While the
+frequency path takes up the offset the phase error comes near 0.35 bit, and
+the sector's steps end up one bit off the written bits, whether by a slip at
+the mark or early in the data (in the run we looked at, T0's decisions match
+the media best one bit later over the whole sector). K then no longer lines up
+with T0, T0's slicer makes about 15 % errors (1,255 of 8,192 against 7 at
++300 ppm), and the biased detector holds the phase 0.2 bit late. At +300 ppm the peak stayed at 0.2 bit. The −300 ppm cases of the
+test are marked as a known failure. The top-level run at −300 ppm keeps lock
+on its own media and start phase, so a first sector at this offset keeps lock
+or not by its luck with the phase.
 
 Pipeline and latency
 --------------------
