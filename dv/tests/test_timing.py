@@ -285,8 +285,9 @@ def test_closed_loop_4k_without_k(mode, seed):
 
 # Listed in the README's known issues
 late_phase = pytest.mark.xfail(
-    reason="known issue: at -300 ppm the model's loop settles with the phase 0.1 to 0.4 bit "
-    "late and slips within 8,192 bits, with or without T0's LMS; +300 ppm stays within 0.2 bit",
+    reason="known issue: at -300 ppm the phase error of a first sector comes near 0.35 bit "
+    "while the frequency is taken up, the sector's steps end up a bit off the media, K "
+    "misaligns and the loop slips; +300 ppm stays within 0.2 bit",
     run=True, strict=False)
 
 
