@@ -98,6 +98,12 @@ The loops cannot wait for the pre-margin, so they hold from the first event on:
 hold[n] = OR of ev[j] for n − post ≤ j ≤ n, and ``o_loop_hold`` in cycle f + 7
 is the OR of hold over the four lanes of word f.
 
+The loops treat it as the verdict on word f itself. The equalizer and the
+timing loop apply it to their updates for that word, which come later anyway,
+and the front end, whose DC and AGC loops have already used the word, rolls
+both back when the hold rises (see :doc:`equalizer`, :doc:`timing` and
+:doc:`frontend`).
+
 Reader failure example
 ----------------------
 
