@@ -11,6 +11,8 @@ EQ_MIN, EQ_MAX = -256, 255
 ACC_MIN, ACC_MAX = -(1 << 21), (1 << 21) - 1
 STREAM_LATENCY = 6
 OUTPUT_LATENCY = 14
+# The loop hold for a word comes this many cycles after the word
+HOLD_LATENCY = 7
 
 
 def sat_eq(value):
@@ -39,6 +41,7 @@ class Equalizer:
         self.history_words = -(-(self.taps - 1) // self.lanes)
         self.tap_offsets = np.arange(self.lanes)[:, None] - np.arange(self.taps)[None, :]
         self.cycle = -1
+        self.holds = {}
         self.reset()
 
     def reset(self):
@@ -70,18 +73,23 @@ class Equalizer:
         self.acc = seeds << 10
         self.pending = [[] for _ in range(3)]
 
+    def _held(self, origin):
+        return bool(self.holds.get(origin + HOLD_LATENCY, 0))
+
     def _apply_pending(self):
         """Updates landing now, scaled by lms_shift of the cycle before."""
         shift = self.previous_lms_shift
         rounding = (1 << (shift - 1)) if shift else 0
         for track in range(3):
             keep = []
-            for due, product in self.pending[track]:
+            for due, product, origin in self.pending[track]:
                 if due <= self.cycle:
+                    if self._held(origin):
+                        continue
                     delta = ((product << 9) + rounding) >> shift
                     self.acc[track] = np.clip(self.acc[track] - delta, ACC_MIN, ACC_MAX)
                 else:
-                    keep.append((due, product))
+                    keep.append((due, product, origin))
             self.pending[track] = keep
 
     def step(self, inputs):
@@ -97,6 +105,8 @@ class Equalizer:
             return out
         seq = inputs["seq"]
         zone = inputs["zone"]
+        self.holds[self.cycle] = int(inputs["hold"])
+        self.holds.pop(self.cycle - 64, None)
 
         # Sector start and seed loads
         start = seq["active"] and not self.previous_active
@@ -145,9 +155,11 @@ class Equalizer:
         """V and M take a word's q 12 + 2t cycles after it was presented."""
         shift = int(zone["var_shift"])
         keep = []
-        for due, track, q, data in self.stat_pending:
+        for due, track, q, data, origin in self.stat_pending:
             if due > self.cycle:
-                keep.append((due, track, q, data))
+                keep.append((due, track, q, data, origin))
+                continue
+            if self._held(origin):
                 continue
             self.variance[track] = (self.variance[track] - (self.variance[track] >> shift)
                                     + (q << (15 - shift)))
@@ -245,20 +257,21 @@ class Equalizer:
 
         # LMS, scheduled to take effect 12 + 2t cycles later
         for track in range(3):
-            if not (seq["active"] and not seq["preamble"] and not inputs["hold"]
+            if not (seq["active"] and not seq["preamble"]
                     and detected(mode, track) and (track or k_in_use)):
                 continue
             product = error[track][0] * windows[:, 0, :]
-            self.pending[track].append((self.cycle + 12 + 2 * track, product))
+            self.pending[track].append((self.cycle + 12 + 2 * track, product, self.cycle))
 
         # Variance and MSE
         for track in range(3):
-            if not (seq["active"] and not inputs["hold"] and detected(mode, track)):
+            if not (seq["active"] and detected(mode, track)):
                 continue
             if track == 0 and not (k_in_use or substitute):
                 continue
             q = sum(min(value * value, 65535) for value in error[track]) >> 2
-            self.stat_pending.append((self.cycle + 12 + 2 * track, track, q, bool(seq["data"])))
+            self.stat_pending.append((self.cycle + 12 + 2 * track, track, q, bool(seq["data"]),
+                                      self.cycle))
 
         words = np.array([z, sliced, error], dtype=np.int64)
         for track in range(3):

@@ -1,6 +1,8 @@
 """Reader front end, bit for bit and cycle by cycle: DC loop, AGC and the
 Lagrange fractional-delay interpolator of the three reader lanes."""
 
+from collections import deque
+
 import numpy as np
 
 # Interpolator rows c[f][0..3], 8 fraction bits
@@ -17,6 +19,9 @@ LATENCY = 7
 GAIN_RESET = 1 << 20
 HISTORY = 24
 COUNT_MAX = 1023
+# At a rise of the hold the loops go back to their values of this many cycles ago
+DC_ROLLBACK = 11
+GAIN_ROLLBACK = 8
 
 
 def sat(value, bits):
@@ -52,6 +57,10 @@ class Frontend:
         self.previous_active = 0
         self.dc = [0, 0, 0]
         self.gain = [GAIN_RESET] * 3
+        self.previous_hold = 0
+        self.dc_history = deque([[0, 0, 0]] * (DC_ROLLBACK + 1), maxlen=DC_ROLLBACK + 1)
+        self.gain_history = deque([[GAIN_RESET] * 3] * (GAIN_ROLLBACK + 1),
+                                  maxlen=GAIN_ROLLBACK + 1)
         self.words = {}
         self.v_history = [[0] * HISTORY for _ in range(3)]
 
@@ -64,6 +73,12 @@ class Frontend:
             self.previous_target = zone["agc_target"]
             self.previous_pre_target = zone.get("agc_pre_target", 0)
             return out
+
+        # Values held in this cycle, for a rollback in a later one
+        self.dc_history.append(list(self.dc))
+        self.gain_history.append(list(self.gain))
+        hold_rise = inputs["hold"] and not self.previous_hold
+        self.previous_hold = int(inputs["hold"])
 
         # Word of this cycle enters; registered stages run for older words
         adc = [[int(value) for value in reader] for reader in inputs["adc"]]
@@ -126,6 +141,9 @@ class Frontend:
                     error = 2 * self.previous_pre_target - pair(v[0], v[1]) - pair(v[2], v[3])
                 self.gain[r] = min(max(self.gain[r] + ((error * 1024) >> shift), 0),
                                    (1 << 24) - 1)
+        if hold_rise:
+            self.dc = list(self.dc_history[0])
+            self.gain = list(self.gain_history[0])
         self.words.pop(cycle - LATENCY, None)
         self.previous_target = zone["agc_target"]
         self.previous_pre_target = zone.get("agc_pre_target", 0)

@@ -232,7 +232,8 @@ class _Replay:
         timing_zone = {"kp": zone["kp"], "ki": zone["ki"], "lol_threshold": zone["lol_threshold"],
                        "lol_count": zone["lol_count"], "own": zone["own"][0]}
         loop = timing.step(cycle, {"rst_n": rst_n, "clear": clear, "active": here["active"],
-                                   "preamble": here["preamble"], "hold": hold,
+                                   "preamble": here["preamble"], "data": here["data"],
+                                   "nbr_use": here["nbr_use"], "hold": hold,
                                    "servo_gate": servo_gate, "fe_valid": fe_valid,
                                    "fe": fe_samples, "eq_valid": int(eq["valid"]),
                                    "z": [int(v) for v in eq["sample"][0]],

@@ -6,8 +6,13 @@ from collections import deque
 D_LOOP = 23
 CORDIC_STEPS = (512, 302, 160, 81, 41, 20, 10, 5)
 EQ_DELAY = 14
+# The loop hold for a front-end word comes this many cycles after the word
+HOLD_LATENCY = 7
 SERVO_DELAY = 21
 UPDATE_STAGE = 5
+# Shift steps of a data word read without K
+NO_K_KP_STEP = 2
+NO_K_KI_STEP = 4
 LOCK_DELAY = 2
 # The trigger in cycle y measures the front-end words of cycles y - 25 to y - 18
 MEASURE_FIRST = 25
@@ -56,7 +61,8 @@ def jump(theta):
 class Timing:
     """step(inputs) per cycle; inputs: rst_n, clear, active, preamble, hold,
     servo_gate, fe_valid, fe (3 x 4), eq_valid, z (4), decisions (mask), and
-    zone (kp, ki, lol_threshold, lol_count, own[4]). Returns phase, freq, lock_lost."""
+    zone (kp, ki, lol_threshold, lol_count, own[4]). data and nbr_use (the
+    sequencer's flags) read as 0 when absent. Returns phase, freq, lock_lost."""
 
     def __init__(self):
         self.history = deque(maxlen=SERVO_DELAY + 1)
@@ -162,19 +168,23 @@ class Timing:
             self.previous_u = us[3]
             delayed = list(self.history)
             flags = delayed[-1 - EQ_DELAY] if len(delayed) > EQ_DELAY else None
+            held = delayed[-1 - EQ_DELAY + HOLD_LATENCY]["hold"] if flags is not None else 1
             servo = delayed[-1 - SERVO_DELAY] if len(delayed) > SERVO_DELAY else None
             if (self.tracking[cycle] and flags is not None and servo is not None
-                    and not flags["hold"] and flags["active"] and not servo["servo_gate"]):
-                self.pending.append((cycle + UPDATE_STAGE, "update", (pe, cycle)))
+                    and not held and flags["active"] and not servo["servo_gate"]):
+                no_k = bool(flags.get("data", 0) and not flags.get("nbr_use", 0))
+                self.pending.append((cycle + UPDATE_STAGE, "update", (pe, cycle, no_k)))
         out = self._outputs(cycle)
         out["lock_lost"] = lock_output
         return out
 
     def _apply(self, value, zone):
-        pe, origin = value
+        pe, origin, no_k = value
         if not self.tracking.get(origin + UPDATE_STAGE, False):
             return
         kp, ki = zone["kp"], zone["ki"]
+        if no_k:
+            kp, ki = kp + NO_K_KP_STEP, ki + NO_K_KI_STEP
         proportional = min(max(rounded(pe, kp), -1023), 1023)
         self.pa = (self.pa + proportional) % 4096
         self.fa = min(max(self.fa + rounded(pe << 4, ki), -131072), 131071)
