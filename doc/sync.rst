@@ -13,8 +13,14 @@ sector start and end records, and the error events.
 Everything here works on eq words (see :doc:`sample_path`). The unit evaluates
 eq word c in cycle c + 3, the *sequencer stage*, and a word's effect on
 ``o_seq`` and ``o_zone`` is visible in cycle c + 4. The gate values paired with
-eq word c are ``i_read_gate`` and ``i_servo_gate`` delayed by 21 cycles, and
-``i_lock_lost`` is taken from cycle c. ``i_eq_valid`` is not used, because a
+eq word c are ``i_servo_gate`` delayed by 21 cycles and ``i_read_gate`` delayed
+by 22 cycles, and ``i_lock_lost`` is taken from cycle c. The servo gate marks
+dropped samples, so it pairs with the ADC word that eq word c was computed
+from. The read gate marks bits on the medium, and firmware places the FIR's
+main tap up to four samples behind the newest one (see :doc:`equalizer`), so
+the bits of ADC word c − 22 are the ones that reach eq word c at the latest.
+With this pairing a sector whose read gate stays high through the ADC word
+that holds its 32nd postamble bit ends normally. ``i_eq_valid`` is not used, because a
 word can only be dropped under servo gate, which the delayed servo gate already
 covers. The write stage handles eq word c in
 cycle c + 15 and its outputs appear in cycle c + 16.
@@ -280,8 +286,9 @@ record is sent in cycle z + 16. The end word is the first of these:
      - ``sync_fail``
 
 A normal sector's conditions are checked through the word holding its last
-postamble step, so read gate must stay high through the ADC word that carries
-that step. When several conditions hold in one word, all their status bits are
+postamble step (``STEP_BIAS`` + L + 31), eq word w. Its read gate is that of ADC
+word w − 22, so read gate must stay high through the ADC word that carries
+the 32nd postamble bit, and the word after it may already be low. When several conditions hold in one word, all their status bits are
 set. A mark found in the same word as an abort condition is not taken.
 
 No write is made in or after cycle z + 16, so an abort keeps every write sent
