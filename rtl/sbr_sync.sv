@@ -45,10 +45,13 @@ module sbr_sync
     output logic                                                 o_ev_overflow
 );
 
-  // The gates are compared with the equalized words of the samples they came
-  // with, which leave the equalizer FE_LATENCY + EQ_LATENCY cycles later.
+  // The servo gate is compared with the equalized words of the samples it came
+  // with, which leave the equalizer FE_LATENCY + EQ_LATENCY cycles later. The
+  // read gate marks bits on the medium and waits one word more, because the
+  // FIR's main tap sits up to four samples behind its newest one.
   localparam int DETECT_LATENCY = 3;
   localparam int GATE_DELAY = FE_LATENCY + EQ_LATENCY + DETECT_LATENCY;
+  localparam int READ_GATE_DELAY = GATE_DELAY + 1;
   localparam int WRITE_STAGE = 15;
   localparam int TOKEN_STAGES = WRITE_STAGE - DETECT_LATENCY;
   localparam int START_STAGES = 4;
@@ -88,7 +91,7 @@ module sbr_sync
   assign seq_reset = reset || i_drain;
 
   // Gates and word-aligned inputs
-  logic [GATE_DELAY-1:0] read_gate_r;
+  logic [READ_GATE_DELAY-1:0] read_gate_r;
   logic [GATE_DELAY-1:0] servo_gate_r;
   logic [DETECT_LATENCY-1:0] lock_lost_r;
   logic [DETECT_LATENCY-1:0] valid_r;
@@ -110,7 +113,7 @@ module sbr_sync
       var_r        <= '{default: '0};
       mse_r        <= '{default: '0};
     end else begin
-      read_gate_r  <= {read_gate_r[GATE_DELAY-2:0], i_read_gate};
+      read_gate_r  <= {read_gate_r[READ_GATE_DELAY-2:0], i_read_gate};
       servo_gate_r <= {servo_gate_r[GATE_DELAY-2:0], i_servo_gate};
       lock_lost_r  <= {lock_lost_r[DETECT_LATENCY-2:0], i_lock_lost};
       valid_r      <= {valid_r[DETECT_LATENCY-2:0], i_eq_valid};
@@ -123,7 +126,7 @@ module sbr_sync
     end
   end
 
-  assign word_gate      = read_gate_r[GATE_DELAY-1];
+  assign word_gate      = read_gate_r[READ_GATE_DELAY-1];
   assign word_servo     = servo_gate_r[GATE_DELAY-1];
   assign word_lock_lost = lock_lost_r[DETECT_LATENCY-1];
   assign word_valid     = valid_r[DETECT_LATENCY-1];

@@ -9,6 +9,7 @@ SOURCES = ["rtl/sbr_sync.f", "dv/units/sync/sbr_sync_tb.sv"]
 TRACKS = 3
 LANES = 4
 GATE_DELAY = 21
+READ_GATE_DELAY = 22
 RESET_CYCLES = 4
 STEP_BIAS = 64
 SOFT_PREAMBLE_BITS = 8
@@ -28,7 +29,7 @@ class Scenario:
         self.rng = rng
         self.cycles = cycles
         self.bits = rng.integers(0, 2, size=(TRACKS, cycles * LANES))
-        self.word_gate = np.zeros(cycles + GATE_DELAY, dtype=int)
+        self.word_gate = np.zeros(cycles + READ_GATE_DELAY, dtype=int)
         self.word_servo = np.zeros(cycles + GATE_DELAY, dtype=int)
         self.lock = np.zeros(cycles, dtype=int)
         self.nbr = rng.integers(0, 16, size=cycles)
@@ -108,7 +109,7 @@ class Scenario:
                 self.samples[word, 0, lane] = max(-256, min(255, value))
 
     def port_gate(self, cycle):
-        return int(self.word_gate[cycle + GATE_DELAY])
+        return int(self.word_gate[cycle + READ_GATE_DELAY])
 
     def port_servo(self, cycle):
         return int(self.word_servo[cycle + GATE_DELAY])
@@ -185,7 +186,7 @@ def model(scn):
     mode = slot = 0
     for c in range(0, cycles - 3):
         y = c + 3
-        if y < RESET_CYCLES + GATE_DELAY:
+        if y < RESET_CYCLES + READ_GATE_DELAY:
             continue
         if state == "idle":
             if gate(c) and not gate(c - 1) and scn.enable[y]:
@@ -380,7 +381,7 @@ SEQ_FIELDS = ["pop", "active", "mode", "slot", "preamble", "data", "sync_pulse",
               "ev_overflow", "drained"]
 
 
-def check(scn, out_path, low=RESET_CYCLES + GATE_DELAY + 4, high=None):
+def check(scn, out_path, low=RESET_CYCLES + READ_GATE_DELAY + 4, high=None):
     """Compare every output of the cycles low to high - 1 with the model of scn."""
     seq_rows, starts, ends, writes = parse(out_path)
     want_seq, want_starts, want_ends, want_writes = model(scn)
@@ -540,7 +541,7 @@ def test_drain_and_clear_mid_sector(sync, tmp_path, soft):
     assert all(drained[c] == 1 for c in range(drain_start + 1, drain_end + 1))
     assert all(drained[c] == 0 for c in range(drain_end + 1, drain_end + 40))
     # After the clear, the next sector is exactly what it would be on its own
-    check(build(False), out_path, low=clear_cycle + 2 + GATE_DELAY + 8)
+    check(build(False), out_path, low=clear_cycle + 2 + READ_GATE_DELAY + 8)
     assert len([e for e in ends if e[0] > clear_cycle]) == 1
 
 
@@ -672,3 +673,32 @@ def test_reacquisition(sync, tmp_path):
     assert (ends[2][3], ends[2][19]) == (0, 1)
     positions = mark_positions(scn, out_path)
     assert positions == [second, third]
+
+
+def test_minimum_postamble(sync, tmp_path):
+    """A 32-bit postamble: read gate high through the port cycle that pairs with the eq
+    word holding the last postamble step, low from the next, ends normally. One cycle
+    less is abort_read_gate."""
+    rng = np.random.default_rng(47)
+    scn = Scenario(rng, 1400)
+    outcomes = []
+    word = 60
+    for soft, shorten in ((None, 0), (ZONE_SOFT, 0), (None, 1)):
+        start = LANES * word + 40
+        last_word = (start + 160 + 16 + 128 + 31) // LANES
+        fall = last_word + 1 - shorten
+        scn.sector(word, mode=0, length=128, preamble=160, pattern=0xA3B5, sync_len=16,
+                   tolerance=1, window=64, slot=len(outcomes), post_extra=0, gate_fall=fall,
+                   soft=soft)
+        # The port gate of the ADC word that carries the 32nd postamble bit
+        assert scn.port_gate(last_word - READ_GATE_DELAY) == 1 - shorten
+        assert scn.port_gate(last_word - READ_GATE_DELAY + 1) == 0
+        outcomes.append(last_word)
+        word = fall + 3
+    stim_path = tmp_path / "stim.txt"
+    out_path = tmp_path / "out.txt"
+    scn.write(stim_path)
+    run_sim(sync, [f"stim={stim_path}", f"out={out_path}"], timeout=120)
+    starts, ends, writes = check(scn, out_path)
+    assert [e[3:8] for e in ends] == [(0, 0, 0, 0, 0), (0, 0, 0, 0, 0), (0, 0, 0, 0, 1)]
+    assert [e[2] for e in ends[:2]] == [STEP_BIAS + 128 + 32] * 2
