@@ -82,3 +82,23 @@ def test_errors_and_aborts(harness, tmp_path):
     statuses = [record[3:8] for record in want["end"]]
     assert len(statuses) == 5 and all(any(status) for status in statuses)
     assert any(line["ev_cmd_empty"] for line in want["seq"])
+
+
+OWN = (59, 11, 0, 0)
+ITI = (24, 0, 0)
+
+
+@pytest.mark.parametrize("seed, fields", [
+    (11, dict(threshold=830, own=OWN, iti=ITI)),
+    (12, dict(threshold=830, own=OWN, iti=ITI, noise=12.0)),
+    (13, dict(threshold=830, own=OWN, iti=ITI, noise=25.0, mode=2)),
+    (14, dict(threshold=830, retry_limit=3, own=OWN, iti=ITI, written_preamble=320)),
+    (15, dict(threshold=0, retry_limit=3, own=OWN, iti=ITI, written_preamble=320)),
+    (16, dict(threshold=0, retry_limit=0, own=OWN, iti=ITI, written_preamble=320)),
+    (17, dict(threshold=1700, own=OWN, iti=ITI)),
+])
+def test_soft_search_and_reacquisition(harness, tmp_path, seed, fields):
+    """Soft search clean and noisy, re-acquisition on a longer written preamble with and
+    without retries left, and a threshold above the peak, two sectors each."""
+    plans = [plan(slot=0, tag=1, **fields), plan(slot=1, tag=2, **fields)]
+    run(harness, tmp_path, seed, plans)
