@@ -1,11 +1,12 @@
 """Sync and sector sequencer against the reference model, through its harness."""
 
 import copy
+import sys
 
 import numpy as np
 import pytest
 
-from conftest import run_sim, verilator_build
+from conftest import ROOT, run_sim, verilator_build
 from sbr_model import stimulus
 from sbr_model import sync as sync_model
 
@@ -102,3 +103,183 @@ def test_soft_search_and_reacquisition(harness, tmp_path, seed, fields):
     without retries left, and a threshold above the peak, two sectors each."""
     plans = [plan(slot=0, tag=1, **fields), plan(slot=1, tag=2, **fields)]
     run(harness, tmp_path, seed, plans)
+
+
+# Closed-loop mark finding
+
+# One reader's down-track pulse of the study's matrix and the ADC scale of the runs
+H_SIDE = 0.4026
+V_PEAK = (1 + 2 * H_SIDE) ** 2
+ADC_PEAK = 40.0
+SINC_HALF = 8
+CLOSED_SEEDS = (11, 12, 13, 14, 15, 16, 17, 18, 21, 22, 23, 24, 25, 26, 27, 28)
+SOFT_THRESHOLD = 830
+
+
+class ClosedMedia:
+    """Reader codes of a band at the times the AFE's phase code asks for."""
+
+    def __init__(self, bits, snr, seed):
+        levels = 2.0 * bits - 1.0
+        length = bits.shape[1]
+        self.clean = np.zeros((3, length))
+        for reader in range(3):
+            for cross in (-1, 0, 1):
+                for down in (-1, 0, 1):
+                    weight = (1.0 if cross == 0 else H_SIDE) * (1.0 if down == 0 else H_SIDE)
+                    self.clean[reader] += weight * np.roll(levels[reader + 1 + cross], down)
+        self.sigma = V_PEAK / 10 ** (snr / 20)
+        self.rng = np.random.default_rng(seed + 1000)
+        self.scale = ADC_PEAK / V_PEAK
+        self.noise = {}
+
+    def codes(self, cycle, times):
+        # A later round of the loop replays a cycle, so its noise is drawn once
+        if cycle not in self.noise:
+            self.noise[cycle] = self.rng.standard_normal((3, 4))
+        noise = self.noise[cycle]
+        out = np.zeros((3, 4), dtype=np.int64)
+        for lane, time in enumerate(times):
+            base = int(np.floor(time))
+            index = np.arange(base - SINC_HALF + 1, base + SINC_HALF + 1)
+            offset = time - index
+            kernel = np.sinc(offset) * 0.5 * (1 + np.cos(np.pi * offset / SINC_HALF))
+            kernel[np.abs(offset) >= SINC_HALF] = 0.0
+            valid = (index >= 0) & (index < self.clean.shape[1])
+            for reader in range(3):
+                value = float(np.sum(self.clean[reader, index[valid]] * kernel[valid]))
+                value = (value + self.sigma * noise[reader, lane]) * self.scale
+                code = int(np.trunc(value + np.copysign(0.5, value)))
+                out[reader, lane] = max(-64, min(63, code))
+        return out
+
+
+def closed_loop_marks(seed, snr, threshold, tolerance):
+    """Two one-track sectors (first 256-bit, then 160-bit preamble) through the model's
+    sample path with the AFE following the model's phase code. Returns, per sector,
+    the offset of the found mark from the step where T0's first 128 data bits fit the
+    target best, or None when no mark was found."""
+    sys.path.insert(0, str(ROOT / "dv" / "tb"))
+    import tb_run
+    from sbr_model import records, sample_path
+    from sbr_model.params import FULL
+
+    rng = np.random.default_rng(seed)
+    ppm = {15: -300, 16: -300, 25: -300, 26: -300, 17: 300, 18: 300, 27: 300, 28: 300}
+    ppm = ppm.get(seed, 0)
+    fmt = tb_run.Format(preamble_len=160, sync_tolerance=tolerance)
+    words = tb_run.zone_words(0, fmt, tb_run.Loops())
+    words[0] |= threshold << 16
+    zone = records.decode_zone(words)
+    data_len, gap = 1008, 720
+    parts = [rng.integers(0, 2, (5, 2000 + seed % 4))]
+    layout, position = [], parts[0].shape[1]
+    for index, preamble in enumerate((256, 160)):
+        if index:
+            parts.append(rng.integers(0, 2, (5, gap)))
+            position += gap
+        sector = np.zeros((5, preamble + fmt.sync_len + data_len + fmt.postamble_len),
+                          dtype=np.int64)
+        for k in range(preamble):
+            sector[:, k] = 1 if (k - preamble) % 4 in (0, 1) else 0
+        for j in range(fmt.sync_len):
+            sector[:, preamble + j] = (fmt.sync_pattern >> (fmt.sync_len - 1 - j)) & 1
+        data = preamble + fmt.sync_len
+        sector[:, data:data + data_len] = rng.integers(0, 2, (5, data_len))
+        for k in range(data + data_len, sector.shape[1]):
+            sector[:, k] = 1 if (k - data - data_len) % 4 in (0, 1) else 0
+        parts.append(sector)
+        layout.append((position, position + data, position + sector.shape[1]))
+        position += sector.shape[1]
+    parts.append(rng.integers(0, 2, (5, 600)))
+    bits = np.concatenate(parts, axis=1)
+    media = ClosedMedia(bits, snr, seed)
+    total = int((bits.shape[1] - 40) / 4 / (1 + abs(ppm) * 1e-6)) - 8
+
+    commands, axi_r = [], []
+    for index, (first, data, end) in enumerate(layout):
+        commands.append(records.Command(100 + 10 * index, 0x11 + index, 0, 0, 0, 0, 1, 0, 8,
+                                        data_len, 0, zone))
+        kbits = bits[0, data:data + data_len]
+        for beat in range(-(-data_len // 128)):
+            value = sum(int(kbits[beat * 128 + i]) << i
+                        for i in range(min(128, data_len - beat * 128)))
+            axi_r.append([str(200 + 20 * index + beat), "0", f"{value:x}", "0", "1"])
+    fetches = sample_path.neighbor_fetches(commands, axi_r, FULL)
+
+    class Replay(sample_path._Replay):
+        def _cycle(self, cycle, state, seq, defect_out):
+            afe = state.setdefault("afe", {"position": 16.25, "unwrapped": 0, "previous": 0})
+            code = self.afe[cycle - 2] if cycle >= 2 else (cycle, 0, 0)
+            afe["unwrapped"] += ((code[1] - afe["previous"] + 32) % 64) - 32
+            afe["previous"] = code[1]
+            spacing = (1 + ppm * 1e-6) * (1 + code[2] / 262144.0)
+            start = afe["position"] + afe["unwrapped"] / 64.0
+            gate = int(any(first <= start < end for first, _, end in layout))
+            codes = media.codes(cycle, [start + lane * spacing for lane in range(4)])
+            self.adc[cycle] = [cycle, 1 if cycle >= 4 else 0, gate, 0, *codes.reshape(-1)]
+            afe["position"] += 4 * spacing
+            super()._cycle(cycle, state, seq, defect_out)
+
+    adc = np.zeros((total, 16), dtype=np.int64)
+    replay = Replay(adc, commands, fetches, sample_path._enable(total, [(50, 1)]),
+                    sample_path._nbr_complete(total, commands, fetches), FULL)
+    keys = ("pop", "active", "mode", "slot", "preamble", "data", "sync_pulse", "end_pulse",
+            "nbr_use", "seed_set", "step", "command")
+    seq = [dict.fromkeys(keys, 0) | {"command": -1} for _ in range(total)]
+    change = 0
+    for _ in range(sample_path.MAX_ROUNDS):
+        replay.run(seq, [(0, 0, 0, 0, 0, 0)] * total, change)
+        lines = sync_model.run_sync(replay.eq_cycles, sample_path._sectors(commands), FULL)
+        new_seq = [{key: entry[key] for key in keys} for entry in lines["seq"]]
+        change = sample_path._first_change(seq, new_seq)
+        if change is None:
+            break
+        seq = new_seq
+
+    z = np.array([v for entry in replay.eq_cycles for v in entry["samples"][0]], dtype=np.int64)
+    own, iti = zone["own"][0], zone["iti"][0]
+    pops = [c for c in range(total) if seq[c]["pop"]] + [total]
+    pulses = [c for c in range(total) if seq[c]["sync_pulse"]]
+    offsets = []
+    for index, (first, data, end) in enumerate(layout):
+        mine = [c for c in pulses if index + 1 < len(pops) and pops[index] < c < pops[index + 1]]
+        if not mine:
+            offsets.append(None)
+            continue
+        # The front-end word of cycle c is eq word c + 14 and starts at seq.step
+        mark = 4 * (mine[0] + 14) - (seq[mine[0]]["step"] - 63)
+        own_bits = 2 * bits[1, data - 4:data + 128].astype(np.int64) - 1
+        k_bits = 2 * bits[0, data - 2:data + 128].astype(np.int64) - 1
+        ideal = 64 * own_bits[4:] + sum(own[i] * own_bits[3 - i:131 - i] for i in range(4))
+        ideal = ideal + sum(iti[i] * k_bits[2 - i:130 - i] for i in range(3))
+        cost = {d: int(np.sum((2 * z[mark + d + 1:mark + d + 129] - ideal) ** 2))
+                for d in range(-6, 7)}
+        offsets.append(-min(cost, key=cost.get))
+    return offsets
+
+
+# Marks that every sector must find with the soft search, by SNR. The requirements'
+# 160-bit preamble is not met in every sector at 14 dB yet (a known issue), so that
+# point only prints its figure, as does the hard search.
+SOFT_MUST_FIND = {18: 32, 20: 32, 24: 32}
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("search", ["hard", "soft"])
+@pytest.mark.parametrize("snr", [14, 18, 20, 24])
+def test_soft_search_closed_loop(search, snr):
+    """Marks found at the right step in 32 closed-loop sectors (16 seeds, two sectors
+    each), with the hard search at tolerance 1 or the soft search at threshold 830 and
+    tolerance 2. Prints the count; the soft search must meet SOFT_MUST_FIND."""
+    threshold, tolerance = (SOFT_THRESHOLD, 2) if search == "soft" else (0, 1)
+    offsets = []
+    for seed in CLOSED_SEEDS:
+        offsets += closed_loop_marks(seed, snr, threshold, tolerance)
+    found = sum(1 for offset in offsets if offset == 0)
+    missed = sum(1 for offset in offsets if offset is None)
+    print(f"closed-loop marks, {search} search, {snr} dB: {found} of {len(offsets)} at the "
+          f"right step, {missed} not found, {len(offsets) - found - missed} off by "
+          f"{sorted(set(o for o in offsets if o))}")
+    if search == "soft" and snr in SOFT_MUST_FIND:
+        assert found >= SOFT_MUST_FIND[snr]
