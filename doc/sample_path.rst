@@ -56,9 +56,11 @@ word presented on ``i_adc_sample`` in cycle a is called ADC word a.
      - ``WRITE_LAG`` = 16 after the equalizer output.
 
 We call the word on the equalizer output in cycle c *eq word c*. It is front-end
-word c − 14 and ADC word c − 21. The sync unit delays ``i_read_gate`` and
-``i_servo_gate`` by 21 cycles, so the gate values it pairs with eq word c are
-the ones sampled with ADC word c − 21.
+word c − 14 and ADC word c − 21. The sync unit delays ``i_servo_gate`` by 21
+cycles and ``i_read_gate`` by 22, so it pairs eq word c with the servo gate of
+ADC word c − 21 and the read gate of ADC word c − 22 (see :doc:`sync`). The
+extra cycle on the read gate is there because the FIR's main tap puts a bit up
+to one word later on the equalizer output than its ADC word.
 
 The ``seq_t`` fields
 --------------------
