@@ -6,7 +6,7 @@ import numpy as np
 
 from . import bmu, design, media
 from .params import FULL
-from .sync import GATE_DELAY, Sector, soft_taps
+from .sync import GATE_DELAY, READ_GATE_DELAY, Sector, soft_taps
 
 
 @dataclass
@@ -694,8 +694,8 @@ def sync_run(rng, plans, tail=120, enable=1, epoch=1):
                                    sync_threshold=plan.get("threshold", 0),
                                    sync_retry_limit=plan.get("retry_limit", 0),
                                    target_own=own, target_iti=iti))
-        # Bits on eq words: the rise shows at eq word rise + 21, the preamble starts 3 words on
-        start_bit = 4 * (rise + GATE_DELAY + 3) + int(rng.integers(0, 4))
+        # Bits on eq words: the rise shows at eq word rise + 22, the preamble starts 3 words on
+        start_bit = 4 * (rise + READ_GATE_DELAY + 3) + int(rng.integers(0, 4))
         mark_bit = start_bit + plan.get("written_preamble", plan["preamble_len"])
         data_bit = mark_bit + length
         total_bits = data_bit + plan["data_len"] + 64 + 40
@@ -714,11 +714,11 @@ def sync_run(rng, plans, tail=120, enable=1, epoch=1):
                 stream[position] = bit
             for flip in rng.choice(length, plan.get("mark_errors", {}).get(track, 0), replace=False):
                 stream[data_bit - 1 - int(flip)] ^= 1
-        gate_cycles = (total_bits - 40) // 4 - GATE_DELAY - rise + 4
+        gate_cycles = (total_bits - 40) // 4 - READ_GATE_DELAY - rise + 4
         fall = plan.get("gate_fall")
         span = gate_cycles if fall is None else fall
         if "own" in plan:
-            ideal_spans.append((rise, rise + span + GATE_DELAY + 8, soft_taps(own, iti),
+            ideal_spans.append((rise, rise + span + READ_GATE_DELAY + 8, soft_taps(own, iti),
                                 plan.get("noise", 0.0)))
         first_data = data_bit // 4 - GATE_DELAY
         for offset in range(span):

@@ -6,6 +6,9 @@ from dataclasses import dataclass, field
 from .params import FULL
 
 GATE_DELAY = 21
+# The read gate marks bits on the medium, which reach an eq word up to a word
+# after the samples of its ADC word, so it pairs one cycle further back
+READ_GATE_DELAY = 22
 PREAMBLE_STEPS = 32
 PREAMBLE_TOLERANCE_MAX = 2
 # Soft mark search: preamble bits correlated ahead of the mark, the words its
@@ -100,7 +103,7 @@ def run_sync(cycles, commands, package=FULL):
 
     def gate(name, word):
         """Gate paired with eq word `word`; the delay line starts low after reset."""
-        source = word - GATE_DELAY
+        source = word - (READ_GATE_DELAY if name == "read_gate" else GATE_DELAY)
         if source < 0 or source < reset_release(word):
             return 0
         return cycles[source][name]
