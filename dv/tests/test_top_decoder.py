@@ -139,7 +139,8 @@ def compare_tags(records, result, tags):
             want[tuple(beat[:5])].append(tuple(beat[:10]) + (list(beat[10]),))
     assert got.keys() == want.keys()
     for key in want:
-        assert len(got[key]) == len(want[key]), f"{key}: {len(got[key])} beats, model {len(want[key])}"
+        assert len(got[key]) == len(want[key]), \
+            f"{key}: {len(got[key])} beats, model {len(want[key])}"
         for index, (g, w) in enumerate(zip(got[key], want[key])):
             assert g == w, f"{key} beat {index}: block {g}, model {w}"
     block = sorted(r for r in tb_run.status_records(records) if r[0] & 0xFF in tags)

@@ -98,7 +98,8 @@ def test_top_iteration_apriori_not_waited_for():
     data_len = 512
     waiting, other = 0x5A, 0x5B
     sectors = [(waiting, data_len, TWO_TRACKS, 1), (other, data_len, TWO_TRACKS, 0)]
-    s = setup(data_len=data_len, snr=18, seed=320)
+    # Both sectors must find their marks, which every sector does from 24 dB up
+    s = setup(data_len=data_len, snr=24, seed=320)
     back_to_back(s, sectors)
     s.add("wait_llr", 2 * beats(data_len), 30000)
     answer(s, 1, other, TWO_TRACKS, APR_WRITTEN, 20)

@@ -164,6 +164,7 @@ def check_signs(records, decisions, keep=lambda beat: True):
     checked = 0
     for beat in beats:
         key = (beat.tag, beat.epoch, beat.track, beat.pass_, beat.iteration, beat.step)
+        assert beat.pass_ in (PASS_FIRST, PASS_ITER), f"beat {key}: retry passes not covered"
         assert key in decisions, f"beat {key} has no model decisions"
         decided, erased = decisions[key]
         for index, value in enumerate(beat.llrs):
