@@ -29,6 +29,8 @@ FIFO_BEATS = 64
 CAPTURE_ID = 1
 AXI_SIZE_16 = 4
 AXI_INCR = 1
+AXI_CACHE_RESET = 0x3
+AXI_PROT_RESET = 0x0
 STEP_BIAS = 64
 
 # Capture fields of the status record, which the register block adds
@@ -135,9 +137,13 @@ def write_bursts(records):
     bursts = []
     beats = iter(w)
     for index, row in enumerate(aw):
+        # Older recordings end at the burst type, without AWCACHE, AWPROT and
+        # the cycle AWVALID rose
+        extra = [int(value) for value in row[6:9]] if len(row) > 8 else [None, None, int(row[0])]
         burst = {"cycle": int(row[0]), "id": int(row[1]), "addr": int(row[2], 16),
-                 "len": int(row[3]), "size": int(row[4]), "burst": int(row[5]), "beats": [],
-                 "b_cycle": None, "resp": None}
+                 "len": int(row[3]), "size": int(row[4]), "burst": int(row[5]),
+                 "cache": extra[0], "prot": extra[1], "valid_from": extra[2],
+                 "beats": [], "b_cycle": None, "resp": None}
         for _ in range(burst["len"] + 1):
             beat = next(beats, None)
             if beat is None:
@@ -178,12 +184,15 @@ def check_bursts(bursts, address, beats, whole=True):
             assert last_addr == plan[len(got) - 1][0] and last_len <= plan[len(got) - 1][1]
     for burst in bursts:
         assert (burst["id"], burst["size"], burst["burst"]) == (CAPTURE_ID, AXI_SIZE_16, AXI_INCR)
+        if burst["cache"] is not None:
+            assert (burst["cache"], burst["prot"]) == (AXI_CACHE_RESET, AXI_PROT_RESET)
         assert len(burst["beats"]) == burst["len"] + 1, f"burst at {burst['addr']:x} incomplete"
         assert [beat[3] for beat in burst["beats"]] == [0] * burst["len"] + [1]
         assert burst["b_cycle"] is not None, f"no response for the burst at {burst['addr']:x}"
 
-    # Handshakes only, so this is a lower bound of the count from AWVALID
-    events = sorted([(burst["cycle"], 1) for burst in bursts]
+    # A burst is in flight from the cycle AWVALID rises to its B handshake. A
+    # response ends one burst before another can start in the same cycle.
+    events = sorted([(burst["valid_from"], 1) for burst in bursts]
                     + [(burst["b_cycle"], -1) for burst in bursts])
     in_flight = most = 0
     for _, change in events:
@@ -336,17 +345,10 @@ def armed_cycle(records):
                 if row[0] == "S")
 
 
-lost_response = pytest.mark.xfail(
-    reason="testbench: the AXI memory model drops the B response of a one-beat burst whose "
-    "W beat is taken in the cycle of the previous burst's B handshake, so the capture "
-    "waits for it forever", run=True, strict=False)
-
-
 @needs_units
 @needs_model
 @pytest.mark.parametrize("stall, overrun", [pytest.param(60, False, marks=long_run),
-                                            pytest.param(600, True,
-                                                         marks=(lost_response, long_run))])
+                                            pytest.param(600, True, marks=long_run)])
 def test_top_capture_backpressure(stall, overrun):
     # ADC words fill the 64-beat FIFO in about 85 cycles
     address = CAPTURE_BASE + 0x7000
@@ -491,12 +493,6 @@ def test_top_capture_arming():
     compare_with_model(records, status_mask=WITHOUT_CAPTURE)
 
 
-no_write_error = pytest.mark.xfail(
-    reason="testbench: the AXI memory cannot yet answer a write burst with an error "
-    "response (axi_write_error)", run=True, strict=False)
-
-
-@no_write_error
 @long_run
 @needs_units
 @needs_model
@@ -523,4 +519,31 @@ def test_top_capture_write_error():
     check_capture_status(status, 0x6A, errors=errors)
     assert written == beats
     check_record_fields(records, tb_run.status_records(records)[0], bursts, errors=errors)
+    compare_with_model(records, status_mask=WITHOUT_CAPTURE)
+
+
+@long_run
+@needs_units
+@needs_model
+def test_top_capture_outstanding():
+    # Responses come back 80 cycles after each burst, while a burst's beats
+    # are packed every 21 cycles, so without the limit about five bursts
+    # would be in flight. The capture must stop at four, and the FIFO fills
+    # by less than 0.1 beats a cycle, which a 200-beat window never overruns.
+    address = CAPTURE_BASE + 0xC000
+    beats = 200
+    s = setup()
+    s.set("axi_b_delay", 80)
+    program_capture(s, address, beats, SOURCE_ADC, start=-72)
+    captured_sector(s, 0x6B)
+    finish(s, DATA_LEN // 16)
+    records = tb_run.run(s, "capture_outstanding")
+
+    bursts = write_bursts(records)
+    assert check_bursts(bursts, address, beats) == OUTSTANDING
+    status, written = register_reads(records)
+    check_capture_status(status, 0x6B)
+    assert written == beats
+    check_memory(bursts, address, expected_bytes(records, SOURCE_ADC, 0, -72,
+                                                 beats * BEAT_BYTES), beats)
     compare_with_model(records, status_mask=WITHOUT_CAPTURE)

@@ -188,12 +188,6 @@ def test_top_retry_threetrack():
     compare(records)
 
 
-no_retry_number = pytest.mark.xfail(
-    reason="testbench: the decoder stand-in cannot yet put a retry number into the a-priori "
-    "sideband, so the a-priori retry pass never gets its data", run=True, strict=False)
-
-
-@no_retry_number
 @long_run
 @needs_units
 @needs_model
