@@ -221,10 +221,6 @@ def test_top_onetrack_noisy_bitexact(snr):
 SOFT_SYNC_THRESHOLD = 830
 
 
-@pytest.mark.xfail(
-    reason="with the soft search on, block and model part at seq.preamble in the first "
-    "sector's preamble (cycle 939, block 0, model 1), and the block loses the second "
-    "sector's mark that the model finds", run=True, strict=False)
 @long_run
 @needs_units
 @needs_model

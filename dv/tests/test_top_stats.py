@@ -215,13 +215,6 @@ def test_top_stats_counter_clear_in_stream():
         f"read {read.data} at cycle {read.cycle} after the clear at {write}"
 
 
-sync_retries_not_built = pytest.mark.xfail(
-    reason="preamble re-acquisition and the sync_retries field (STATUS_WORD2 bits 31:24) are "
-    "specified but not yet in the RTL and the sync model this was last run on",
-    run=True, strict=False)
-
-
-@sync_retries_not_built
 @long_run
 @needs_units
 @needs_model
