@@ -7,6 +7,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 import pytest
@@ -71,9 +72,30 @@ def _inputs_digest(cmd, depfile):
     return digest.hexdigest()
 
 
-def _machine_lock(name):
+def _machine_lock(name, slot=0):
     """Lock file shared by every checkout on this machine for builds of this name."""
-    return Path(tempfile.gettempdir()) / f"sbr-{name.replace('/', '-')}.lock"
+    suffix = f"-{slot + 1}" if slot else ""
+    return Path(tempfile.gettempdir()) / f"sbr-{name.replace('/', '-')}{suffix}.lock"
+
+
+# Full-size top builds allowed on the machine at once. One needs about 2.4 GB
+# while Verilator runs and about 1 GB while gcc compiles at -j 4.
+FULL_BUILD_SLOTS = int(os.environ.get("SBR_FULL_BUILD_SLOTS", "2"))
+
+
+def _take_build_slot(name):
+    """Hold one of the machine's slots for full-size top builds, waiting until
+    one is free. Slot 0 is the lock file that a checkout with a single slot
+    takes, so such checkouts still count against the limit."""
+    while True:
+        for slot in range(FULL_BUILD_SLOTS):
+            handle = open(_machine_lock(name, slot), "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except BlockingIOError:
+                handle.close()
+        time.sleep(5)
 
 
 def verilator_build(name, sources, top, defines=(), flags=()):
@@ -93,22 +115,23 @@ def verilator_build(name, sources, top, defines=(), flags=()):
             args += _expand_filelist(_source(src))
         else:
             args.append(_source(src))
-    # Run-time code at -O1, constructors and initial code at Verilator's -O0.
-    # The full-size top is the exception: each engine's clocked logic is one
-    # C++ function of about 2 MB, which gcc did not finish in 20 minutes at
-    # -O1 and compiles in seconds at -O0.
-    fast_opt = "-O0" if name == "vtb/top" else "-O1"
+    # Run-time code at -O1, constructors and initial code at Verilator's -O0
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-j", JOBS,
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--x-assign", "unique", "--x-initial", "unique",
         "-O2", "--top-module", top, "--Mdir", str(out / "obj"),
         "-o", str(out / top),
-        "-MAKEFLAGS", f"OPT_FAST={fast_opt} OPT_GLOBAL=-O1",
+        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
         # Every .cpp file is compiled on its own, so no job gets a group of
         # several engines' code
         "--output-groups", "0",
     ]
+    # The full-size top's functions are split at 2,000 statements. Whole, an
+    # engine's logic made C++ functions of up to 2 MB, which gcc compiled only
+    # at -O0, and the top then ran about five times slower.
+    if name == "vtb/top":
+        cmd += ["--output-split-cfuncs", "2000"]
     cmd += [f"+define+{d}" for d in defines]
     cmd += list(flags) + args
     depfile = out / "obj" / f"V{top}__ver.d"
@@ -116,32 +139,48 @@ def verilator_build(name, sources, top, defines=(), flags=()):
     binary = out / top
 
     out.parent.mkdir(parents=True, exist_ok=True)
-    with open(out.parent / f".{out.name}.lock", "w") as lock, \
-            open(_machine_lock(name), "w") as machine_lock:
+    with open(out.parent / f".{out.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if (binary.exists() and stamp.exists()
                 and stamp.read_text() == _inputs_digest(cmd, depfile)):
             _built[name] = binary
             return binary
 
-        # The full-size top takes a few GB to compile, so only one such
-        # build runs on the machine at a time, whichever checkout it is for.
-        if name == "vtb/top":
-            fcntl.flock(machine_lock, fcntl.LOCK_EX)
-        if out.exists():
-            shutil.rmtree(out)
-        out.mkdir(parents=True)
-        log = out / "build.log"
-        with open(log, "w") as handle:
-            result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
-        if result.returncode != 0:
-            tail = log.read_text()[-4000:]
-            raise RuntimeError(f"Verilator build of {name} failed:\n{tail}")
-        digest = _inputs_digest(cmd, depfile)
-        if digest is not None:
-            stamp.write_text(digest)
+        # Full-size top builds take a few GB each, so the machine runs at most
+        # FULL_BUILD_SLOTS of them at a time, whichever checkouts they are for
+        slot = _take_build_slot(name) if name == "vtb/top" else None
+        try:
+            _build(cmd, out, name, depfile, stamp)
+        finally:
+            if slot is not None:
+                slot.close()
     _built[name] = binary
     return binary
+
+
+def _build(cmd, out, name, depfile, stamp):
+    started = time.time()
+    if out.exists():
+        shutil.rmtree(out)
+    out.mkdir(parents=True)
+    log = out / "build.log"
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+    if result.returncode != 0:
+        tail = log.read_text()[-4000:]
+        raise RuntimeError(f"Verilator build of {name} failed:\n{tail}")
+    # A source edited while Verilator ran would give the binary a digest it was
+    # not built from, so such a build gets no stamp and is made again next time
+    digest = _inputs_digest(cmd, depfile)
+    if digest is not None and not _changed_since(depfile, started):
+        stamp.write_text(digest)
+
+
+def _changed_since(depfile, moment):
+    text = depfile.read_text().replace("\\\n", " ")
+    names = set(text.split(":", 1)[1].split())
+    return any((Path(n) if Path(n).is_absolute() else ROOT / n).stat().st_mtime > moment
+               for n in names)
 
 
 def run_sim(binary, plusargs=(), timeout=300, cwd=None):
