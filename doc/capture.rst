@@ -105,14 +105,17 @@ the sync mark is known. The earliest start that always works is:
      - The mark and at least 124 preamble bits
 
 An earlier start is clamped to the oldest word still in the delay line, the
-one that reached its port 43 cycles before ``seq.sync_pulse``. A later start
-has no limit, and the unit simply waits for its word.
+one that reached its port 47 cycles before the start record. A later start
+has no limit, and the unit simply waits for its word. The start record keeps
+its timing relative to the mark with the soft mark search (see :doc:`sync`),
+so the smallest starts above hold for both searches.
 
 Arming
 ------
 
 The capture is armed by the sector start record (``i_sector_start_valid``,
-sent once the mark is found) when all of these hold:
+sent 4 cycles after ``seq.sync_pulse``, or 2 cycles after it with the soft mark
+search) when all of these hold:
 
 * the command's ``capture`` bit is set,
 * ``CTRL.capture_enable`` is set,
@@ -180,7 +183,12 @@ source's rate, and the FIFO absorbs a stall of about 85 cycles with ADC words,
 
 When a packed beat finds the FIFO full, the capture stops. That beat and every
 later word are dropped, the beats already in the FIFO are written as usual,
-and ``CAPTURE_STATUS.overrun`` is set along with ``done``. What is in memory
+and ``CAPTURE_STATUS.overrun`` is set along with ``done``. Note that one more
+beat than the FIFO holds can be waiting at that point, because a burst is
+issued on AW as soon as its beats are packed and its first beat then moves
+into the W output register, whatever AWREADY and WREADY do. A capture whose W
+channel stalls from the arming on therefore keeps exactly 65 beats (64 in the
+FIFO and one on W). What is in memory
 is then the first ``CAPTURE_WRITTEN`` beats of the window, in place, and
 nothing after them was written. The sample path is never stalled, since the
 capture only observes it.

@@ -66,6 +66,12 @@ package sbr_pkg;
   localparam int SYNC_MAX = 32;
   localparam int WORD_STEPS = 16;
 
+  // Soft mark search
+  localparam int SOFT_PREAMBLE_BITS = 8;
+  localparam int SOFT_KNOWN_MAX = SYNC_MAX + SOFT_PREAMBLE_BITS;
+  localparam int SOFT_TAPS = 5;
+  localparam int SOFT_TAP_W = TAP_W + 2;
+
   // Windows
   localparam int WIN_WARM = 32;
   localparam int UPPER_OFFSET = 48;
@@ -113,6 +119,7 @@ package sbr_pkg;
   localparam int ZONE_WORDS = 256;
   localparam int CMD_DEPTH = 8;
   localparam int STATUS_DEPTH = 8;
+  localparam int RETRY_MAX = 3;
 
   typedef enum logic [1:0] {
     MODE_ONE   = 2'd0,
@@ -161,7 +168,24 @@ package sbr_pkg;
     mode_e            mode;
     logic [3:0]       llr_scale;
     logic             release_hold;
+    logic             apriori;
   } retry_t;
+
+  // What one retry of a zone's policy runs
+  typedef enum logic [1:0] {
+    RETRY_COMMANDED = 2'd0,
+    RETRY_THREE     = 2'd1,
+    RETRY_SCALE     = 2'd2,
+    RETRY_APRIORI   = 2'd3
+  } retry_action_e;
+
+  // Zone retry policy, zone words 8 and 9
+  typedef struct packed {
+    logic [1:0]                    retries;
+    logic                          keep;
+    retry_action_e [RETRY_MAX-1:0] action;
+    logic [3:0]                    scale;
+  } retry_policy_t;
 
   // Zone table entry as loaded for one sector
   typedef struct packed {
@@ -170,6 +194,8 @@ package sbr_pkg;
     logic [5:0] sync_len;
     logic [3:0] sync_tolerance;
     logic [11:0] sync_window;
+    logic [11:0] sync_threshold;
+    logic [3:0] sync_retry_limit;
     logic [7:0] postamble_len;
     logic [NUM_READERS-1:0][3:0] delay_int;
     logic [NUM_READERS-1:0][3:0] delay_frac;
@@ -192,6 +218,7 @@ package sbr_pkg;
     logic [NUM_TRACKS-1:0][OWN_TAPS-1:0][TAP_W-1:0] target_own;
     logic [NUM_TRACKS-1:0][ITI_TAPS-1:0][TAP_W-1:0] target_iti;
     logic [NUM_SEED_SETS-1:0][NUM_TRACKS-1:0][NUM_READERS-1:0][MAX_FIR_TAPS-1:0][COEF_W-1:0] seed;
+    retry_policy_t retry;
   } zone_cfg_t;
 
   // Block-wide control from the register file
@@ -263,6 +290,7 @@ package sbr_pkg;
     logic [11:0]                      sync_offset;
     logic [STEP_W-1:0]                erased_steps;
     logic [7:0]                       defect_events;
+    logic [3:0]                       sync_retries;
     logic [NUM_TRACKS-1:0][MSE_W-1:0] mse;
   } sector_end_t;
 
@@ -333,6 +361,7 @@ package sbr_pkg;
 
   // A-priori stream sideband
   typedef struct packed {
+    logic [1:0]         retry;
     logic [TAG_W-1:0]   tag;
     logic [EPOCH_W-1:0] epoch;
     logic [1:0]         track;
@@ -358,6 +387,7 @@ package sbr_pkg;
     logic [1:0]                                     iterations;
     logic [1:0]                                     iterations_done;
     logic                                           apr_pending;
+    logic [1:0]                                     apr_retry;
     logic                                           nbr_enable;
   } sector_cfg_t;
 
