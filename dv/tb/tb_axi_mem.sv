@@ -44,19 +44,32 @@ module tb_axi_mem
     int                    len;
   } burst_t;
 
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    longint              due_cycle;
+  } response_t;
+
   // Memory and knobs set by the test
   logic [7:0] memory[longint];
   int latency_min = 4;
   int latency_max = 4;
   bit error_beats[int];
+  bit error_responses[int];
   int ready_percent = 100;
+  int write_ready_percent = 100;
+  longint aw_hold_until = 0;
+  longint w_hold_until = 0;
+  int response_delay = 1;
   int errors = 0;
 
   burst_t reads[$];
   burst_t writes[$];
+  response_t responses[$];
   int read_beat = 0;
   int write_beat = 0;
   int beats_returned = 0;
+  int responses_queued = 0;
   longint cycle = 0;
   longint due = 0;
   bit due_set = 1'b0;
@@ -80,6 +93,12 @@ module tb_axi_mem
     return word;
   endfunction
 
+  // The write channels' own random READY draws only when it is set, so that
+  // runs without it keep their read timing
+  function automatic bit write_ready();
+    return write_ready_percent >= 100 || draw(100) < write_ready_percent;
+  endfunction
+
   // A burst must stay inside its 4 KB page
   function automatic bit crosses_page(logic [AXI_ADDR_W-1:0] addr, logic [7:0] len);
     longint first = longint'(addr);
@@ -91,6 +110,7 @@ module tb_axi_mem
     if (!i_rst_n) begin
       reads.delete();
       writes.delete();
+      responses.delete();
       read_beat  <= 0;
       write_beat <= 0;
       due_set    <= 1'b0;
@@ -134,7 +154,7 @@ module tb_axi_mem
         writes.push_back(burst);
       end
       o_arready <= draw(100) < ready_percent;
-      o_awready <= draw(100) < ready_percent;
+      o_awready <= draw(100) < ready_percent && write_ready() && cycle + 1 >= aw_hold_until;
 
       // Write data and response
       if (i_wvalid && o_wready) begin
@@ -150,9 +170,13 @@ module tb_axi_mem
             errors++;
           end
           if (write_beat == writes[0].len) begin
-            o_bid    <= writes[0].id;
-            o_bresp  <= AXI_RESP_OKAY;
-            o_bvalid <= 1'b1;
+            response_t response;
+            response.id = writes[0].id;
+            response.resp = error_responses.exists(responses_queued) ? AXI_RESP_SLVERR :
+                AXI_RESP_OKAY;
+            response.due_cycle = cycle + longint'(response_delay);
+            responses.push_back(response);
+            responses_queued++;
             void'(writes.pop_front());
             write_beat <= 0;
           end else begin
@@ -160,8 +184,23 @@ module tb_axi_mem
           end
         end
       end
-      if (o_bvalid && i_bready) o_bvalid <= 1'b0;
-      o_wready <= !o_bvalid && writes.size() > 0 && draw(100) < ready_percent;
+
+      // Responses in burst order, response_delay cycles after the last W beat
+      if (!o_bvalid || i_bready) begin
+        if (responses.size() > 0 && cycle + 1 >= responses[0].due_cycle) begin
+          o_bid    <= responses[0].id;
+          o_bresp  <= responses[0].resp;
+          o_bvalid <= 1'b1;
+          void'(responses.pop_front());
+        end else begin
+          o_bvalid <= 1'b0;
+        end
+      end
+      if (writes.size() > 0) begin
+        o_wready <= draw(100) < ready_percent && write_ready() && cycle + 1 >= w_hold_until;
+      end else begin
+        o_wready <= 1'b0;
+      end
 
       // Read data, one beat in flight
       if (o_rvalid && i_rready) begin

@@ -21,20 +21,41 @@ module tb_decoder
     logic [STREAM_W-1:0]   data;
     logic [APR_USER_W-1:0] user;
     logic                  last;
+    int                    index;
     longint                release_cycle;
   } apr_beat_t;
 
-  // TREADY pattern: random keeps READY_RANDOM percent high, periodic is
-  // ready_on cycles high then ready_off low, hold is low for ready_off cycles
-  // from the cycle it is set
+  typedef struct {
+    longint from_cycle;
+    longint until_cycle;
+  } ready_gap_t;
+
+  // TREADY pattern: random keeps ready_percent high, periodic is ready_on
+  // cycles high then ready_off low, hold is low for ready_off cycles from the
+  // cycle it is set. The sector patterns start at each sector's first
+  // first-pass beat: sector holds ready_off cycles low from ready_on cycles
+  // later, sector-random spends at most ready_off low cycles in up to four
+  // stretches placed at random in the next ready_on cycles.
   ready_mode_e ready_mode = READY_ALWAYS;
   int ready_percent = 100;
   int ready_on = 1;
   int ready_off = 0;
   longint hold_until = 0;
+  ready_gap_t ready_gaps[$];
+
+  // A-priori pacing. With apr_deadline N > 0, beat k of an answer goes at
+  // the latest N k cycles after the answer's first beat, whatever apr_gap draws.
   int apr_gap_percent = 0;
   int apr_period = 1;
+  int apr_deadline = 0;
   longint apr_next_cycle = 0;
+  longint apr_answer_start = 0;
+
+  // First passes seen to their end, by tag and epoch: the tracks whose final
+  // packet has closed and the cycle of the latest of those beats
+  int pass_tracks[int];
+  longint pass_end[int];
+  int last_sector_key = -1;
 
   apr_beat_t apr_queue[$];
   longint cycle = 0;
@@ -49,11 +70,15 @@ module tb_decoder
     return (range == 0) ? 0 : (seed >> 8) % range;
   endfunction
 
+  function automatic int pass_key(int tag, int epoch);
+    return tag * 4 + epoch;
+  endfunction
+
   function automatic void set_ready(ready_mode_e mode, int first, int second);
     ready_mode = mode;
     case (mode)
       READY_RANDOM: ready_percent = first;
-      READY_PERIODIC: begin
+      READY_PERIODIC, READY_SECTOR, READY_SECTOR_RANDOM: begin
         ready_on  = first;
         ready_off = second;
       end
@@ -63,20 +88,58 @@ module tb_decoder
   endfunction
 
   function automatic void queue_apr(logic [STREAM_W-1:0] data, logic [APR_USER_W-1:0] user,
-                                    bit last, longint release_cycle);
+                                    bit last, int index, longint release_cycle);
     apr_beat_t beat;
     beat.data          = data;
     beat.user          = user;
     beat.last          = last;
+    beat.index         = index;
     beat.release_cycle = release_cycle;
     apr_queue.push_back(beat);
   endfunction
 
+  // Low stretches of a sector that starts at the given cycle
+  function automatic void plan_sector_gaps(longint start);
+    ready_gap_t gap;
+    case (ready_mode)
+      READY_SECTOR: begin
+        gap.from_cycle  = start + longint'(ready_on);
+        gap.until_cycle = gap.from_cycle + longint'(ready_off);
+        ready_gaps.push_back(gap);
+      end
+      READY_SECTOR_RANDOM: begin
+        int budget = int'(draw(32'(ready_off + 1)));
+        for (int i = 0; i < 4 && budget > 0; i++) begin
+          int length = (i == 3) ? budget : 1 + int'(draw(32'(budget)));
+          gap.from_cycle  = start + longint'(draw(32'(ready_on)));
+          gap.until_cycle = gap.from_cycle + longint'(length);
+          ready_gaps.push_back(gap);
+          budget -= length;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit in_gap(longint at);
+    foreach (ready_gaps[i]) begin
+      if (at >= ready_gaps[i].from_cycle && at < ready_gaps[i].until_cycle) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // TREADY for the edge after this one
   function automatic bit ready_next();
     case (ready_mode)
       READY_RANDOM:   return draw(100) < ready_percent;
       READY_PERIODIC: return (cycle % longint'(ready_on + ready_off)) < longint'(ready_on);
       READY_HOLD:     return cycle >= hold_until;
+      READY_SECTOR, READY_SECTOR_RANDOM: begin
+        while (ready_gaps.size() > 0 && ready_gaps[0].until_cycle <= cycle + 1) begin
+          void'(ready_gaps.pop_front());
+        end
+        return !in_gap(cycle + 1);
+      end
       default:        return 1'b1;
     endcase
   endfunction
@@ -88,11 +151,25 @@ module tb_decoder
     end else begin
       if (i_llr_tvalid && o_llr_tready) begin
         llr_user_t user;
+        int key;
+        bit first_pass;
         user = llr_user_t'(i_llr_tuser);
+        key  = pass_key(int'(user.tag), int'(user.epoch));
         llr_beats++;
         tag_beats[int'(user.tag)] = tag_beats.exists(int'(user.tag)) ?
             tag_beats[int'(user.tag)] + 1 : 1;
         if (i_llr_tlast) llr_packets++;
+
+        // Sector start and first-pass end
+        first_pass = user.pass == PASS_FIRST;
+        if (first_pass && user.first && user.step == '0 && key != last_sector_key) begin
+          last_sector_key = key;
+          plan_sector_gaps(cycle + 1);
+        end
+        if (first_pass && i_llr_tlast && user.final_packet && !user.abort) begin
+          pass_tracks[key] = (pass_tracks.exists(key) ? pass_tracks[key] : 0) | (1 << user.track);
+          pass_end[key]    = cycle;
+        end
       end
       o_llr_tready <= ready_next();
     end
@@ -111,16 +188,21 @@ module tb_decoder
       o_apr_tuser  <= '0;
     end else begin
       bit sent;
+      bit go;
       sent = o_apr_tvalid && i_apr_tready;
       if (sent) begin
         apr_beats++;
         void'(apr_queue.pop_front());
       end
       if (!o_apr_tvalid || sent) begin
-        if (apr_queue.size() > 0 && cycle + 1 >= apr_queue[0].release_cycle &&
-            cycle + 1 >= apr_next_cycle && draw(
-                100
-            ) >= apr_gap_percent) begin
+        go = apr_queue.size() > 0 && cycle + 1 >= apr_queue[0].release_cycle &&
+            cycle + 1 >= apr_next_cycle;
+        if (go && draw(100) < apr_gap_percent) begin
+          go = apr_deadline > 0 && apr_queue[0].index > 0 &&
+              cycle + 1 >= apr_answer_start + longint'(apr_deadline * apr_queue[0].index);
+        end
+        if (go) begin
+          if (apr_queue[0].index == 0) apr_answer_start = cycle + 1;
           apr_next_cycle = cycle + 1 + longint'(apr_period);
           o_apr_tvalid <= 1'b1;
           o_apr_tdata  <= apr_queue[0].data;

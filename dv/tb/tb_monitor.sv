@@ -33,6 +33,8 @@ module tb_monitor
     input logic [             7:0]                       i_awlen,
     input logic [             2:0]                       i_awsize,
     input logic [             1:0]                       i_awburst,
+    input logic [             3:0]                       i_awcache,
+    input logic [             2:0]                       i_awprot,
     input logic                                          i_awvalid,
     input logic                                          i_awready,
     input logic [  AXI_DATA_W-1:0]                       i_wdata,
@@ -70,6 +72,7 @@ module tb_monitor
   int w_file;
   int b_file;
   longint cycle = 0;
+  longint aw_since = -1;
 
   function automatic int open_record(string folder, string name, string header);
     int handle = $fopen({folder, "/", name}, "w");
@@ -87,10 +90,11 @@ module tb_monitor
     llr_file =
         open_record(folder, "llr.txt",
                     "cycle tag epoch track pass iteration step first abort final tlast data");
-    apr_file = open_record(folder, "apr.txt", "cycle tag epoch track step tlast data");
+    apr_file = open_record(folder, "apr.txt", "cycle tag epoch track step tlast data retry");
     ar_file = open_record(folder, "axi_ar.txt", "cycle id addr len size burst");
     r_file = open_record(folder, "axi_r.txt", "cycle id data resp last");
-    aw_file = open_record(folder, "axi_aw.txt", "cycle id addr len size burst");
+    aw_file =
+        open_record(folder, "axi_aw.txt", "cycle id addr len size burst cache prot valid_from");
     w_file = open_record(folder, "axi_w.txt", "cycle data strb last");
     b_file = open_record(folder, "axi_b.txt", "cycle id resp");
   end
@@ -139,8 +143,8 @@ module tb_monitor
     end
     if (i_apr_tvalid && i_apr_tready) begin
       apr_user = apr_user_t'(i_apr_tuser);
-      $fdisplay(apr_file, "%0d %0d %0d %0d %0d %0d %h", cycle, apr_user.tag, apr_user.epoch,
-                apr_user.track, apr_user.step, i_apr_tlast, i_apr_tdata);
+      $fdisplay(apr_file, "%0d %0d %0d %0d %0d %0d %h %0d", cycle, apr_user.tag, apr_user.epoch,
+                apr_user.track, apr_user.step, i_apr_tlast, i_apr_tdata, apr_user.retry);
     end
 
     // AXI
@@ -151,9 +155,11 @@ module tb_monitor
     if (i_rvalid && i_rready) begin
       $fdisplay(r_file, "%0d %0d %h %0d %0d", cycle, i_rid, i_rdata, i_rresp, i_rlast);
     end
+    if (i_awvalid && aw_since < 0) aw_since = cycle;
     if (i_awvalid && i_awready) begin
-      $fdisplay(aw_file, "%0d %0d %h %0d %0d %0d", cycle, i_awid, i_awaddr, i_awlen, i_awsize,
-                i_awburst);
+      $fdisplay(aw_file, "%0d %0d %h %0d %0d %0d %0d %0d %0d", cycle, i_awid, i_awaddr, i_awlen,
+                i_awsize, i_awburst, i_awcache, i_awprot, aw_since);
+      aw_since = -1;
     end
     if (i_wvalid && i_wready) begin
       $fdisplay(w_file, "%0d %h %h %0d", cycle, i_wdata, i_wstrb, i_wlast);

@@ -234,6 +234,8 @@ class Format:
     sync_tolerance: int = 1
     sync_window: int = 64
     postamble_len: int = 64
+    sync_threshold: int = 0
+    sync_retry_limit: int = 0
 
 
 @dataclass
@@ -267,7 +269,8 @@ def zone_words(mode, fmt=Format(), loops=Loops(), snr_db=20.0):
     tracks = {0: 1, 1: 2, 2: 3}[mode]
     fe_scale = loops.agc_target / 32.0 / _mean_abs_media()
     words = [0] * 160
-    words[0] = fmt.preamble_len & 0xFFF
+    words[0] = (fmt.preamble_len & 0xFFF | (fmt.sync_threshold & 0xFFF) << 16
+                | (fmt.sync_retry_limit & 0xF) << 28)
     words[1] = fmt.sync_pattern & 0xFFFFFFFF
     words[2] = fmt.sync_len | fmt.sync_tolerance << 8 | fmt.sync_window << 16
     words[3] = (fmt.postamble_len | loops.dc_shift << 8 | loops.agc_shift << 12
@@ -449,7 +452,7 @@ SEQ_FIELDS = ("pop", "active", "mode", "slot", "preamble", "data", "sync_pulse",
 # sectors finish, and the model numbers slots in turn. Slots are left out.
 SLOT_FIELD = 1
 START_FIELDS = 10
-END_FIELDS = 19
+END_FIELDS = 20
 WRITE_FIELDS = 16
 
 
@@ -536,7 +539,7 @@ def unit_differences(records, package=None):
     recording = model_records.load(records.folder)
     commands, ctrl, _ = model_records.decode_apb(recording.apb)
     path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package,
-                           recording.clear)
+                           recording.clear, sample_path.reader_fail_clears(recording.apb))
     lines = path["sync"]
     sector_rows = [r for r in _rows(records.folder / "sector.txt")
                    if int(r[1]) >= FIRST_COMPARED_CYCLE]

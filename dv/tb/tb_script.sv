@@ -26,6 +26,18 @@ module tb_script
   real servo_at = -1.0;
   real servo_len = 0.0;
 
+  // A-priori answers that wait for the end of their sector's first pass
+  typedef struct {
+    int index;
+    int tag;
+    int epoch;
+    int tracks;
+    int delay;
+    int mode;
+    int magnitude;
+  } apr_answer_t;
+  apr_answer_t apr_answers[$];
+
   function automatic void fail(string message);
     $display("TB ERROR at cycle %0d: %s", tb_top.cycle, message);
     errors++;
@@ -84,6 +96,9 @@ module tb_script
       "axi_ready":      tb_top.u_mem.ready_percent = value.atoi();
       "apr_gap":        tb_top.u_decoder.apr_gap_percent = value.atoi();
       "apr_period":     tb_top.u_decoder.apr_period = value.atoi();
+      "apr_deadline":   tb_top.u_decoder.apr_deadline = value.atoi();
+      "axi_wr_ready":   tb_top.u_mem.write_ready_percent = value.atoi();
+      "axi_b_delay":    tb_top.u_mem.response_delay = value.atoi();
       "apb_gap":        tb_top.u_apb.gap = value.atoi();
       default:          fail($sformatf("unknown setting %s", key));
     endcase
@@ -143,16 +158,17 @@ module tb_script
   // A-priori beats of a recorded sector: 16 steps of every track in the mask
   // next to each other, TLAST on the sector's last beat. Mode 0 sends the
   // written bits with magnitude, 1 the wrong sign, 2 zero, 3 a random value.
-  function automatic void queue_apriori(int index, int tag, int epoch, int tracks, int delay,
-                                        int mode, int magnitude);
+  function automatic void queue_apriori(int index, int tag, int epoch, int tracks,
+                                        longint release_cycle, int mode, int magnitude,
+                                        int retry = 0);
     tb_sector sector = tb_top.media.sectors[index];
-    longint release_cycle = tb_top.cycle + longint'(delay);
     int last_track = 0;
+    int beat = 0;
     for (int track = 0; track < NUM_TRACKS; track++) if (tracks[track]) last_track = track;
     for (int step = 0; step < sector.data_len; step += BEAT_LLRS) begin
       for (int track = 0; track < NUM_TRACKS; track++) begin
         logic [STREAM_W-1:0] data;
-        apr_user_t user;
+        apr_user_t user = '0;
         if (!tracks[track]) continue;
         for (int i = 0; i < BEAT_LLRS; i++) begin
           int value = 0;
@@ -169,11 +185,36 @@ module tb_script
         user.epoch = EPOCH_W'(epoch);
         user.track = 2'(track);
         user.step  = STEP_W'(step);
-        tb_top.u_decoder.queue_apr(
-            data, user, step + BEAT_LLRS >= sector.data_len && track == last_track, release_cycle);
+        user.retry = 2'(retry);
+        tb_top.u_decoder.queue_apr(data, user,
+                                   step + BEAT_LLRS >= sector.data_len && track == last_track, beat,
+                                   release_cycle);
+        beat++;
       end
     end
   endfunction
+
+  // An answer is queued once every track in its mask has closed its final
+  // first-pass packet, and its first beat is offered delay cycles after the
+  // last of those beats was taken
+  always @(posedge i_clk) begin
+    for (int i = 0; i < apr_answers.size(); i++) begin
+      apr_answer_t answer;
+      int key;
+      int closed;
+      answer = apr_answers[i];
+      key    = tb_top.u_decoder.pass_key(answer.tag, answer.epoch);
+      closed = tb_top.u_decoder.pass_tracks.exists(key) ? tb_top.u_decoder.pass_tracks[key] : 0;
+      if ((closed & answer.tracks) == answer.tracks) begin
+        queue_apriori(answer.index, answer.tag, answer.epoch, answer.tracks,
+                      tb_top.u_decoder.pass_end[key] + longint'(answer.delay), answer.mode,
+                      answer.magnitude);
+        tb_top.u_decoder.pass_tracks.delete(key);
+        apr_answers.delete(i);
+        i--;
+      end
+    end
+  end
 
   task automatic apb(bit write, string address, string data, string strobe, bit check, string mask,
                      bit expect_error);
@@ -259,7 +300,7 @@ module tb_script
     string path;
     string folder;
     string line;
-    string word[8];
+    string word[9];
     int script;
     int line_number = 0;
 
@@ -282,7 +323,7 @@ module tb_script
       foreach (word[i]) word[i] = "";
       void'($sscanf(
           line,
-          "%s %s %s %s %s %s %s %s",
+          "%s %s %s %s %s %s %s %s %s",
           word[0],
           word[1],
           word[2],
@@ -290,7 +331,8 @@ module tb_script
           word[4],
           word[5],
           word[6],
-          word[7]
+          word[7],
+          word[8]
       ));
       if (word[0] == "" || word[0].substr(0, 0) == "#") continue;
       case (word[0])
@@ -314,10 +356,21 @@ module tb_script
         end
         "apr":
         queue_apriori(word[1].atoi(), word[2].atoi(), word[3].atoi(), word[4].atoi(),
-                      word[5].atoi(), word[6].atoi(), word[7].atoi());
+                      tb_top.cycle + longint'(word[5].atoi()), word[6].atoi(), word[7].atoi(),
+                      word[8].atoi());
+        "apr_answer":
+        apr_answers.push_back('{word[1].atoi(), word[2].atoi(), word[3].atoi(), word[4].atoi(),
+                              word[5].atoi(), word[6].atoi(), word[7].atoi()});
         "llr_ready":
         tb_top.u_decoder.set_ready(ready_mode_e'(word[1].atoi()), word[2].atoi(), word[3].atoi());
         "axi_error": tb_top.u_mem.error_beats[word[1].atoi()] = 1'b1;
+        "axi_write_error": tb_top.u_mem.error_responses[word[1].atoi()] = 1'b1;
+        "axi_aw_hold": tb_top.u_mem.aw_hold_until = tb_top.u_mem.cycle + word[1].atoi() + 1;
+        "axi_w_hold": tb_top.u_mem.w_hold_until = tb_top.u_mem.cycle + word[1].atoi() + 1;
+        "axi_write_hold": begin
+          tb_top.u_mem.aw_hold_until = tb_top.u_mem.cycle + word[1].atoi() + 1;
+          tb_top.u_mem.w_hold_until  = tb_top.u_mem.aw_hold_until;
+        end
         "finish": break;
         default: fail($sformatf("script line %0d: unknown command %s", line_number, word[0]));
       endcase

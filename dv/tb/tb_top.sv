@@ -251,6 +251,8 @@ module tb_top;
       .i_awlen     (awlen),
       .i_awsize    (awsize),
       .i_awburst   (awburst),
+      .i_awcache   (awcache),
+      .i_awprot    (awprot),
       .i_awvalid   (awvalid),
       .i_awready   (awready),
       .i_wdata     (wdata),

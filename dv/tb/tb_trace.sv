@@ -45,7 +45,7 @@ module tb_trace
           {
             "S cycle slot tag epoch nbr_in_time var0..var2 pre post, ",
             "E cycle slot end_step sync_fail lock servo overflow read_gate ",
-            "var0..var2 mse0..mse2 sync_miss failed sync_offset erased defects"
+            "var0..var2 mse0..mse2 sync_miss failed sync_offset erased defects retries"
           }
       );
       write_file = open_record(folder, "write.txt", "cycle slot step erase z0..z11");
@@ -143,13 +143,14 @@ module tb_trace
       end
       if (tb_top.u_dut.sector_end_valid) begin
         finish = tb_top.u_dut.sector_end;
-        $fdisplay(sector_file,
-                  "E %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-                  cycle, finish.slot, finish.end_step, finish.sync_fail, finish.abort_lock,
-                  finish.abort_servo, finish.abort_overflow, finish.abort_read_gate,
-                  finish.var_end[0], finish.var_end[1], finish.var_end[2], finish.mse[0],
-                  finish.mse[1], finish.mse[2], finish.sync_miss, finish.reader_failed,
-                  finish.sync_offset, finish.erased_steps, finish.defect_events);
+        $fdisplay(
+            sector_file,
+            "E %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            cycle, finish.slot, finish.end_step, finish.sync_fail, finish.abort_lock,
+            finish.abort_servo, finish.abort_overflow, finish.abort_read_gate, finish.var_end[0],
+            finish.var_end[1], finish.var_end[2], finish.mse[0], finish.mse[1], finish.mse[2],
+            finish.sync_miss, finish.reader_failed, finish.sync_offset, finish.erased_steps,
+            finish.defect_events, finish.sync_retries);
       end
 
       // Buffer writes
