@@ -311,12 +311,14 @@ def program_zone(script, zone, words):
 
 
 # Command preparation as the register interface specifies it: the zone load
-# takes 160 cycles, and K comes in 128-bit beats, one every 4 cycles from the
-# memory model at its default latency. An APB transfer takes 3 cycles with the
+# takes 160 cycles, and K comes in 128-bit beats. The memory model at its
+# default latency of 4 returns one beat every 6 cycles, because it draws each
+# beat's latency in the cycle after the previous handshake and raises RVALID a
+# cycle after the latency has passed. An APB transfer takes 3 cycles with the
 # tests' idle cycle.
 ZONE_LOAD_CYCLES = 160
 BEAT_BITS = 128
-BEAT_CYCLES = 4
+BEAT_CYCLES = 6
 APB_CYCLES = 3
 COMMAND_WRITES = 6
 
