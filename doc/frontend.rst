@@ -150,6 +150,19 @@ from one sector to the next and are reset only by ``i_rst_n`` and ``i_clear``.
 The zone fields are read in the cycle in which they are used, and both delays
 of word a in cycle a + 3.
 
+The defect monitor gives its verdict on ADC word a (front-end word a + 7) in
+cycle a + 14, while the DC loop has already updated on that word in cycle a + 3
+and the AGC in cycle a + 6. Waiting for the verdict would add 11 and 8 cycles
+to the loops, so instead we roll them back. In a cycle h in which ``i_hold`` is
+high and was low in cycle h − 1, every reader's DC accumulator takes the value
+it held in cycle h − 11, and its AGC accumulator the value it held in cycle
+h − 8, which drops exactly the updates made on the words the verdict covers.
+No update is made in cycle h itself, because the hold is high. After reset or
+clear the hold counts as low in the previous cycle and both histories hold the
+reset values. For example, an asperity whose first event is in ADC word 1000
+raises the hold in cycle 1014, and the DC loop goes back to its value of cycle
+1003, the last one before it added word 1000.
+
 Interpolator
 ------------
 

@@ -13,8 +13,14 @@ sector start and end records, and the error events.
 Everything here works on eq words (see :doc:`sample_path`). The unit evaluates
 eq word c in cycle c + 3, the *sequencer stage*, and a word's effect on
 ``o_seq`` and ``o_zone`` is visible in cycle c + 4. The gate values paired with
-eq word c are ``i_read_gate`` and ``i_servo_gate`` delayed by 21 cycles, and
-``i_lock_lost`` is taken from cycle c. ``i_eq_valid`` is not used, because a
+eq word c are ``i_servo_gate`` delayed by 21 cycles and ``i_read_gate`` delayed
+by 22 cycles, and ``i_lock_lost`` is taken from cycle c. The servo gate marks
+dropped samples, so it pairs with the ADC word that eq word c was computed
+from. The read gate marks bits on the medium, and firmware places the FIR's
+main tap up to four samples behind the newest one (see :doc:`equalizer`), so
+the bits of ADC word c − 22 are the ones that reach eq word c at the latest.
+With this pairing a sector whose read gate stays high through the ADC word
+that holds its 32nd postamble bit ends normally. ``i_eq_valid`` is not used, because a
 word can only be dropped under servo gate, which the delayed servo gate already
 covers. The write stage handles eq word c in
 cycle c + 15 and its outputs appear in cycle c + 16.
@@ -170,9 +176,14 @@ steps early), and random data reach about 1,100. We set ``sync_threshold`` to
 lobe pass at low SNR, and a higher one loses marks. Some marks look more like
 the preamble (0x5A3C9D has a side lobe of 1,325 eight steps early against a
 peak of 2,529), and for them the threshold goes midway between side lobe and
-peak. Because the first
-candidate is taken, a mark that is missed can still be replaced by a false
-candidate in the data, which the sector then reports as a normal sync.
+peak. Because the first candidate is taken, a mark that is missed can still be
+replaced by a false candidate in the data, which the sector then reports as a
+normal sync.
+
+With the soft search, ``sync_tolerance`` only sets the preamble detector's
+limit and the hard rule behind ``sync_miss``. At 14 dB a tolerance of 2 lets
+the detector find more 160-bit preambles than 1 does, and it no longer risks a
+false mark.
 
 Search window and retries
 -------------------------
@@ -275,8 +286,9 @@ record is sent in cycle z + 16. The end word is the first of these:
      - ``sync_fail``
 
 A normal sector's conditions are checked through the word holding its last
-postamble step, so read gate must stay high through the ADC word that carries
-that step. When several conditions hold in one word, all their status bits are
+postamble step (``STEP_BIAS`` + L + 31), eq word w. Its read gate is that of ADC
+word w − 22, so read gate must stay high through the ADC word that carries
+the 32nd postamble bit, and the word after it may already be low. When several conditions hold in one word, all their status bits are
 set. A mark found in the same word as an abort condition is not taken.
 
 No write is made in or after cycle z + 16, so an abort keeps every write sent
