@@ -27,11 +27,8 @@ MODEL_SECTORS = 3
 CUT_TAIL = 256
 APR_MAGNITUDE = 20
 
-# Minimum sector format of the decoder contract, but with a 40-bit postamble.
-# With the 32 bits of the contract the block and the model end every sector
-# with abort_read_gate, because the sync unit checks read gate one ADC word
-# past the last one a 32-bit postamble keeps high.
-FORMAT = Format(postamble_len=40)
+# Minimum sector format of the decoder contract
+FORMAT = Format(postamble_len=32)
 
 # Decoder stand-in at the contract's bounds: the first a-priori beat 7,000
 # cycles after the last first-pass beat, one two-track beat every second cycle
