@@ -28,11 +28,6 @@ needs_model = pytest.mark.xfail(
     run=True)
 
 
-# Listed in the README's known issues, for the control tests that import it
-known_issue = pytest.mark.xfail(
-    reason="known issue: one-track sectors not yet shown error-free at full size with the "
-    "minimum preamble", run=True, strict=False)
-
 
 # The per-landing tier keeps the runs that prove the one-track path. Errors,
 # resets and stalls run in make test-long.
