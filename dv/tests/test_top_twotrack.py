@@ -240,11 +240,6 @@ def test_top_twotrack_noiseless():
     check_with_model(records)
 
 
-@pytest.mark.xfail(
-    reason="known issue: the timing loop's frequency code drifts away from 0 in the sector "
-    "(to -335 by its end) and thousands of bits are wrong (T0: 7,638 of 36,864, nearly all "
-    "from bit 21,134 on), in block and model alike",
-    run=True, strict=False)
 @long_run
 @needs_units
 @needs_model
