@@ -13,21 +13,25 @@ into another.
 Running it
 ----------
 
-``make synth`` needs ``FLOW_HOME`` set to the OpenROAD flow directory. It runs
-the units one after another, in the order of ``SYNTH_UNITS`` in
-``syn/synth.mk``, and ends with the table of ``make synth-report``. The
-report fails when a unit is missing, when a unit fails setup, or when a unit
-was timed with a box that has no model. A unit can
-be rerun alone with ``make synth-<module>`` (for example ``make
-synth-sbr_axi``) and its timing alone with ``make synth-timing-<module>``.
-A unit synthesized elsewhere, for example by its designer with ``make
-synth-unit``, is brought in with ``make synth-import-<module>
-SYNTH_NETLIST=<netlist>``, which times it and writes its models. The report
-marks such a unit as imported and leaves it out of the run time. A
-unit with boxes needs the timing models of its boxes, so ``sbr_bmu`` runs
-after ``sbr_bmu_lane`` and ``sbr_top`` runs last. The work goes to
-``build/synth/<module>/``, and the timing models and unit summaries to
-``build/synth/models/``.
+``make synth`` needs ``FLOW_HOME`` set to the OpenROAD flow directory, and on
+the shared machines it runs under the synthesis lock (``flock
+/tmp/sbr-synth.lock make synth``). It runs the units one after another, in
+the order of ``SYNTH_UNITS`` in ``syn/synth.mk``, prints its wall time and
+ends with the table of ``make synth-report``. The report fails when a unit is
+missing, when a unit fails setup, or when a unit was timed with a box that
+has no model, and ``make synth`` fails with it. A unit can be rerun alone with
+``make synth-<module>`` (for example ``make synth-sbr_axi``) and its timing
+alone with ``make synth-timing-<module>``. A unit synthesized elsewhere, for
+example by its designer with ``make synth-unit``, is brought in with ``make
+synth-import-<module> SYNTH_NETLIST=<netlist>``, which times it and writes its
+models. The report marks such a unit as imported and leaves it out of the run
+time. A unit with boxes needs the timing models of its boxes, so
+``sbr_frontend_lane`` runs before ``sbr_frontend``. The top's netlist needs no
+models and is made first, and the top is timed again at the end, once every
+unit has its models. During a long run, ``make synth-timing-sbr_top`` times
+the top through the models that exist so far. The engine and the equalizer
+take most of the time, so they run last. The work goes to ``build/synth/<module>/``, and the timing models and
+unit summaries to ``build/synth/models/``.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +40,7 @@ after ``sbr_bmu_lane`` and ``sbr_top`` runs last. The work goes to
    * - File
      - Contents
    * - ``syn/synth.mk``
-     - Unit list and order, boxes and keep threshold per unit, the targets
+     - Unit list and order, boxes and flat units, the targets
    * - ``syn/synth_config.mk``
      - Flow configuration of ``make synth-unit`` with the boxes and the kept
        hierarchy added
@@ -50,29 +54,41 @@ after ``sbr_bmu_lane`` and ``sbr_top`` runs last. The work goes to
 Hierarchy
 ---------
 
-The units are the modules that ``sbr_top`` instantiates. A box is synthesized
-once however many instances it has, and two units are split into boxes for
-that reason.
+The units are the modules that ``sbr_top`` instantiates. A module that is
+repeated without parameter overrides can be a box instead, which is
+synthesized once however many instances it has.
 
-* ``sbr_bmu`` is synthesized with its ten ``sbr_bmu_lane`` instances as boxes,
-  and the lane is synthesized on its own.
 * ``sbr_top`` is synthesized with every unit as a box, so its own netlist is
   only the glue between units. Its ten ``sbr_sova_engine`` instances share
   one engine run.
+* ``sbr_bmu`` is only wiring around its ten lanes, so it is not a unit of its
+  own. The top boxes the ten ``sbr_bmu_lane`` instances directly and
+  flattens the wiring. We dropped the separate BMU level because writing a
+  timing model of it through ten lane models took 16 minutes, far longer
+  than its synthesis.
+* ``sbr_frontend`` is synthesized with its three ``sbr_frontend_lane``
+  instances as boxes. The lane takes 217 s and the front end around it 44 s,
+  where the whole front end took about 700 s.
 
-These two are flattened, because they are only glue and the keep pass of the
-flow needs a size for every box. Their netlists give each box instance the
-box's local parameters, which OpenSTA cannot read, so the timing script
-drops them from a copy. The RTL overrides no parameter of a box, and it must
-not, because a box is synthesized once with its defaults.
+A unit with boxes is flattened, because the keep pass of the flow needs a
+size for every box. Its netlist gives each box instance the box's local
+parameters, which OpenSTA cannot read, so the timing script drops them from a
+copy. The RTL overrides no parameter of a box, and it must not, because a box
+is synthesized once with its defaults.
 
-Inside a unit, the flow keeps the hierarchy of every submodule above 1,000
-NAND2 equivalents (the platform default), so ABC maps one submodule at a time
-and the memory of a run stays small. The engine uses a threshold of 200, so
-every one of its 240 copies of ``sbr_sova_rel_update`` is kept whole.
-Flattened into the path memory, they would make one ABC job of several
-hundred thousand cells. Note that the slang front end gives every instance
-its own module, so a kept submodule is still mapped once per instance.
+Inside any other unit, the flow keeps the hierarchy of every submodule above
+1,000 NAND2 equivalents (the platform default), so ABC maps one submodule at
+a time and the memory of a run stays small. Note that the slang front end
+gives every instance its own module, so a kept submodule is still mapped once
+per instance. The engine is the exception and is mapped flat, as ``make
+synth-unit`` maps it. Its 240 copies of ``sbr_sova_rel_update`` are over the
+keep threshold, and an update mapped on its own cannot be merged with the
+context select in front of it. We tried the update as a box: the engine then
+failed setup by 335.8 ps on the loop from the context register through the
+update into the path memory, where the flat netlist of the same RTL met
+timing with +347.2 ps. Boxing the LLR lanes was tried as well and dropped,
+because it saved no time and the flattened a-priori ring around them lost
+68 ps.
 
 The RAM wrappers pick ASAP7 fakeram and fakeregfile macros under
 ``SYNTHESIS`` for every array over 4,096 bits, because the flow refuses
@@ -111,17 +127,17 @@ against the two budgets.
 Results
 -------
 
-The figures below were measured with ``make synth`` on the full-size design,
-one ``make synth-<module>`` run per unit. Cells are standard cells and exclude
-the RAM macros, which are counted apart. Setup slack is the worst at the slow
-corner and hold slack the worst at the fast corner, both before placement.
-The run time is synthesis and timing of the unit on the shared machine. Every
-unit in this table was run on the RTL of the current design, except the
-engine (see below).
+The figures below were measured with one ``make synth`` run on the
+full-size design, with the RTL as of main ``73fa998`` (the zone retry policy,
+before the soft mark search and the equalizer's variance seed). Cells are
+standard cells and exclude the RAM macros, which are counted apart. Setup
+slack is the worst at the slow corner and hold slack the worst at the fast
+corner, both before placement. The run time is synthesis and timing of the
+unit on the shared machine, which was at a load of 20 to 50 during the run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 13 9 14 14 10 8
+   :widths: 22 10 12 9 13 13 10 9
 
    * - Unit
      - Instances
@@ -133,12 +149,12 @@ engine (see below).
      - Run time (s)
    * - ``sbr_regs``
      - 1
-     - 26,621
+     - 26,683
      - 8
-     - +698.3
+     - +680.3
      - -8.0
      - 0
-     - 127
+     - 179
    * - ``sbr_axi``
      - 1
      - 36,796
@@ -146,7 +162,23 @@ engine (see below).
      - +550.8
      - -7.9
      - 0
-     - 187
+     - 222
+   * - ``sbr_frontend_lane``
+     - 3
+     - 22,671
+     - 0
+     - +141.5
+     - +1.1
+     - 0
+     - 160
+   * - ``sbr_frontend``
+     - 1
+     - 138
+     - 0
+     - +141.5
+     - +1.1
+     - 0
+     - 35
    * - ``sbr_timing``
      - 1
      - 17,628
@@ -154,15 +186,15 @@ engine (see below).
      - +558.2
      - +1.1
      - 0
-     - 136
+     - 174
    * - ``sbr_sync``
      - 1
-     - 55,196
+     - 55,532
      - 0
-     - +835.1
+     - +716.9
      - +1.1
      - 0
-     - 217
+     - 274
    * - ``sbr_defect``
      - 1
      - 14,502
@@ -170,111 +202,43 @@ engine (see below).
      - +518.0
      - +1.1
      - 0
-     - 120
+     - 102
    * - ``sbr_sample_buffer``
      - 1
-     - 194,641
+     - 194,110
      - 280
      - +734.5
      - +6.1
      - 0
-     - 641
-   * - ``sbr_bmu_lane``
-     - 10
-     - 44,166
-     - 0
-     - +558.6
-     - +4.7
-     - 0
-     - 353
-   * - ``sbr_bmu``
+     - 1,174
+   * - ``sbr_scheduler``
      - 1
-     - 0
-     - 0
-     - +558.6
-     - +4.7
-     - 0
-     - see below
-   * - ``sbr_sova_engine``
-     - 10
-     - 346,758
-     - 8
-     - -213.6
-     - +15.6
-     - 16
-     - imported
-   * - ``sbr_frontend``
+     - 72,332
+     - 144
+     - -37.2
+     - +3.0
+     - 3
+     - 688
+   * - ``sbr_llr``
      - 1
-     - 68,263
-     - 0
-     - +34.2
-     - -1.9
-     - 0
-     - imported
+     - 281,288
+     - 44
+     - -76.8
+     - -7.9
+     - 20
+     - models not yet written
 
-``sbr_bmu`` has no cells of its own once its ten lanes are boxes, because it
-only wires the lanes to its ports. Its worst path is the lane's own input to
-output path (``i_sector_cfg`` to ``o_buf_rd_valid``), seen through the lane
-model. Its synthesis takes seconds, but timing it and writing its models took
-16 minutes, because every lane model is large.
-
-The engine row is not a ``make synth`` run. It is the netlist of the engine
-designer's ``make synth-unit`` run, brought in with ``make
-synth-import-sbr_sova_engine`` and timed here. That netlist is of the engine
-RTL just before the frozen-column RAM addresses were registered, and all 16
-failing endpoints are that RAM's read address (from ``u_acs.o_ctx`` through
-26 cells). The registered addresses remove this path in the current RTL, which
-has not been synthesized.
-
-Block total
------------
-
-The units measured above add up to 4,322,887 standard cells and 408 macros
-(cells times instances, the engine and the front end from imported
-netlists). The ten engines are 3,467,580 of those cells and the ten BMU lanes
-441,660. Three units are missing from the total, so it is a lower figure.
-With their figures from the earlier runs below (706,034 cells) it comes to
-about 5.0 million cells. The run time of the units run here is 1,781 s (30 minutes).
-
-The top has no cells of its own either. It was timed with ``make
-synth-timing-sbr_top`` through the models of nine of its units: ``sbr_regs``,
-``sbr_axi``, ``sbr_timing``, ``sbr_sync``, ``sbr_defect``,
-``sbr_sample_buffer``, ``sbr_bmu``, the ten engines and the front end. The
-front end model is from its designer's ``make synth-unit`` netlist of the
-current RTL (68,263 cells, +34.2 ps), brought in with ``make
-synth-import-sbr_frontend``. One path between units fails setup.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 14 26
-
-   * - Startpoint
-     - Endpoint
-     - Slack (ps)
-     - Split
-   * - ``u_sync/o_seq[21]``
-     - ``u_frontend/i_seq[21]``
-     - -122.1
-     - 553.5 ps in the sync unit, 1,444.6 ps in the front end
-   * - ``u_sync/o_zone[3312]``
-     - ``u_frontend/i_zone[3312]``
-     - +319.5
-     -
-   * - ``u_axi/o_nbr_written[55]``
-     - ``u_bmu/i_nbr_written[55]``
-     - +647.2
-     -
-
-Each of the two units meets its own 375 ps port budget, but together they
-need 1,998 ps, which is what this check is for. The equalizer, the scheduler
-and the LLR unit have no models yet, so they are black boxes at the top and
-the paths into and out of them are not timed.
+``sbr_frontend`` has 138 cells of its own around its three lane boxes, and its
+worst path is the lane's own, seen through the lane model. The run had not
+reached the report when these figures were taken. The units missing from the
+table (``sbr_bmu_lane``, ``sbr_sova_engine``, ``sbr_equalizer``) therefore have no figure of this RTL here, and the block
+total and the top-level timing with every unit are not given.
 
 Worst paths
 -----------
 
 The worst setup path of each unit at the slow corner, with its depth in
-cells. Only the engine fails.
+cells. The scheduler and the LLR unit fail.
 
 .. list-table::
    :header-rows: 1
@@ -284,10 +248,18 @@ cells. Only the engine fails.
      - Slack (ps)
      - Depth
      - Path
-   * - ``sbr_sova_engine``
-     - -213.6
-     - 26
-     - ``u_acs.o_ctx`` to the frozen-column RAM ``raddr_in[3]``
+   * - ``sbr_llr``
+     - -76.8
+     - 28
+     - ``i_apr_rd_word[231]`` to ``o_apr_rd_ready[13]``
+   * - ``sbr_scheduler``
+     - -37.2
+     - 38
+     - ``g_slot[0].g_kind[0].u_tiler/o_core_first[5]`` to ``g_slot[0].g_kind[1].u_tiler/o_issued[9]``
+   * - ``sbr_frontend_lane``
+     - +141.5
+     - 30
+     - ``i_dc_shift[1]`` to ``dc_acc_r[0]``
    * - ``sbr_defect``
      - +518.0
      - 30
@@ -299,77 +271,44 @@ cells. Only the engine fails.
    * - ``sbr_timing``
      - +558.2
      - 20
-     - ``i_zone[3098]`` to ``ideal_table_r[6][9]``
-   * - ``sbr_bmu_lane``
-     - +558.6
-     - 13
-     - ``i_sector_cfg[652]`` to ``o_buf_rd_valid[0]``
+     - ``i_zone[3111]`` to ``ideal_table_r[6][9]``
    * - ``sbr_regs``
-     - +698.3
+     - +680.3
+     - 7
+     - ``i_penable`` to ``u_prep/u_zone_ram/g_macro.g_row[0].g_col[0].g_256x32.u_ram/addr_in[0]``
+   * - ``sbr_sync``
+     - +716.9
      - 9
-     - ``i_paddr[14]`` to the zone RAM ``addr_in[0]``
+     - ``i_ctrl[73]`` to ``o_cmd_pop``
    * - ``sbr_sample_buffer``
      - +734.5
      - 16
      - ``u_write/o_word_slot[0]`` to ``o_overflow``
-   * - ``sbr_sync``
-     - +835.1
-     - 7
-     - ``i_ctrl[73]`` to ``o_cmd_pop``
+
+The scheduler's path runs from the window generator of one kind through the
+generator's compare chain (490 ps), the issue stage's ready, pick and grant
+(997 ps) and the other generator's issued count (301 ps). It met timing with
++37.2 ps before the retry policy was added.
+
+The LLR unit's path is combinational from the a-priori read word to its
+ready, through the a-priori ring's header compare and grant (1,202 ps between
+the two 375 ps port budgets). It met timing with +10.6 ps before the retry
+field was added to the a-priori sideband. The AXI side drives the word and
+takes the ready, so the path also crosses units at the top. Both paths have
+gone to their designer with the places where they can be cut.
 
 The negative hold slacks are input ports that reach a flip-flop directly or
 through a single cell, with a minimum input delay of zero.
 
-Earlier runs
-------------
-
-These units were not run again on the current RTL. Their figures are from
-``make synth`` on older RTL. The scheduler (banked decision store) and the
-LLR unit (a-priori ring release) have changed since.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 14 10 16 16 20
-
-   * - Unit
-     - Cells
-     - Macros
-     - Setup WNS (ps)
-     - Hold WNS (ps)
-     - Failing endpoints
-   * - ``sbr_equalizer``
-     - 364,619
-     - 0
-     - +165.3
-     - +1.1
-     - 0
-   * - ``sbr_scheduler``
-     - 68,078
-     - 145
-     - -5,758.5
-     - +3.0
-     - 3,488
-   * - ``sbr_llr``
-     - 273,337
-     - 44
-     - -256.5
-     - -7.9
-     - 29
-
-The scheduler and LLR failures were reported to their designer, and both
-units have been reworked for them. Their reruns are not in this table.
-
 Not run
 -------
 
-* ``sbr_frontend`` in ``make synth`` (its model comes from an imported
-  netlist), and ``sbr_equalizer``, ``sbr_scheduler`` and ``sbr_llr`` on the
-  current RTL. The synthesis lock of the shared machine was taken by
-  other runs for most of the time available, and the equalizer alone takes
-  about 80 minutes.
-* ``sbr_sova_engine`` on the current RTL, in ``make synth`` or otherwise.
-* The paths from and into the equalizer, the scheduler and the LLR unit are
-  not timed at the top, because they have no models.
+* The units missing from the table above, on the RTL of ``73fa998``.
+* Every unit on the RTL merged after ``73fa998``: the soft mark search in
+  the sync unit, the equalizer's variance seed, the capture change, the zone
+  fields of the soft search and the scheduler's and LLR unit's later
+  changes. The zone and status record types grew again with them, so every
+  unit with a zone or status port needs a new run for the top-level timing.
 
 No layout has been run on the full-size design. Wires, the clock tree and
 the reset tree are therefore not in these figures.
