@@ -226,7 +226,7 @@ unit on the shared machine, which was at a load of 20 to 50 during the run.
      - -76.8
      - -7.9
      - 20
-     - models not yet written
+     - 2,293
 
 ``sbr_frontend`` has 138 cells of its own around its three lane boxes, and its
 worst path is the lane's own, seen through the lane model. The run had not
