@@ -240,11 +240,11 @@ Top level
 The top has no cells of its own. It was timed with ``make -f syn/synth.mk
 synth-timing-sbr_top`` through the models of the units in the table, with the
 BMU lanes, the engines and the equalizer still black boxes. Every path
-between the modelled units meets timing, with a worst slack of +306.8 ps.
-The path from the sync unit's data flag into the front end (``u_sync/o_seq[21]``
-to ``u_frontend/i_seq[21]``), which failed by 122.1 ps before the flag came
-from a flop, is now the worst path at +306.8 ps. Next come the zone fields
-from the sync unit into the front end's lanes (+398.9 ps and up).
+between the modelled units meets timing. The worst is the sync unit's data
+flag into the front end (``u_sync/o_seq[21]`` to ``u_frontend/i_seq[21]``) at
++306.8 ps, which failed by 122.1 ps before the flag came from a flop. Next
+come the zone fields from the sync unit into the front end's lanes (+398.9 ps
+and up).
 
 Worst paths
 -----------
