@@ -227,11 +227,19 @@ unit on the shared machine, which was at a load of 20 to 50 during the run.
      - -7.9
      - 20
      - 2,293
+   * - ``sbr_bmu_lane``
+     - 10
+     - 44,270
+     - 0
+     - +585.0
+     - +4.7
+     - 0
+     - 416
 
 ``sbr_frontend`` has 138 cells of its own around its three lane boxes, and its
 worst path is the lane's own, seen through the lane model. The run had not
 reached the report when these figures were taken. The units missing from the
-table (``sbr_bmu_lane``, ``sbr_sova_engine``, ``sbr_equalizer``) therefore have no figure of this RTL here, and the block
+table (``sbr_sova_engine``, ``sbr_equalizer``) therefore have no figure of this RTL here, and the block
 total and the top-level timing with every unit are not given.
 
 Top level
@@ -239,12 +247,35 @@ Top level
 
 The top has no cells of its own. It was timed with ``make -f syn/synth.mk
 synth-timing-sbr_top`` through the models of the units in the table, with the
-BMU lanes, the engines and the equalizer still black boxes. Every path
-between the modelled units meets timing. The worst is the sync unit's data
-flag into the front end (``u_sync/o_seq[21]`` to ``u_frontend/i_seq[21]``) at
-+306.8 ps, which failed by 122.1 ps before the flag came from a flop. Next
-come the zone fields from the sync unit into the front end's lanes (+398.9 ps
-and up).
+engines and the equalizer still black boxes. Every path between the modelled
+units meets timing, and the worst is +93.6 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 34 12 20
+
+   * - Startpoint
+     - Endpoint
+     - Slack (ps)
+     - Through
+   * - ``u_bmu.g_lane[5].u_lane/o_apr_rd_valid[1]``
+     - ``u_bmu.g_lane[4].u_lane/i_apr_rd_ready[0]``
+     - +93.6
+     - ``u_llr``
+   * - ``u_bmu.g_lane[4].u_lane/o_apr_rd_valid[1]``
+     - ``u_llr/i_apr_rd_valid[9]``
+     - +233.8
+     -
+   * - ``u_sync/o_seq[21]``
+     - ``u_frontend/i_seq[21]``
+     - +306.8
+     -
+
+The first path is the LLR unit's failing path seen from the top. The BMU
+lanes drive the a-priori request and take the ready later than the two
+375 ps budgets allow for, so the whole path meets timing although the unit
+alone does not. The sync unit's data flag into the front end failed by
+122.1 ps before the flag came from a flop.
 
 Worst paths
 -----------
@@ -284,6 +315,10 @@ cells. The scheduler and the LLR unit fail.
      - +558.2
      - 20
      - ``i_zone[3111]`` to ``ideal_table_r[6][9]``
+   * - ``sbr_bmu_lane``
+     - +585.0
+     - 13
+     - ``i_sector_cfg[669]`` to ``o_nbr_rd_valid[0]``
    * - ``sbr_regs``
      - +680.3
      - 7
