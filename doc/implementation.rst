@@ -272,9 +272,9 @@ units meets timing, and the worst is +93.6 ps.
      -
 
 The first path is the LLR unit's failing path seen from the top. The BMU
-lanes drive the a-priori request and take the ready later than the two
-375 ps budgets allow for, so the whole path meets timing although the unit
-alone does not. The sync unit's data flag into the front end failed by
+lanes launch the a-priori request sooner and capture the ready with less
+logic than the two 375 ps budgets assume, so the whole path meets timing
+although the unit alone does not. The sync unit's data flag into the front end failed by
 122.1 ps before the flag came from a flop.
 
 Worst paths
