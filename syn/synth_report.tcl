@@ -105,7 +105,7 @@ puts ""
 puts "worst paths, slow corner (slack ps, depth in cells, startpoint, endpoint):"
 dict for {unit fields} $done {
   foreach path [dict get $fields paths] {
-    puts "  $unit $path"
+    puts "  $unit [join $path]"
   }
 }
 
