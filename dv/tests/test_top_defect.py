@@ -28,8 +28,8 @@ ERASE_DELAY = 29
 INTERPOLATOR_DELAY = 1
 ADC_RAILS = (-64, 63)
 FLAG_LIMIT_BITS = 8
-HOLD_SETTLE = 24
-HOLD_LEAD = 18
+HOLD_SETTLE = 17
+HOLD_LEAD = 11
 
 long_run = pytest.mark.long
 
@@ -169,10 +169,11 @@ def check_llrs_zero_on_span(records, index, tag, data_len, mode=THREE_TRACKS, ll
 
 
 def check_loops_held(records):
-    """The AFE codes stay put while the loops hold. The timing loop sees a
-    hold on its equalized words 14 cycles on and moves the codes 6 cycles
-    after an update, so the codes are checked from HOLD_SETTLE cycles after a
-    hold rises until HOLD_LEAD cycles after it falls."""
+    """The AFE codes stay put while the loops hold. The timing loop applies
+    the hold of cycle e - 7 to its update for the equalized word of cycle e
+    and moves the codes 6 cycles after an update, so the codes are checked
+    from HOLD_SETTLE cycles after a hold rises until HOLD_LEAD cycles after it
+    falls."""
     codes = {cycle: (phase, freq) for cycle, phase, freq in records.afe()}
     checked = 0
     for first, last in hold_intervals(records):

@@ -196,11 +196,6 @@ def test_top_threetrack_noisy_bitexact(snr):
     compare_with_model(records)
 
 
-@pytest.mark.xfail(
-    reason="known issue: with sync_threshold 830 in zone word 0 the block runs the hard "
-    "mark search (sync pulse with step 135 - l, var_sync of the mark word), as if the zone "
-    "load left zone_cfg_t.sync_threshold at 0, so block and model part at seq.preamble in "
-    "the first sector", run=True, strict=False)
 @long_run
 @needs_units
 @needs_model
