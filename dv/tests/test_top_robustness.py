@@ -185,10 +185,10 @@ def evaluate(events, flags, hit, clean):
 
 # Listed in the README's known issues, with the figures of make robustness
 @pytest.mark.xfail(
-    reason="known issue: 457 of 500 asperities (91.4 %) are flagged within 8 bits, because "
+    reason="known issue: 441 of 500 asperities (88.2 %) are flagged within 8 bits, because "
     "short ones on one or two readers decay before the ADC clips and keep the sum of eight "
-    "under ta_threshold. The BER outside the spans meets its limit (3.1e-3 against 2.55e-3 "
-    "clean, 1.22 times)", run=True, strict=False)
+    "under ta_threshold. The BER outside the spans meets its limit (2.96e-3 against 2.36e-3 "
+    "clean, 1.25 times)", run=True, strict=False)
 @pytest.mark.long
 @needs_units
 def test_top_robustness_target():
