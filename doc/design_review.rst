@@ -26,21 +26,21 @@ README.
      - K is used in the sample path only when the whole fetch was in before
        sync. The flag is latched at sync, reported in the status record and
        derived by the model from the recorded response cycles.
-     - ``test_equalizer.py::test_one_track_with_neighbor``, ``test_top_onetrack_control.py::test_top_onetrack_neighbor_timing`` (early and late K, flag in status, bit-exact with the model)
+     - ``test_equalizer.py::test_one_track_with_neighbor``, ``test_top_onetrack_control.py::test_top_onetrack_neighbor_timing`` (early and late K, flag in status, bit-exact with the model), ``test_top_threetrack.py::test_top_threetrack_neighbor_late`` (K 2,500 cycles late, flag clear, no beat before the K beat under its last step) and ``::test_top_threetrack_neighbor_error_response``
    * - R2
      - serious
      - Upper windows offset by 32 need the last core steps of lower window
        w - 1, hold their contexts too long and need 25 contexts.
      - Offset of 48 steps. Upper window w lies inside lower windows w and
        w + 1.
-     - ``test_scheduler.py`` (three-track tiling and issue), ``test_llr_model.py::test_window_tiling``. Three-track latency and context occupancy: not yet covered
+     - ``test_scheduler.py`` (three-track tiling and issue), ``test_llr_model.py::test_window_tiling``, ``test_top_threetrack.py`` (every three-track sector, bit-exact with the model). Three-track latency and context occupancy: not yet measured
    * - R3
      - serious
      - Windows at the sector edges wait for bits that never come (K before the
        data, T0 over the preamble, a-priori outside the data).
      - The known edge bits are loaded at sync. A-priori is zero outside the
        data and the ring checks data steps only.
-     - ``test_scheduler.py`` (decision-store edge bits), ``test_bmu.py`` (every ITI source), ``test_axi.py`` (edge bits)
+     - ``test_scheduler.py`` (decision-store edge bits), ``test_bmu.py`` (every ITI source), ``test_axi.py`` (edge bits), ``test_top_threetrack.py::test_top_threetrack_back_to_back`` (lengths that put lower and upper windows on both edges, a sector shorter than one core) and ``::test_top_threetrack_neighbor_late``
    * - R4
      - serious
      - Loss of lock mid-sector leaves an issued window stalled on samples that
@@ -54,7 +54,7 @@ README.
      - A soft reset with every port busy leaves late read data, short write
        bursts, a dropped TVALID or a packet without TLAST.
      - Drain before clearing, as described in :doc:`interface`.
-     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_scheduler.py`` (drain with windows waiting), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack_control.py::test_top_onetrack_soft_reset_mid_traffic`` and ``test_top_onetrack_soft_reset_fetch_outstanding`` (soft reset with a neighbor fetch still returning beats and an a-priori packet arriving)
+     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_scheduler.py`` (drain with windows waiting), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack_control.py::test_top_onetrack_soft_reset_mid_traffic`` and ``test_top_onetrack_soft_reset_fetch_outstanding`` (soft reset with a neighbor fetch still returning beats and an a-priori packet arriving), ``test_top_decoder.py::test_top_decoder_soft_reset_mid_iteration`` (iteration LLRs and a-priori both in flight), ``test_top_capture.py`` (soft reset in mid-burst)
    * - R6
      - serious
      - A saturated wrong-sign a-priori added before one clip makes both
@@ -69,13 +69,13 @@ README.
        and the loops hold forever.
      - A failed reader is masked from defect detection and its own loops, and
        the span closes after the post-switch margin.
-     - ``test_defect.py::test_reader_failure_and_clear_by_firmware``, ``test_equalizer.py::test_reader_failure_and_gap``. Top level: not yet covered
+     - ``test_defect.py::test_reader_failure_and_clear_by_firmware``, ``test_equalizer.py::test_reader_failure_and_gap``, ``test_top_defect.py::test_top_defect_reader_failure`` (dead and stuck, failed state kept until the firmware clear, bit-exact with the model)
    * - R8
      - serious
      - A slow decoder makes the buffer overflow or the backlog grow.
      - The decoder contract in :doc:`interface`, and an a-priori ring of ten
        window ranges.
-     - ``test_top_throughput.py`` (``make throughput``) is written and has not been run, because 4 KB two-track sectors do not yet decode (README, Known issues). ``test_top_onetrack_control.py::test_top_onetrack_llr_backpressure`` holds TREADY low for the contract's whole allowance
+     - ``test_top_decoder.py::test_top_decoder_at_bounds`` (every bound at once, no overflow) and ``::test_top_decoder_random_inside``, ``test_top_throughput.py`` (``make throughput``; the 200-sector runs are not yet measured, README, Known issues), ``test_top_onetrack_control.py::test_top_onetrack_llr_backpressure`` (TREADY low for the contract's whole allowance)
    * - R9
      - serious
      - The 200-sector throughput proof alone fills the CI budget.
@@ -88,7 +88,7 @@ README.
      - First-pass weights from the variance at the first data bit race with
        window 0.
      - First-pass weights use the estimate latched at sync.
-     - ``test_sync.py`` (start record variance), ``test_equalizer.py``
+     - ``test_sync.py`` (start record variance), ``test_equalizer.py``, and at the top level with iterations in flight: ``test_top_twotrack.py::test_top_twotrack_mode_change`` (second passes pending across a mode change), ``test_top_decoder.py::test_top_decoder_llr_backpressure_in_iteration``
    * - R11
      - minor
      - Lower windows in three-track mode would also send T1 under the same
@@ -99,12 +99,12 @@ README.
      - minor
      - A metric tie gives a zero a-posteriori LLR with decision 1.
      - A zero becomes one LSB with the decision's sign.
-     - ``test_llr_lane.py::test_study_example_ties_and_saturated_apriori``, ``test_llr_model.py::test_tie_takes_sign_of_decision``
+     - ``test_llr_lane.py::test_study_example_ties_and_saturated_apriori``, ``test_llr_model.py::test_tie_takes_sign_of_decision``, and the sign of every bit LLR against its hard decision on every beat of ``test_top_twotrack.py``, ``test_top_iteration.py`` and ``test_top_decoder.py``
    * - R13
      - minor
      - A sector held for retry pins half of a circular buffer.
      - Segments with a free list and a per-sector segment map.
-     - ``test_sample_buffer.py``, ``test_scheduler.py`` (retry while sectors stream), ``make formal`` (segment ownership, bounded)
+     - ``test_sample_buffer.py``, ``test_scheduler.py`` (retry while sectors stream), ``make formal`` (segment ownership, bounded), ``test_top_retry.py`` (held sectors filling the buffer until the next sector overflows, sectors behind a held one still written)
    * - R14
      - minor
      - A two-track sector with an iteration followed by two three-track sectors
@@ -126,7 +126,7 @@ README.
        reused tag picks up old LLRs.
      - A-priori beats for a sector and pass not awaiting them are accepted and
        discarded. An epoch field on both streams changes with each soft reset.
-     - ``test_llr_unit.py::test_apriori_ring`` (discards), ``test_top_iteration.py::test_top_iteration_apriori_not_waited_for`` (beats of another sector and of an old epoch)
+     - ``test_llr_unit.py::test_apriori_ring`` (discards), ``test_top_iteration.py::test_top_iteration_apriori_not_waited_for`` (beats of another sector and of an old epoch), ``test_top_decoder.py::test_top_decoder_apriori_not_waited_for`` (out of order, other sector, other epoch, after the pass) and ``::test_top_decoder_soft_reset_mid_iteration``
    * - S2
      - serious
      - A neighbor fetch started at read gate can never finish before sync (288
@@ -147,7 +147,7 @@ README.
        allowed.
      - Two spare segments, and the 7,000-cycle bound derived from the segment
        size, window time and pipeline delay.
-     - derivation in :doc:`sample_buffer`. A test at the decoder bounds: not yet covered
+     - derivation in :doc:`sample_buffer`, ``test_top_decoder.py::test_top_decoder_at_bounds`` (4 KB two-track sectors with an iteration, every bound at once, no overflow) and ``::test_top_decoder_past_bound`` (each bound exceeded: the third sector overflows and runs no iteration, the others bit-exact)
    * - S5
      - serious
      - The LLRs sent for an aborted sector depend on backpressure, which the

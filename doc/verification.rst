@@ -107,10 +107,45 @@ watch every port. A cycle watchdog fails a run that hangs.
    * - ``test_top_twotrack.py``
      - Two-track sectors: noiseless (512 bits and 4 KB), noisy and bit-exact,
        back to back, a one-, two-, one-track mode change.
+   * - ``test_top_threetrack.py``
+     - Three-track sectors with K: noiseless, noisy and bit-exact, back to
+       back at lengths that put windows on both sector edges, LLR
+       backpressure with the cascade in flight, K late (the BMU waits) and K
+       with an error response, mode changes to and from three tracks, the soft
+       mark search, and sectors at the accuracy run's SNR.
    * - ``test_top_iteration.py``
      - One global iteration of one- and two-track sectors, bit-exact, a-priori
        saturated with the wrong sign, a-priori beats no pass waits for, signs
        of a noiseless iteration.
+   * - ``test_top_decoder.py``
+     - The decoder contract: 4 KB two-track sectors with an iteration with the
+       decoder at every bound at once, past each bound (late or slow a-priori,
+       TREADY held too long), a random decoder inside the contract, LLR
+       backpressure during an iteration, a soft reset in mid-iteration.
+   * - ``test_top_defect.py``
+     - Asperities and drop-outs through the front end, defect monitor and
+       erasure spans (loops held, LLRs over a span zero), an asperity over the
+       sync mark, a drop-out at the start of data, overlapping spans, a reader
+       failing mid-sector (dead and stuck) with the switch to the two-reader
+       seeds until firmware clears it.
+   * - ``test_top_retry.py``
+     - Retry of held one-, two- and three-track sectors under the zone's retry
+       policy (three-track pass, other LLR scale, a-priori from the decoder,
+       release by the policy), a retry for a sector not held, held sectors
+       filling the buffer until the next sector overflows, a soft reset with a
+       sector held.
+   * - ``test_top_capture.py``
+     - Diagnostic capture of each source against the recorded ports, a window
+       across 4 KB boundaries, the outstanding limit, write backpressure the
+       FIFO absorbs and one it does not (overrun), a write error response, a
+       soft reset in mid-burst.
+   * - ``test_top_stats.py``
+     - Every statistics field of the status record against the model or the
+       testbench's own count, on sectors with defects, sync misses, neighbor
+       errors and re-acquisitions, and the error counters' saturation and
+       clear rules.
+   * - ``test_top_robustness.py``
+     - The robustness target (``make robustness``).
    * - ``test_top_latency.py``
      - The latency target on a 4 KB sector, and the sector against the model.
    * - ``test_top_throughput.py``
@@ -121,8 +156,8 @@ The noisy tests are judged on bit-exactness with the model on every sector
 lose its mark in block and model alike. Error-free detection is checked on the
 noiseless sectors and at 24 dB. Runs of many cycles carry the ``long`` mark
 and run with ``make test-long`` instead of ``make test``. The per-landing tier
-keeps the one-track tests of ``test_top_onetrack.py``, the media, register,
-one two-track and one iteration test. Tests that do not pass yet stay in the
+keeps the one-track tests of ``test_top_onetrack.py``, the media and
+register tests, and one or two short tests of each other file. Tests that do not pass yet stay in the
 suite, marked expected-to-fail with their reason, and the README lists them
 among the known issues.
 
@@ -138,6 +173,21 @@ issue to the last context done of the run. A context is busy from its
 window's issue (``issue_valid``) until its ``ctx_done`` pulse, and the
 testbench records both with ``+trace_engines``. The target is an occupancy of
 at least 85 % with no overflow, no abort and every sector's LLRs complete.
+
+Robustness
+----------
+
+The robustness target is measured with ``make robustness``
+(``test_top_robustness.py``): 500 three-track sectors of 512 data bits at the
+accuracy run's three-track SNR, each with one full-scale thermal asperity of 8
+to 64 bits on a random set of readers. An asperity counts as flagged within 8
+bits when the first erased step at or after its onset lies at most 8 bits
+after it. This is timed in a run of the same sectors with both erasure margins
+zero, so that every erased step is an event, and asperities in sectors that
+lose their mark are left out of the count. The LLRs over every span must be zero, and
+the BER outside the spans, from the block's LLRs, is compared with the BER of a
+run of the same sectors without asperities. A few sectors are compared with the
+model bit for bit.
 
 Accuracy
 --------
@@ -217,7 +267,11 @@ text still matches exactly one line of its file, so no row was redrawn, and
 ten rows have moved and are applied at their new line. The rows in files
 changed after that run (the engine, the scheduler's sector table and
 decision store, the a-priori ring, the sequencer's data flag) were run again
-on the changed RTL, and all ten were killed.
+on the changed RTL, and all ten were killed. After the zone retry policy, the
+soft mark search and the equalizer's variance seed, the 13 rows on the
+scheduler, the LLR unit, the sync unit and the equalizer were run again, and
+all 13 were killed. The rows on the front end, timing loop, defect monitor and
+equalizer were not run after the later loop-hold changes.
 
 .. list-table::
    :header-rows: 1
