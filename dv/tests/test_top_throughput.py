@@ -273,7 +273,9 @@ def run_throughput(sectors, decoder, name, target=True):
 model_issue = pytest.mark.xfail(
     reason="known issue: in the 10-sector run block and model part in sector 2's first pass "
     "(T0, beat 7, step 112), while sectors 0 and 1 agree in both passes and every LLR of "
-    "the run carries its written bit's sign", run=True, strict=False)
+    "the run carries its written bit's sign. In the 200-sector run at the bounds the "
+    "recording cut for the model holds no iteration pass of the first three sectors, and "
+    "sector 3 has one bit error on T1 in its first pass", run=True, strict=False)
 
 
 @model_issue
