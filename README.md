@@ -216,10 +216,10 @@ changed.
 * The robustness target is missed: 88.2 % of asperities are flagged within 8
   bits against 95 % (`make robustness`, known failure; 87.4 % before the loops
   took their hold per word, when the BER outside the spans was also 2.5 times
-  the clean figure). Short asperities on one
-  or two readers decay before the ADC clips and keep the sum of eight samples
-  under the threshold, so a second, shorter statistic is needed. The BER
-  outside the spans meets its limit.
+  the clean figure). Short asperities on one or two readers decay before the
+  ADC clips and keep the sum of eight samples under the threshold, so a
+  second, shorter statistic is needed. The BER outside the spans meets its
+  limit.
 * `test_top_onetrack_frequency_offset[300]` (known failure): the noiseless
   8,192-bit sector at +300 ppm has 3 bit errors with K in use, in block and
   model alike. It passed before this release's loop-hold changes and the
@@ -236,9 +236,9 @@ changed.
   case it passed before the loop-hold changes and the testbench's K beat rate
   moved the media.
 * A sector is read without K unless its whole neighbor fetch is in by sync, so
-  a 4 KB sector's fetch must start about 1,700 cycles before its sync. In the
-  model's closed loop one of six 4 KB sectors read without K still drifted off
-  with the lower gains, so sectors should be read with K.
+  a 4 KB sector's fetch must start about 1,700 cycles before its sync. The
+  lower gains on data without K keep most sectors locked in the model's closed
+  loop, but not every one, so sectors should be read with K.
 * Size: the full-size SOVA engine is 331,889 cells after a second attempt
   against 200,000 (`make synth-unit`). The 240 reliability-update units are
   about 304,000 of them, and narrowing the reliability to 4 bits would still
