@@ -151,9 +151,13 @@ formal-prove:
 	cd dv/formal && sby -f -d ../../$(BUILD)/formal/scheduler_order_prove sbr_scheduler_order.sby prove
 	cd dv/formal && sby -f -d ../../$(BUILD)/formal/buffer_segments_prove sbr_sample_buffer_segments.sby prove
 
-# Mutants of dv/mutants/mutants.tsv, each on a copy of rtl/ (outside CI)
+# Mutants of dv/mutants/mutants.tsv, each on a copy of the committed rtl/.
+# Every job runs one pytest with a Verilator build of SBR_BUILD_JOBS (2)
+# compile jobs, so half the cores as jobs keeps the machine about full.
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 1 ? $$(nproc) / 2 : 1 )))
+
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

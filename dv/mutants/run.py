@@ -1,15 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each mutant of mutants.tsv to a copy of rtl/ and run its test.
-
-The tests run on a snapshot of a committed revision (HEAD unless --ref names
-another), so edits in the working tree do not leak into the verdicts.
-
-A mutant is killed when its test fails in simulation, which includes the
-testbench's own cycle watchdog. A build failure, a wall-clock time-out or any
-other error is reported as such and is never counted as a kill. Each named
-test is first run on the unmodified RTL, and a test that does not pass there
-kills nothing.
-"""
+"""Apply each row of mutants.tsv to a copy of rtl/ and run its test, or its equivalence proof."""
 
 import argparse
 import hashlib
@@ -17,26 +7,26 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
+WAIVERS = Path(__file__).with_name("equivalent.tsv")
 WORK = ROOT / "build" / "mutants"
+MAX_WAIVED = 2
 
 
 def digest(text):
     return hashlib.sha1(text.encode()).hexdigest()[:10]
 
 
-def rows(selected):
-    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+def read_table(path):
+    lines = [line for line in path.read_text().splitlines() if line and not line.startswith("#")]
     fields = lines[0].split("\t")
-    for line in lines[1:]:
-        row = dict(zip(fields, line.split("\t")))
-        if not selected or row["id"] in selected:
-            yield row
+    return [dict(zip(fields, line.split("\t"))) for line in lines[1:]]
 
 
 def folded(line):
@@ -89,24 +79,29 @@ def export(ref):
 
 
 def run_test(tree, test, rtl_root, tag, timeout):
-    """Run one test; returns its outcome: passed, failed, build error, time-out or error."""
-    report = tree / "build" / f"{tag.replace('/', '_')}.xml"
+    """Run one test; returns passed, failed, build error, time-out or error."""
+    name = tag.replace("/", "_")
+    report = tree / "build" / f"{name}.xml"
     report.parent.mkdir(parents=True, exist_ok=True)
+    report.unlink(missing_ok=True)
     env = dict(os.environ, SBR_RTL_ROOT=str(rtl_root), SBR_BUILD_TAG=tag)
     env.setdefault("SBR_BUILD_JOBS", "2")
+
+    # Each run gets its own temporary folder, because pytest's clean-up of
+    # numbered folders can remove one that a concurrent run still uses.
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+               "--runxfail", f"--junitxml={report}",
+               f"--basetemp={tree / 'build' / 'tmp' / name}", test]
     try:
-        subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
-             "--runxfail", f"--junitxml={report}", test],
-            cwd=tree, env=env, capture_output=True, text=True, timeout=timeout,
-        )
+        subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True,
+                       timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
     if not report.exists():
         return "error"
-    cases = ET.parse(report).getroot().iter("testcase")
+
     outcome = "error"
-    for case in cases:
+    for case in ET.parse(report).getroot().iter("testcase"):
         failure = case.find("failure")
         error = case.find("error")
         detail = ""
@@ -126,11 +121,49 @@ def run_test(tree, test, rtl_root, tag, timeout):
     return outcome
 
 
-def run_row(tree, row, baseline, timeout):
-    if not row.get("test"):
-        return row["id"], "no test named", ""
-    if baseline[row["test"]] != "passed":
-        return row["id"], "no kill", f"test {baseline[row['test']]} on unmodified RTL"
+def file_list(tree, rtl_root, listing):
+    """Absolute file list of the RTL under rtl_root and of the tree's macro models."""
+    names = []
+    for source, base in (("rtl/sbr_top.f", rtl_root), ("dv/macros/macros.f", tree)):
+        for line in (tree / source).read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if line:
+                names.append(str(base / line))
+    listing.write_text("\n".join(names) + "\n")
+    return listing
+
+
+def prove_equivalent(tree, row, top, copy, timeout):
+    """eqy on the row's module, unmodified RTL as gold and the copy as gate."""
+    folder = WORK / f"{tree.name}-eqy-{row['id']}"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    gold = file_list(tree, tree, folder / "gold.f")
+    gate = file_list(tree, copy, folder / "gate.f")
+    config = folder / f"{row['id']}.eqy"
+    config.write_text(
+        f"[gold]\nread_slang -f {gold} --top {top}\nprep -top {top}\n\n"
+        f"[gate]\nread_slang -f {gate} --top {top}\nprep -top {top}\n\n"
+        "[strategy sat]\nuse sat\ndepth 5\n"
+    )
+    log = folder / "eqy.log"
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(folder / "work"),
+                                     str(config)], cwd=folder, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    text = log.read_text()
+    if result.returncode == 0 and "DONE (PASS" in text and "proved designs equivalent" in text:
+        return "equivalent"
+    if "DONE (FAIL" in text:
+        return "survived"
+    return "error"
+
+
+def run_row(tree, row, waivers, baseline, timeout):
+    """Verdict of one row: killed, equivalent, survived, or one of the errors."""
     copy = WORK / f"{tree.name}-{row['id']}"
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(tree / "rtl", copy / "rtl")
@@ -138,9 +171,17 @@ def run_row(tree, row, baseline, timeout):
     if line is None:
         return row["id"], "line gone", ""
     note = f"line moved to {line}" if line != int(row["line"]) else ""
+
+    if row["id"] in waivers:
+        verdict = prove_equivalent(tree, row, waivers[row["id"]]["top"], copy, timeout)
+        return row["id"], verdict, " ".join(["eqy", note]).strip()
+    if not row.get("test"):
+        return row["id"], "no test named", note
+    outcome = baseline[row["test"]].result()
+    if outcome != "passed":
+        return row["id"], "no kill", f"test {outcome} on unmodified RTL"
     outcome = run_test(tree, row["test"], copy, f"mutants/{row['id']}", timeout)
-    verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
-    return row["id"], verdict, note
+    return row["id"], {"failed": "killed", "passed": "survived"}.get(outcome, outcome), note
 
 
 def main():
@@ -150,32 +191,49 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--ref", default="HEAD")
     args = parser.parse_args()
-    selected = list(rows(args.ids))
+    started = time.time()
+
+    table = read_table(TABLE)
+    waivers = {row["id"]: row for row in read_table(WAIVERS)}
+    selected = [row for row in table if not args.ids or row["id"] in args.ids]
+    unknown = sorted(set(args.ids) - {row["id"] for row in table})
+    if unknown:
+        print(f"not in the table: {' '.join(unknown)}")
+        return 1
     tree = export(args.ref)
 
-    # Every named test on the unmodified RTL first
-    tests = sorted({row["test"] for row in selected if row.get("test")})
-    with ThreadPoolExecutor(args.jobs) as pool:
-        outcomes = pool.map(
-            lambda test: run_test(tree, test, tree, f"mutants/base-{digest(test)}", args.timeout),
-            tests)
-        baseline = dict(zip(tests, outcomes))
-    for test in tests:
-        print(f"unmodified {baseline[test]}: {test}", flush=True)
-
+    # Unmodified runs are queued ahead of every row, so a row that waits on
+    # its test's unmodified run never holds a worker that run still needs.
+    # They share one build folder, so tests of one harness build it once.
+    tests = sorted({row["test"] for row in selected
+                    if row.get("test") and row["id"] not in waivers})
     results = []
     with ThreadPoolExecutor(args.jobs) as pool:
-        for result in pool.map(lambda row: run_row(tree, row, baseline, args.timeout), selected):
-            results.append(result)
-            print("\t".join(result).rstrip(), flush=True)
+        baseline = {test: pool.submit(run_test, tree, test, tree, "mutants/base", args.timeout)
+                    for test in tests}
+        rows = [pool.submit(run_row, tree, row, waivers, baseline, args.timeout)
+                for row in selected]
+        for test in tests:
+            print(f"unmodified {baseline[test].result()}: {test}", flush=True)
+        for future in rows:
+            results.append(future.result())
+            print("\t".join(results[-1]).rstrip(), flush=True)
 
     WORK.mkdir(parents=True, exist_ok=True)
     with open(WORK / f"verdicts-{tree.name}.tsv", "a") as handle:
         for result in results:
             handle.write("\t".join(result) + "\n")
+
     killed = sum(1 for _, verdict, _ in results if verdict == "killed")
-    print(f"{killed} passed, {len(results) - killed} failed")
-    return 0 if killed == len(results) else 1
+    waived = sum(1 for _, verdict, _ in results if verdict == "equivalent")
+    survived = sum(1 for _, verdict, _ in results if verdict == "survived")
+    errors = len(results) - killed - waived - survived
+    print(f"mutants: {killed} killed, {waived} equivalent-waived, {survived} survived, "
+          f"{errors} error ({len(results)} rows in {time.time() - started:.0f} s)")
+    if len(waivers) > MAX_WAIVED:
+        print(f"{len(waivers)} rows waived as equivalent, at most {MAX_WAIVED} allowed")
+        return 1
+    return 0 if killed + waived == len(results) else 1
 
 
 if __name__ == "__main__":
