@@ -80,15 +80,15 @@ def export(ref):
 
 def run_test(tree, test, rtl_root, tag, timeout):
     """Run one test; returns passed, failed, build error, time-out or error."""
-    name = tag.replace("/", "_")
+    name = f"{tag.replace('/', '_')}-{digest(test)}"
     report = tree / "build" / f"{name}.xml"
     report.parent.mkdir(parents=True, exist_ok=True)
     report.unlink(missing_ok=True)
     env = dict(os.environ, SBR_RTL_ROOT=str(rtl_root), SBR_BUILD_TAG=tag)
     env.setdefault("SBR_BUILD_JOBS", "2")
 
-    # Each run gets its own temporary folder, because pytest's clean-up of
-    # numbered folders can remove one that a concurrent run still uses.
+    # Each run gets its own report and temporary folder even where runs share
+    # a build folder, because pytest clears the folder named by --basetemp.
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
                "--runxfail", f"--junitxml={report}",
                f"--basetemp={tree / 'build' / 'tmp' / name}", test]
@@ -184,6 +184,21 @@ def run_row(tree, row, waivers, baseline, timeout):
     return row["id"], {"failed": "killed", "passed": "survived"}.get(outcome, outcome), note
 
 
+class Outcome:
+    """Outcome of an unmodified run, without its time."""
+
+    def __init__(self, future):
+        self.future = future
+
+    def result(self):
+        return self.future.result()[0]
+
+
+def timed(function, *args):
+    started = time.time()
+    return function(*args), time.time() - started
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
@@ -209,15 +224,19 @@ def main():
                     if row.get("test") and row["id"] not in waivers})
     results = []
     with ThreadPoolExecutor(args.jobs) as pool:
-        baseline = {test: pool.submit(run_test, tree, test, tree, "mutants/base", args.timeout)
-                    for test in tests}
-        rows = [pool.submit(run_row, tree, row, waivers, baseline, args.timeout)
+        unmodified = {test: pool.submit(timed, run_test, tree, test, tree, "mutants/base",
+                                        args.timeout)
+                      for test in tests}
+        baseline = {test: Outcome(future) for test, future in unmodified.items()}
+        rows = [pool.submit(timed, run_row, tree, row, waivers, baseline, args.timeout)
                 for row in selected]
         for test in tests:
-            print(f"unmodified {baseline[test].result()}: {test}", flush=True)
+            outcome, seconds = unmodified[test].result()
+            print(f"unmodified {outcome} in {seconds:.0f} s: {test}", flush=True)
         for future in rows:
-            results.append(future.result())
-            print("\t".join(results[-1]).rstrip(), flush=True)
+            result, seconds = future.result()
+            results.append(result)
+            print("\t".join([*result[:2], f"{seconds:.0f} s", result[2]]).rstrip(), flush=True)
 
     WORK.mkdir(parents=True, exist_ok=True)
     with open(WORK / f"verdicts-{tree.name}.tsv", "a") as handle:
