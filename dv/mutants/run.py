@@ -83,6 +83,7 @@ def run_test(tree, test, rtl_root, tag, timeout):
     name = f"{tag.replace('/', '_')}-{digest(test)}"
     report = tree / "build" / f"{name}.xml"
     report.parent.mkdir(parents=True, exist_ok=True)
+    (tree / "build" / "tmp").mkdir(exist_ok=True)
     report.unlink(missing_ok=True)
     env = dict(os.environ, SBR_RTL_ROOT=str(rtl_root), SBR_BUILD_TAG=tag)
     env.setdefault("SBR_BUILD_JOBS", "2")
