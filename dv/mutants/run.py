@@ -5,6 +5,7 @@ import argparse
 import hashlib
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -58,6 +59,21 @@ def apply(row, copy):
     return index + 1
 
 
+def run_group(command, timeout, **options):
+    """Run a command in its own process group. Returns its exit code, or None at the time-out.
+
+    At the time-out the whole group is killed, because pytest's Verilator
+    builds and eqy's solvers would otherwise outlive it.
+    """
+    process = subprocess.Popen(command, start_new_session=True, **options)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
 def export(ref):
     """Snapshot of the committed tree at ref, where the tests run.
 
@@ -93,11 +109,10 @@ def run_test(tree, test, rtl_root, tag, timeout):
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
                "--runxfail", f"--junitxml={report}",
                f"--basetemp={tree / 'build' / 'tmp' / name}", test]
-    try:
-        subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True,
-                       timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "time-out"
+    with open(report.with_suffix(".log"), "w") as log:
+        if run_group(command, timeout, cwd=tree, env=env, stdout=log,
+                     stderr=subprocess.STDOUT) is None:
+            return "time-out"
     if not report.exists():
         return "error"
 
@@ -135,7 +150,11 @@ def file_list(tree, rtl_root, listing):
 
 
 def prove_equivalent(tree, row, top, copy, timeout):
-    """eqy on the row's module, unmodified RTL as gold and the copy as gate."""
+    """eqy on the row's module, unmodified RTL as gold and the copy as gate.
+
+    The partitions of each module are grouped into one. Left apart, the LLR
+    lane gave about 3,600 partitions and took longer than the time-out.
+    """
     folder = WORK / f"{tree.name}-eqy-{row['id']}"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
@@ -145,18 +164,16 @@ def prove_equivalent(tree, row, top, copy, timeout):
     config.write_text(
         f"[gold]\nread_slang -f {gold} --top {top}\nprep -top {top}\n\n"
         f"[gate]\nread_slang -f {gate} --top {top}\nprep -top {top}\n\n"
-        "[strategy sat]\nuse sat\ndepth 5\n"
+        "[collect *]\ngroup *\n\n[strategy sat]\nuse sat\ndepth 5\n"
     )
     log = folder / "eqy.log"
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(folder / "work"),
-                                     str(config)], cwd=folder, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    with open(log, "w") as handle:
+        code = run_group(["eqy", "-f", "-j", "2", "-d", str(folder / "work"), str(config)],
+                         timeout, cwd=folder, stdout=handle, stderr=subprocess.STDOUT)
+    if code is None:
         return "time-out"
     text = log.read_text()
-    if result.returncode == 0 and "DONE (PASS" in text and "proved designs equivalent" in text:
+    if code == 0 and "DONE (PASS" in text and "proved designs equivalent" in text:
         return "equivalent"
     if "DONE (FAIL" in text:
         return "survived"
