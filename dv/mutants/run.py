@@ -59,6 +59,9 @@ def apply(row, copy):
     return index + 1
 
 
+RUNNING = set()
+
+
 def run_group(command, timeout, **options):
     """Run a command in its own process group. Returns its exit code, or None at the time-out.
 
@@ -66,12 +69,25 @@ def run_group(command, timeout, **options):
     builds and eqy's solvers would otherwise outlive it.
     """
     process = subprocess.Popen(command, start_new_session=True, **options)
+    RUNNING.add(process.pid)
     try:
         return process.wait(timeout=timeout)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         return None
+    finally:
+        RUNNING.discard(process.pid)
+
+
+def stop(number, frame):
+    """Kill every running group when the runner itself is stopped."""
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + number)
 
 
 def export(ref):
@@ -220,11 +236,13 @@ def timed(function, *args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--ref", default="HEAD")
     args = parser.parse_args()
     started = time.time()
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, stop)
 
     table = read_table(TABLE)
     waivers = {row["id"]: row for row in read_table(WAIVERS)}
