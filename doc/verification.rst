@@ -244,34 +244,61 @@ three-track gap is 0.09 dB.
 Mutants
 -------
 
-The file ``dv/mutants/mutants.tsv`` holds one-line faults spread over the
-units, about half of them in control logic. They are deliberate test bugs and
-never enter the design: ``dv/mutants/run.py`` exports the committed tree of
-a revision (HEAD by default) with ``git archive``, runs each named test there
-on the unmodified RTL, then copies ``rtl/`` per row, applies the row and runs
-its test with ``SBR_RTL_ROOT`` and ``SBR_BUILD_TAG`` set. A mutant is killed
-when its test fails in simulation, including the testbench's cycle watchdog.
-A build error, a wall-clock time-out, a setup error or a test that does not
-pass on the unmodified RTL never counts as a kill. When a row's line has moved
-or been re-aligned by the formatter, the one line of the file with the row's
-text (white space folded) is mutated instead. The rows were drawn once from a
-fixed seed and are never redrawn, and later draws only add rows. A row is
-removed only when its line no longer builds or is gone from the RTL.
+The file ``dv/mutants/mutants.tsv`` holds 30 one-line faults spread over the
+units, half of them in control logic. Each row gives the file and line, the
+old and new text and the unit test that must catch it. They are deliberate
+test bugs and never enter the design. ``dv/mutants/draw.py`` drew the lines
+once with ``shuf`` from a fixed seed and took each line's fault from the first
+operator of its fixed list that applies. The table was committed before any
+run. A row leaves it only when its line no longer builds or is gone from the
+RTL, a later draw only adds rows, and ids are never reused. When edits move a
+row's line, its line number is updated and its text stays as drawn.
 
-Every row below was run with ``make mutants`` on the committed RTL of the
-design after the front-end AGC change, the banked decision store and the
-a-priori ring change, one mutant at a time, with the small configuration
-where the test has one. Each named test was first run on the unmodified RTL
-and passed there. All 30 rows are killed or shown equivalent. Every row's
-text still matches exactly one line of its file, so no row was redrawn, and
-ten rows have moved and are applied at their new line. The rows in files
-changed after that run (the engine, the scheduler's sector table and
-decision store, the a-priori ring, the sequencer's data flag) were run again
-on the changed RTL, and all ten were killed. After the zone retry policy, the
-soft mark search and the equalizer's variance seed, the 13 rows on the
-scheduler, the LLR unit, the sync unit and the equalizer were run again, and
-all 13 were killed. The rows on the front end, timing loop, defect monitor and
-equalizer were not run after the later loop-hold changes.
+``make mutants`` runs ``dv/mutants/run.py``. It exports the committed tree of
+HEAD with ``git archive``, so edits in the working tree do not reach the
+verdicts, and runs every named test there on the unmodified RTL first. It then
+copies ``rtl/`` for each row, applies the row and runs its test with
+``SBR_RTL_ROOT`` and ``SBR_BUILD_TAG`` pointing at the copy. Rows run side by
+side, ``MUTANT_JOBS`` at a time (half the cores by default), and each Verilator
+build uses ``SBR_BUILD_JOBS`` (2) compile jobs. The unmodified runs share one
+build folder, so tests of one harness build it once, and a rerun on the same
+commit reuses every build. If a row's line number no longer holds its text but
+exactly one line of the file does, that line is mutated and the run says so.
+
+A row is killed when its test fails in simulation, including the testbench's
+cycle watchdog. Anything else fails the check: a survivor, a build error, a
+wall-clock time-out (1,800 s a run, build included), a setup error, a row
+whose line is gone, or a test that does not pass on the unmodified RTL. A row
+listed in ``dv/mutants/equivalent.tsv`` is not simulated. Instead eqy compares
+the row's module before and after the fault (``read_slang`` of the whole file
+list, ``prep`` of that module, the partitions of each module grouped into one,
+SAT strategy), and the row counts as equivalent only when eqy proves the
+designs equivalent. The grouping matters because the LLR lane otherwise splits
+into about 3,600 partitions and eqy runs for more than 15 minutes. The list
+may hold at most two rows. The run ends with one line, for example::
+
+   mutants: 28 killed, 2 equivalent-waived, 0 survived, 0 error (30 rows in 1253 s)
+
+and exits non-zero unless every row is killed or proved equivalent. CI runs
+``make mutants`` in ``.ci/run`` beside lint, elaboration and the tests.
+
+On the project's 8-core machine, while other synthesis and layout runs kept
+the load average between 36 and 54, ``make mutants`` took 1,253 s of wall time
+at the default of four jobs, with every build made anew from a fresh snapshot.
+It used 2,312 s of CPU time (2,053 s user, 259 s system) and at most 0.9 GB
+in one process. On 2 cores the default is one job, and we expect 20 to 40
+minutes, between that CPU time spread over both cores and the same time on
+one. The 2-core figure is an estimate and was not measured.
+
+Verdicts
+~~~~~~~~
+
+The verdicts below are from that run of ``make mutants`` on the current RTL,
+with the small configuration where a test has one. Every named test passed on
+the unmodified RTL first. Seven rows (M03, M10, M12, M13, M17, M18 and M29)
+had moved, because lines were added above them in the sync unit, the
+equalizer and the timing loop, and their line numbers were updated before the
+run. No row was redrawn.
 
 .. list-table::
    :header-rows: 1
@@ -348,7 +375,7 @@ equalizer were not run after the later loop-hold changes.
    * - M17
      - timing
      - equivalent
-     - ``test_timing.py::test_loss_of_lock``
+     - eqy on ``sbr_timing``
    * - M18
      - sync
      - killed
@@ -384,7 +411,7 @@ equalizer were not run after the later loop-hold changes.
    * - M27
      - llr
      - equivalent
-     - ``test_llr_lane.py::test_random_windows[11]``
+     - eqy on ``sbr_llr_lane``
    * - M28
      - scheduler
      - killed
@@ -402,7 +429,11 @@ equalizer were not run after the later loop-hold changes.
      - killed
      - ``test_regs.py::test_regs[1]``
 
-Two rows are equivalent and are waived:
+Equivalent rows
+~~~~~~~~~~~~~~~
+
+Two rows are waived as equivalent. Both reasons were checked against the
+current RTL, and eqy proves both rows in every run.
 
 * M17 changes ``filtered_r < 0`` to ``filtered_r <= 0`` in the lock detector
   of ``sbr_timing``. The two differ only when ``filtered_r`` is 0, and then
@@ -411,18 +442,36 @@ Two rows are equivalent and are waived:
   two differ only when the unsigned inputs are equal, and then both arms
   return the same value.
 
-Row M20 was removed because its replacement line did not build (a cast to a
-negative width). Row M31 was drawn with the same script to replace it.
+To check that the proof can fail, we ran the same eqy set-up with faults
+that do change the logic (``filtered_r > 0`` in M17's line and ``a > b`` in
+M27's line), and eqy reported both designs as not equivalent.
 
-The existing defect tests missed M05 and M26, so
-``test_defect_corners.py`` was added, with expected values from the model.
-``test_clear_with_events_pending`` clears the monitor while asperity events
-still wait in the pre-margin look-ahead and checks that no span reaches the
-words after the clear (M05). ``test_stuck_far_from_zero`` holds readers near
-+400, -450 and +505 with a little noise, with the asperity detector off so the
-drop-out path is seen, and checks drop-outs and a failure (M26). Every seed
-of ``test_llr_lane.py::test_random_windows`` draws at least one lower-track
-window, and the test asserts that decision writes are checked.
+Removed row
+~~~~~~~~~~~
+
+Row M20 was removed under the rule that a row leaves when it does not build.
+Its new text in ``sbr_bmu_weight`` cast to ``RECIP_W - WEIGHT_EXP`` bits,
+which with the package of that time is 8 - 14, a negative width, so it did not
+build. Row M31 was drawn with the
+same script to take its place, so the table keeps 30 rows. The original line
+has since gone from the RTL as well, when the variance weight was folded into
+the residual.
+
+Tests added for survivors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rerun on the current RTL found no survivor, so no test was added. The
+first run found two rows that the existing tests missed (M05 and M26), and
+tests were added for them with expected values from the model.
+``test_defect_corners.py::test_clear_with_events_pending`` clears the monitor
+while asperity events still wait in the pre-margin look-ahead and checks that
+no span reaches the words after the clear (M05).
+``test_defect_corners.py::test_stuck_far_from_zero`` holds readers near +400,
+-450 and +505 with a little noise, with the asperity detector off so the
+drop-out path is seen, and checks drop-outs and a failure (M26). Seed 11 of
+``test_llr_lane.py::test_random_windows`` once drew no lower-track window and
+so checked no decision writes. Every seed now draws at least one, and the test
+asserts that decision writes are checked.
 
 Not run against mutants: the full-size configurations, the SOVA full
 configuration and the top-level tests.
