@@ -1,7 +1,6 @@
 """Build and run the top-level testbench, and read back what its monitors wrote."""
 
 import os
-import re
 from dataclasses import dataclass
 from pathlib import Path
 
@@ -10,56 +9,13 @@ import conftest
 ROOT = conftest.ROOT
 RUNS = conftest.BUILD / "vtb" / "runs"
 
-# Setting SBR_TB_STUBS to a folder of empty unit modules builds the top with
-# those units left out, except the ones named in SBR_TB_REAL. This is for
-# register work before the datapath exists; by default the full design is built.
-STUB_DIR = os.environ.get("SBR_TB_STUBS")
-REAL_UNITS = {u for u in os.environ.get("SBR_TB_REAL", "").split(",") if u}
-
 # SBR_TB_SMALL=1 builds the reduced sizes of the package, for quick local runs
 SMALL = os.environ.get("SBR_TB_SMALL") == "1"
-
-
-def top_units():
-    text = (ROOT / "rtl" / "sbr_top.sv").read_text()
-    return sorted(set(re.findall(r"^\s*(sbr_\w+)\s+u_\w+\s*\(", text, re.M)))
-
-
-def missing_units():
-    """Units instantiated by the top whose RTL file is not in rtl/ yet."""
-    return [u for u in top_units() if not (ROOT / "rtl" / f"{u}.sv").exists()]
-
-
-def stub_mode():
-    return STUB_DIR is not None
-
-
-def stubbed_units():
-    if not stub_mode():
-        return []
-    return sorted(p.stem for p in Path(STUB_DIR).glob("sbr_*.sv") if p.stem not in REAL_UNITS)
-
-
-def _sources():
-    if not stub_mode() and (ROOT / "rtl" / "sbr_top.f").exists():
-        return ["rtl/sbr_top.f", "dv/tb/tb.f"]
-    stubbed = stubbed_units()
-    rtl = []
-    for path in sorted((ROOT / "rtl").glob("*.sv")):
-        stem = path.stem
-        if stem in ("sbr_pkg", "sbr_top") or stem in stubbed:
-            continue
-        if any(stem.startswith(unit + "_") for unit in stubbed):
-            continue
-        rtl.append(str(path.relative_to(ROOT)))
-    packages = [s for s in rtl if s.endswith("_pkg.sv")]
-    others = [s for s in rtl if not s.endswith("_pkg.sv")]
-    stubs = [str(Path(STUB_DIR) / f"{u}.sv") for u in stubbed] if stubbed else []
-    return ["rtl/sbr_pkg.sv"] + packages + others + stubs + ["rtl/sbr_top.sv", "dv/tb/tb.f"]
+SOURCES = ["rtl/sbr_top.f", "dv/tb/tb.f"]
 
 
 def build(defines=()):
-    name = "vtb/top_stub" if stub_mode() else "vtb/top"
+    name = "vtb/top"
     if SMALL:
         defines = tuple(defines) + ("SBR_SMALL",)
     if defines:
@@ -69,7 +25,7 @@ def build(defines=()):
     binary = conftest.BUILD / name / "tb_top"
     if os.environ.get("SBR_TB_REUSE") == "1" and binary.exists():
         return binary
-    return conftest.verilator_build(name, _sources(), "tb_top", defines=defines)
+    return conftest.verilator_build(name, SOURCES, "tb_top", defines=defines)
 
 
 class Script:
@@ -434,12 +390,9 @@ def bit_errors(llrs, bits):
 
 
 def model_top():
-    """The model's top-level run, or None while it does not exist."""
-    try:
-        from sbr_model import top
-    except ImportError:
-        return None
-    return top if hasattr(top, "run") else None
+    """The model's top-level run."""
+    from sbr_model import top
+    return top
 
 
 def positions(records):

@@ -288,7 +288,7 @@ late_phase = pytest.mark.xfail(
     reason="known issue: at -300 ppm the phase error of a first sector comes near 0.35 bit "
     "while the frequency is taken up, the sector's steps end up a bit off the media, K "
     "misaligns and the loop slips; +300 ppm stays within 0.2 bit",
-    run=True, strict=False)
+    strict=True)
 
 
 @pytest.mark.long

@@ -3,8 +3,7 @@
 import pytest
 
 from test_top_onetrack import (BLOCK_STATUS, CAPTURE, CTRL, CTRL_CAPTURE_ENABLE, CTRL_ENABLE,
-                               NBR_ENABLE, compare_with_model, lay_sector, long_run, needs_model,
-                               needs_units, tb_run)
+                               NBR_ENABLE, compare_with_model, lay_sector, long_run, tb_run)
 from tb_run import Format, Script
 
 CAPTURE_ADDR_LO = 0x0008
@@ -47,9 +46,6 @@ WITHOUT_CAPTURE = tuple(~mask & 0xFFFFFFFF for mask in CAPTURE_FIELDS)
 # Windows are placed in a region of their own, away from the neighbor sectors
 CAPTURE_BASE = 0x9_0000_0000
 DATA_LEN = 1008
-
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def setup(modes=(0,), seed=7, snr=99):
@@ -277,8 +273,6 @@ SOURCES = {
 }
 
 
-@needs_units
-@needs_model
 @pytest.mark.parametrize("name", [pytest.param(name, marks=() if name == "eq0" else long_run)
                                   for name in SOURCES])
 def test_top_capture_source(name):
@@ -304,8 +298,6 @@ def test_top_capture_source(name):
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_capture_page_crossing():
     # 300 beats from 16 bytes below a 4 KB boundary: one beat, then 16-beat
     # bursts up to the next boundary 256 beats later, then the rest. B
@@ -345,8 +337,6 @@ def armed_cycle(records):
                 if row[0] == "S")
 
 
-@needs_units
-@needs_model
 @pytest.mark.parametrize("stall, overrun", [pytest.param(60, False, marks=long_run),
                                             pytest.param(600, True, marks=long_run)])
 def test_top_capture_backpressure(stall, overrun):
@@ -382,7 +372,6 @@ def test_top_capture_backpressure(stall, overrun):
 
 
 @long_run
-@needs_units
 def test_top_capture_soft_reset_mid_burst():
     # The memory takes half the beats it is offered, so bursts stay open for
     # a while and the FIFO fills slowly enough to outlast the 100 cycles
@@ -438,8 +427,6 @@ def test_top_capture_soft_reset_mid_burst():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_capture_arming():
     # A capture command with capture_enable clear is not captured. The next
     # one is, with a window long enough to be busy through the sector after
@@ -494,8 +481,6 @@ def test_top_capture_arming():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_capture_write_error():
     # The second burst's response is SLVERR. The capture goes on, counts it,
     # and counts that burst's beats as written.
@@ -523,8 +508,6 @@ def test_top_capture_write_error():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_capture_outstanding():
     # Responses come back 80 cycles after each burst, while a burst's beats
     # are packed every 21 cycles, so without the limit about five bursts

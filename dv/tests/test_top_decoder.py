@@ -6,8 +6,7 @@ from collections import defaultdict
 
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr, needs_model,
-                               needs_units)
+from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr)
 from test_top_twotrack import (PASS_FIRST, PASS_ITER, RUN_TIMEOUT, TWO_TRACKS, ZONES,
                                back_to_back, beats, check_signs, check_status, check_with_model,
                                model_decisions, sector, setup, tb_run)
@@ -52,8 +51,6 @@ HOLD_BEATS_LEFT = 60
 OVERFLOWING = 2
 
 long_run = pytest.mark.long
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def tready_allowance(fmt=Format(), gate_low_words=GATE_LOW_WORDS):
@@ -153,8 +150,6 @@ def compare_tags(records, result, tags):
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_decoder_at_bounds():
     """The decoder answers every sector 7,000 cycles after its last first-pass
     LLR, at 8 LLRs a cycle, and holds TREADY low for the whole allowance once a
@@ -195,8 +190,6 @@ def test_top_decoder_at_bounds():
 
 
 @long_run
-@needs_units
-@needs_model
 @pytest.mark.parametrize("bound", list(PAST_BOUNDS))
 def test_top_decoder_past_bound(bound):
     """Past a bound the third sector overflows. It is aborted with its overflow
@@ -250,8 +243,6 @@ def test_top_decoder_past_bound(bound):
 
 
 @long_run
-@needs_units
-@needs_model
 @pytest.mark.parametrize("seed", [620, 621])
 def test_top_decoder_random_inside(seed):
     """A decoder that stays inside the contract at random: a-priori delays up to
@@ -286,8 +277,6 @@ def test_top_decoder_random_inside(seed):
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_decoder_llr_backpressure_in_iteration():
     """TREADY low for the sector's whole allowance while the iteration's packets
     leave. The held beats stay steady (the testbench's protocol checks) and
@@ -318,8 +307,6 @@ def test_top_decoder_llr_backpressure_in_iteration():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_decoder_soft_reset_mid_iteration():
     """A soft reset while an iteration's packets leave and its a-priori beats
     still come in. The open packet is closed, the a-priori packet is taken to
@@ -386,8 +373,6 @@ def test_top_decoder_soft_reset_mid_iteration():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_decoder_apriori_not_waited_for():
     """A-priori beats out of order (T1 alone), for a sector with no iteration,
     of another epoch, and again after the iteration has run. All are dropped

@@ -4,7 +4,7 @@ mid-sector with the fallback to the zone's two-reader seeds."""
 
 import pytest
 
-from test_top_onetrack import compare_with_model, needs_units, tb_run
+from test_top_onetrack import compare_with_model, tb_run
 from test_top_threetrack import (RUN_TIMEOUT, THREE_TRACKS, ZONES, beats, finish, sector,
                                  track_packets)
 from tb_run import Format, Script
@@ -32,20 +32,6 @@ HOLD_SETTLE = 17
 HOLD_LEAD = 11
 
 long_run = pytest.mark.long
-
-
-def _model_takes_reader_clears():
-    import inspect
-    top = tb_run.model_top()
-    return top is not None and "reader_fail_clears" in inspect.getsource(top)
-
-
-needs_reader_clears = pytest.mark.xfail(
-    not _model_takes_reader_clears(),
-    reason="the model's top-level run does not pass the READER_FAIL writes to the sample "
-    "path yet, so after the firmware clear it keeps the reader failed", run=True)
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def defect_zone_words(mode, zone=DEFECT_ZONE, fmt=Format(), design_snr=20.0):
@@ -236,11 +222,10 @@ def onset(records, index, at):
 
 # Tests
 
-@needs_units
 @pytest.mark.xfail(
     reason="the loop hold applied per word lasts 7 cycles for this asperity, shorter "
            "than the AFE-code check's margins, so the check covers no cycle; block and "
-           "model agree", strict=False, run=True)
+           "model agree", strict=True)
 def test_top_defect_asperity():
     s = setup(seed=61)
     asperity(s, at=300, length=48)
@@ -262,7 +247,6 @@ def test_top_defect_asperity():
 
 
 @long_run
-@needs_units
 def test_top_defect_dropout():
     s = setup(seed=62)
     dropout(s, at=400, length=96, readers=0b010)
@@ -282,9 +266,7 @@ def test_top_defect_dropout():
     assert check_loops_held(records) > 0
 
 
-@needs_reader_clears
 @long_run
-@needs_units
 @pytest.mark.parametrize("stuck", [False, True], ids=["dead", "stuck"])
 def test_top_defect_reader_failure(stuck):
     # Reader 1 dies 200 bits into the first sector. It is failed fail_len quiet
@@ -342,7 +324,6 @@ def test_top_defect_reader_failure(stuck):
 
 
 @long_run
-@needs_units
 def test_top_defect_asperity_on_sync_mark():
     # The asperity covers the mark's 16 bits, so the block may miss the mark.
     # What it does must match the model, and a found mark must carry the span.
@@ -362,7 +343,6 @@ def test_top_defect_asperity_on_sync_mark():
 
 
 @long_run
-@needs_units
 def test_top_defect_dropout_at_data_start():
     s = setup(seed=66)
     dropout(s, at=0, length=80, readers=0b001)
@@ -376,7 +356,6 @@ def test_top_defect_dropout_at_data_start():
 
 
 @long_run
-@needs_units
 def test_top_defect_overlapping_spans():
     # An asperity on reader 0 inside a drop-out on reader 2. Their spans
     # overlap, so they merge into one span and one event.

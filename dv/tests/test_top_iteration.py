@@ -3,7 +3,7 @@ iteration pass over the buffered samples, extrinsic LLRs out."""
 
 import pytest
 
-from test_top_onetrack import ERR_COUNT, needs_model, needs_units, tb_run
+from test_top_onetrack import ERR_COUNT, tb_run
 from test_top_twotrack import (ONE_TRACK, PASS_FIRST, PASS_ITER, RUN_TIMEOUT, TWO_TRACKS,
                                back_to_back, beats, check_status, check_tracks,
                                check_with_model, finish, long_run, sector, setup)
@@ -16,8 +16,6 @@ APR_WRITTEN, APR_WRONG, APR_RANDOM = 0, 1, 3
 # The stand-in starts a sector's beats this many cycles after the last LLR beat
 # of the pass before, which has then completed
 APR_DELAY = 16
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def answer(s, index, tag, mode, values, magnitude, epoch=0):
@@ -31,8 +29,6 @@ def iteration_llrs(records, tag, iteration):
             if b.tag == tag and b.pass_ == PASS_ITER and b.iteration == iteration]
 
 
-@needs_units
-@needs_model
 # The one-track sector runs at 22 dB, because at 18 dB T0's sliced bits can
 # lose a first sector's mark (a known issue of the mark search), and this test
 # needs the sector detected to have an iteration at all
@@ -57,8 +53,6 @@ def test_top_iteration_bitexact(mode, values, magnitude, snr):
 
 
 @long_run
-@needs_units
-@needs_model
 @pytest.mark.parametrize("mode", [ONE_TRACK, TWO_TRACKS], ids=["onetrack", "twotrack"])
 def test_top_iteration_wrong_apriori_clipped(mode):
     """A noiseless sector with three iterations, each answered with the wrong
@@ -89,8 +83,6 @@ def test_top_iteration_wrong_apriori_clipped(mode):
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_iteration_apriori_not_waited_for():
     """Beats for a sector that runs no iteration, and beats with the right tag
     but another epoch, arrive while the iterating sector waits. All are dropped
@@ -117,8 +109,6 @@ def test_top_iteration_apriori_not_waited_for():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_iteration_noiseless_signs():
     """A decoder that agrees with the written bits keeps every decision, so every
     extrinsic LLR of the iteration carries the written bit's sign."""

@@ -17,9 +17,6 @@ LATENCY_LIMIT = 2000
 NBR_ADDR = 0x40_0000
 TAG = 0x4B
 
-if tb_run.stub_mode():
-    pytest.skip("the latency run needs the whole datapath", allow_module_level=True)
-
 
 def last_data_sample(records, last_bit):
     """Cycle in which the block samples the ADC word that carries the given
@@ -33,9 +30,6 @@ def last_gated_sample(records):
     return max(row[0] for row in records.adc() if row[1] and row[2])
 
 
-@pytest.mark.xfail(bool(tb_run.missing_units()),
-                   reason=f"units not yet in rtl/: {', '.join(tb_run.missing_units())}",
-                   run=True)
 @pytest.mark.long
 def test_top_latency_4k_one_track():
     fmt = Format()
@@ -73,5 +67,4 @@ def test_top_latency_4k_one_track():
     tb_run.check_packets(records.llr(), TAG, 0, 0, DATA_LEN)
     check_status(tb_run.status_records(records)[0], TAG, DATA_LEN)
     assert latency <= LATENCY_LIMIT
-    if tb_run.model_top() is not None:
-        compare_with_model(records)
+    compare_with_model(records)

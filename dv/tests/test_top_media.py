@@ -18,11 +18,6 @@ ADC_PEAK = 40.0
 SINC_HALF = 8
 AFE_LATENCY = 2
 
-pytestmark = pytest.mark.xfail(
-    bool(tb_run.missing_units()) and not tb_run.stub_mode(),
-    reason=f"units not yet in rtl/: {', '.join(tb_run.missing_units())}", run=True)
-
-
 def sector_bits(fmt, data):
     """Every track's bits from the first preamble bit to the last postamble bit."""
     two_t = [1, 1, 0, 0]

@@ -20,20 +20,10 @@ SYNC_FAIL = 1 << 16
 NBR_IN_TIME = 1 << 21
 NBR_ADDR = 0x8_0000_1000
 
-needs_units = pytest.mark.xfail(
-    bool(tb_run.missing_units()),
-    reason=f"units not yet in rtl/: {', '.join(tb_run.missing_units())}", run=True)
-needs_model = pytest.mark.xfail(
-    tb_run.model_top() is None, reason="top-level run of the reference model not there yet",
-    run=True)
-
-
 
 # The per-landing tier keeps the runs that prove the one-track path. Errors,
 # resets and stalls run in make test-long.
 long_run = pytest.mark.long
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def setup(fmt=Format(), data_len=256, snr=99, seed=7, gap=400, sync_threshold=0):
@@ -173,7 +163,6 @@ def compare_ports(records, epoch=None, status_mask=None):
     assert got_status == want_status
 
 
-@needs_units
 def test_top_onetrack_noiseless():
     s = setup(data_len=1008)
     sector(s, 0x11, 1008, first=True)
@@ -188,8 +177,6 @@ def test_top_onetrack_noiseless():
 SYNC_EVERY_SECTOR_DB = 24
 
 
-@needs_units
-@needs_model
 @pytest.mark.parametrize("snr", [14, 18, 24])
 def test_top_onetrack_noisy_bitexact(snr):
     s = setup(data_len=512, snr=snr, seed=100 + snr)
@@ -217,8 +204,6 @@ SOFT_SYNC_THRESHOLD = 830
 
 
 @long_run
-@needs_units
-@needs_model
 @pytest.mark.parametrize("snr", [14, 18])
 def test_top_onetrack_soft_sync(snr):
     # The same sectors as the hard-search runs above, which lose marks at
@@ -235,7 +220,6 @@ def test_top_onetrack_soft_sync(snr):
     assert len(synced) == 2
 
 
-@needs_units
 def test_top_onetrack_back_to_back_short():
     lengths = [64, 16, 128, 48, 256]
     s = setup(data_len=64)
@@ -261,8 +245,7 @@ def test_top_onetrack_back_to_back_short():
         check_sector(records, index, 0x80 + index, length)
     for record, (index, length) in zip(tb_run.status_records(records), enumerate(lengths)):
         check_status(record, 0x80 + index, length)
-    if tb_run.model_top() is not None:
-        compare_with_model(records)
+    compare_with_model(records)
 
 
 # Frequency settling figure of the timing loop
@@ -276,10 +259,9 @@ SETTLED_ERROR = 0.1
 # which of the two caused it is not known yet.
 FREQUENCY_OFFSET_ISSUE = pytest.mark.xfail(
     reason="3 bit errors at +300 ppm in block and model alike (loop acquisition)",
-    strict=False, run=True)
+    strict=True)
 
 
-@needs_units
 @pytest.mark.parametrize("ppm", [-300, pytest.param(300, marks=FREQUENCY_OFFSET_ISSUE)])
 def test_top_onetrack_frequency_offset(ppm):
     # The frequency path's time constant is 512 cycles with kp 1 and ki 2
@@ -302,5 +284,4 @@ def test_top_onetrack_frequency_offset(ppm):
     assert len(codes) == SETTLED_CYCLES
     assert abs(mean - wanted) < SETTLED_ERROR * abs(wanted), \
         f"mean freq code {mean:.1f}, offset needs {wanted:.1f}"
-    if tb_run.model_top() is not None:
-        compare_with_model(records)
+    compare_with_model(records)

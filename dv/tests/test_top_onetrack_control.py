@@ -5,7 +5,7 @@ import pytest
 
 from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_IN_TIME, PREPARED,
                                check_sector, check_status, compare_with_model, finish_sectors,
-                               long_run, nbr_addr, needs_units, sector, setup, tb_run)
+                               long_run, nbr_addr, sector, setup, tb_run)
 from tb_run import Format, prepare_gap_bits
 
 IRQ_STATUS = 0x0020
@@ -66,7 +66,6 @@ def lay_sector(s, tag, data_len, preamble):
 
 
 @long_run
-@needs_units
 def test_top_onetrack_llr_backpressure():
     fmt = BACKPRESSURE_FORMAT
     patterns = {
@@ -100,13 +99,11 @@ def test_top_onetrack_llr_backpressure():
         tb_run.check_packets(records.llr(), 0x51, 0, 0, 1008)
         check_status(tb_run.status_records(records)[0], 0x51, 1008)
         assert [(b.step, b.llrs) for b in records.llr()] == reference, name
-    if tb_run.model_top() is not None:
-        for records in runs.values():
-            compare_with_model(records)
+    for records in runs.values():
+        compare_with_model(records)
 
 
 @long_run
-@needs_units
 @pytest.mark.parametrize("latency, in_time", [(4, True), (2500, False)])
 def test_top_onetrack_neighbor_timing(latency, in_time):
     s = setup(data_len=512, snr=99, seed=33)
@@ -141,13 +138,11 @@ def test_top_onetrack_neighbor_timing(latency, in_time):
     for beat in records.llr():
         carrier = (beat.step + 15) // 128
         assert beat.cycle > int(r[carrier][0]), f"step {beat.step} left before K's beat {carrier}"
-    if tb_run.model_top() is not None:
-        compare_with_model(records)
+    compare_with_model(records)
     check_sector(records, 0, 0x61, 512)
 
 
 @long_run
-@needs_units
 def test_top_onetrack_sync_fail():
     s = setup(data_len=256)
 
@@ -166,13 +161,11 @@ def test_top_onetrack_sync_fail():
     status = tb_run.status_records(records)
     check_status(status[0], 0x71, 256, sync_fail=True)
     check_status(status[1], 0x72, 256)
-    if tb_run.model_top() is not None:
-        compare_with_model(records)
+    compare_with_model(records)
     check_sector(records, 1, 0x72, 256)
 
 
 @long_run
-@needs_units
 def test_top_onetrack_empty_command_queue():
     s = setup(data_len=256)
     s.write_expect(CTRL, 0x1)
@@ -192,8 +185,7 @@ def test_top_onetrack_empty_command_queue():
     status = tb_run.status_records(records)
     assert len(status) == 1
     check_status(status[0], 0x81, 256)
-    if tb_run.model_top() is not None:
-        compare_with_model(records)
+    compare_with_model(records)
     check_sector(records, 1, 0x81, 256)
 
 
@@ -205,7 +197,6 @@ def reset_cycles(records):
 
 
 @long_run
-@needs_units
 def test_top_onetrack_hw_reset_mid_traffic():
     s = setup(data_len=1008)
     s.add("llr_ready", READY_PERIODIC, 1, 3)
@@ -239,7 +230,6 @@ def test_top_onetrack_hw_reset_mid_traffic():
 
 
 @long_run
-@needs_units
 def test_top_onetrack_soft_reset_mid_traffic():
     s = setup(data_len=1008)
     s.add("llr_ready", READY_PERIODIC, 1, 3)
@@ -278,8 +268,7 @@ def test_top_onetrack_soft_reset_mid_traffic():
     status = tb_run.status_records(records)
     assert len(status) == 1
     assert status[0][0] & 0xFF == 0xA2 and (status[0][0] >> 8) & 3 == 1
-    if tb_run.model_top() is not None:
-        compare_with_model(records, epoch=1)
+    compare_with_model(records, epoch=1)
     check_sector_beats(records, after, 1, 1008)
 
 
@@ -291,7 +280,6 @@ def check_sector_beats(records, beats, index, data_len):
 
 
 @long_run
-@needs_units
 def test_top_onetrack_random_initial_state():
     s = setup(data_len=512, snr=99, seed=44)
     sector(s, 0xB1, 512, first=True)
@@ -299,13 +287,11 @@ def test_top_onetrack_random_initial_state():
     records = tb_run.run(s, "onetrack_rand_init",
                          plusargs=["verilator+rand+reset+2", "verilator+seed+12345"])
     check_status(tb_run.status_records(records)[0], 0xB1, 512)
-    if tb_run.model_top() is not None:
-        compare_with_model(records)
+    compare_with_model(records)
     check_sector(records, 0, 0xB1, 512)
 
 
 @long_run
-@needs_units
 def test_top_onetrack_soft_reset_fetch_outstanding():
     # Slow memory so that K's fetch is still open when the soft reset starts,
     # and an a-priori packet arriving during the drain
@@ -341,7 +327,6 @@ def test_top_onetrack_soft_reset_fetch_outstanding():
 
 
 @long_run
-@needs_units
 def test_top_onetrack_neighbor_error_response():
     s = setup(data_len=512, snr=99, seed=46)
     s.add("axi_error", 1)
@@ -357,5 +342,4 @@ def test_top_onetrack_neighbor_error_response():
     r = read_rows(records, "axi_r.txt")
     assert int(r[1][3]) == 2
     tb_run.check_packets(records.llr(), 0xD1, 0, 0, 512)
-    if tb_run.model_top() is not None:
-        compare_with_model(records)
+    compare_with_model(records)

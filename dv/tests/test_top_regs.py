@@ -3,8 +3,6 @@
 import random
 import sys
 
-import pytest
-
 from conftest import ROOT
 
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
@@ -54,21 +52,6 @@ EPOCH_SHIFT = 2
 CMD_LEVEL_SHIFT = 4
 STATUS_LEVEL_SHIFT = 8
 
-needs_units = pytest.mark.xfail(
-    bool(tb_run.missing_units()),
-    reason=f"units not yet in rtl/: {', '.join(tb_run.missing_units())}", run=True)
-SAMPLE_PATH = {"sbr_frontend", "sbr_timing", "sbr_sync", "sbr_equalizer", "sbr_defect",
-               "sbr_scheduler"}
-
-
-def needs_real(units):
-    stubbed = sorted(set(tb_run.stubbed_units()) & set(units))
-    return pytest.mark.skipif(bool(stubbed), reason=f"this build stubs {', '.join(stubbed)}")
-
-
-needs_datapath = needs_real(SAMPLE_PATH)
-needs_drain = needs_real(SAMPLE_PATH | {"sbr_sample_buffer", "sbr_llr", "sbr_axi"})
-
 
 def zone_addr(zone, word):
     return ZONE + 1024 * zone + 4 * word
@@ -89,7 +72,6 @@ def disabled_start(gap=1):
     return Script().set("seed", 11).set("apb_gap", gap)
 
 
-@needs_units
 def test_top_regs_reset_values():
     s = disabled_start()
     for addr, (reset, _) in RW.items():
@@ -99,7 +81,6 @@ def test_top_regs_reset_values():
     tb_run.run(s, "regs_reset")
 
 
-@needs_units
 def test_top_regs_read_write():
     rng = random.Random(3)
     s = disabled_start()
@@ -129,7 +110,6 @@ def test_top_regs_read_write():
     tb_run.run(s, "regs_rw")
 
 
-@needs_units
 def test_top_regs_pstrb():
     rng = random.Random(5)
     s = disabled_start()
@@ -155,7 +135,6 @@ def test_top_regs_pstrb():
     tb_run.run(s, "regs_pstrb")
 
 
-@needs_units
 def test_top_regs_pslverr():
     s = disabled_start()
     for addr in UNMAPPED:
@@ -183,7 +162,6 @@ def test_top_regs_pslverr():
     tb_run.run(s, "regs_pslverr")
 
 
-@needs_units
 def test_top_regs_back_to_back():
     # Setup phase straight after an access phase, PSEL held high
     s = disabled_start(gap=0)
@@ -205,7 +183,6 @@ def push_command(s, tag, data_len=256, mode=0, zone=0, strb=0xF):
     s.write_expect(CMD_PUSH, 1, strb)
 
 
-@needs_units
 def test_top_regs_cmd_queue_full():
     s = disabled_start()
     for count in range(8):
@@ -226,7 +203,6 @@ def test_top_regs_cmd_queue_full():
     tb_run.run(s, "regs_cmd_full")
 
 
-@needs_units
 def test_top_regs_hw_reset_mid_traffic():
     s = disabled_start()
     for addr, (_, mask) in RW.items():
@@ -260,8 +236,6 @@ def test_top_regs_hw_reset_mid_traffic():
     assert setups and setups[0].cycle == first_after + 2, "first access not in the first cycle"
 
 
-@needs_units
-@needs_datapath
 def test_top_regs_cmd_empty_counter_and_irq():
     s = disabled_start()
     s.set("data_len", 128)
@@ -290,8 +264,6 @@ def test_top_regs_cmd_empty_counter_and_irq():
     tb_run.run(s, "regs_cmd_empty")
 
 
-@needs_units
-@needs_datapath
 def test_top_regs_status_queue_order():
     # Sectors with a sync mark that never appears end in sync fail, one status
     # record each, in command order
@@ -317,8 +289,6 @@ def test_top_regs_status_queue_order():
     tb_run.run(s, "regs_status_order")
 
 
-@needs_units
-@needs_drain
 def test_top_regs_soft_reset():
     s = disabled_start()
     s.write_expect(CAPTURE_BEATS, 0x77)

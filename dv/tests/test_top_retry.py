@@ -2,10 +2,8 @@
 
 from collections import defaultdict
 
-import pytest
-
 from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, HOLD, NBR_ENABLE, lay_sector,
-                               long_run, needs_model, needs_units, tb_run)
+                               long_run, tb_run)
 from tb_run import Format, Script
 
 RETRY = 0x0060
@@ -22,9 +20,6 @@ ONE_TRACK, TWO_TRACKS, THREE_TRACKS = range(3)
 FULL_SECTOR = 36864
 FIRST_WRITTEN_STEP = 32
 RUN_TIMEOUT = 1800
-
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def policy_words(mode, retries=0, keep=0, actions=(COMMANDED,) * 3, scale=0):
@@ -115,8 +110,6 @@ def passes(records, tag):
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_retry_onetrack():
     # A zone with no policy allows one retry as commanded, after which the
     # sector is released. A retry while the retry pass runs and one after the
@@ -142,8 +135,6 @@ def test_top_retry_onetrack():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_retry_twotrack_policy():
     # Two retries kept: the policy's scale, then a three-track pass. A third
     # retry is rejected, a release frees the sector, and a retry after that
@@ -172,8 +163,6 @@ def test_top_retry_twotrack_policy():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_retry_threetrack():
     tag = 0x73
     beats = 3 * 63
@@ -189,8 +178,6 @@ def test_top_retry_threetrack():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_retry_apriori():
     # The decoder answers the retry with the written bits at magnitude 20.
     # Beats marked for the wrong retry come first and are discarded.
@@ -211,8 +198,6 @@ def test_top_retry_apriori():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_retry_overflow():
     # Two held 4 KB sectors take 38 of the 40 segments. The third sector
     # overflows on its third segment, at step 4,096, and the held sectors'
@@ -247,8 +232,6 @@ def test_top_retry_overflow():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_retry_soft_reset():
     # The soft reset drops the held sector, so a retry for it afterwards is
     # rejected, and the next sector runs in epoch 1

@@ -9,7 +9,7 @@ import pytest
 from test_top_defect import (DEFECT_ZONE, FLAG_LIMIT_BITS, FULL_SCALE, asperity,
                              check_llrs_zero_on_span, erased_data_bits, event_positions,
                              flag_latencies, sector_writes, setup)
-from test_top_onetrack import compare_with_model, needs_model, needs_units, tb_run
+from test_top_onetrack import compare_with_model, tb_run
 from test_top_threetrack import ACCURACY_SNR, RUN_TIMEOUT, sector, track_packets
 
 EVENTS = 500
@@ -37,9 +37,6 @@ SLOT_RELEASE = 40
 IRQ_STATUS = 0x0020
 STATUS_AVAILABLE = 1 << 0
 SYNC_FAIL = 1 << 16
-
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def draw_events(count, seed=71):
@@ -188,9 +185,8 @@ def evaluate(events, flags, hit, clean):
     reason="known issue: 441 of 500 asperities (88.2 %) are flagged within 8 bits, because "
     "short ones on one or two readers decay before the ADC clips and keep the sum of eight "
     "under ta_threshold. The BER outside the spans meets its limit (2.96e-3 against 2.36e-3 "
-    "clean, 1.25 times)", run=True, strict=False)
+    "clean, 1.25 times)", strict=True)
 @pytest.mark.long
-@needs_units
 def test_top_robustness_target():
     figures = measure(draw_events(EVENTS))
     late = sorted(x for x in figures["latencies"] if x is not None)
@@ -211,8 +207,6 @@ def test_top_robustness_target():
 
 
 @pytest.mark.long
-@needs_units
-@needs_model
 def test_top_robustness_bitexact():
     events = draw_events(MODEL_SECTORS, seed=73)
     records = tb_run.run(robustness_script(events), "robustness_bitexact", timeout=RUN_TIMEOUT)

@@ -1,9 +1,7 @@
 """Per-sector statistics in the status record and the block's error counters."""
 
-import pytest
-
 from test_top_onetrack import (BLOCK_STATUS, ERR_COUNT, NBR_ENABLE, compare_with_model,
-                               lay_sector, long_run, needs_model, needs_units, tb_run)
+                               lay_sector, long_run, tb_run)
 from tb_run import Format, Script
 
 IRQ_STATUS = 0x0020
@@ -20,9 +18,6 @@ AXI_OKAY = 0
 # so the asperity threshold sits above that. Failure detection is off.
 DEFECT_ZONE = {"ta_threshold": 3200, "dropout_threshold": 20, "dropout_len": 16,
                "erase_pre": 8, "erase_post": 16, "fail_len": 0}
-
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def defect_words(mode, zone=DEFECT_ZONE):
@@ -77,8 +72,6 @@ def erased_llrs(records, tag):
                if value == 0)
 
 
-@needs_units
-@needs_model
 def test_top_stats_defects():
     # An asperity on every reader and a drop-out on reader 0 inside the data,
     # far enough apart to open two spans. Steps outside the data are clean, so
@@ -114,8 +107,6 @@ def test_top_stats_defects():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_stats_sync():
     # Readers 1 and 2 are inverted over the mark of the first sector, so T0
     # finds the mark and T1 is flagged in sync_miss. Every reader is inverted over
@@ -149,7 +140,6 @@ def test_top_stats_sync():
 
 
 @long_run
-@needs_units
 def test_top_stats_counter_saturation():
     # A-priori beats for a tag that no sector waits for are all discarded.
     # Ten packets of a 4 KB sector's three tracks are 69,120 beats, past the
@@ -188,7 +178,6 @@ def test_top_stats_counter_saturation():
 
 
 @long_run
-@needs_units
 def test_top_stats_counter_clear_in_stream():
     # A clear in the middle of a stream of discarded a-priori beats, one a
     # cycle, then a read at once. The event of the clearing write's cycle
@@ -216,8 +205,6 @@ def test_top_stats_counter_clear_in_stream():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_stats_sync_retries():
     # Every reader is inverted over the mark, so the first mark window closes
     # empty and the one re-acquisition the zone allows is made. The detector

@@ -4,7 +4,7 @@ T2 detected as a pair on T0's final decisions."""
 import pytest
 
 from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_IN_TIME, PREPARED,
-                               compare_with_model, nbr_addr, needs_model, needs_units, tb_run)
+                               compare_with_model, nbr_addr, tb_run)
 from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
                     Script, prepare_gap_bits, sequence_gap_bits)
 
@@ -32,8 +32,6 @@ SOFT_THRESHOLD = 830
 NOISELESS_CLEAN_TRACKS = (0, 1)
 
 long_run = pytest.mark.long
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def setup(data_len=512, snr=99, seed=7, modes=(THREE_TRACKS,), fmt=Format(), design_snr=20.0,
@@ -169,8 +167,6 @@ def tready_low_allowance(fmt, gap_bits):
     return non_data - TREADY_MARGIN - 1
 
 
-@needs_units
-@needs_model
 def test_top_threetrack_noiseless():
     s = setup(data_len=1008)
     sector(s, 0x14, 1008, first=True)
@@ -182,8 +178,6 @@ def test_top_threetrack_noiseless():
 
 
 @long_run
-@needs_units
-@needs_model
 @pytest.mark.parametrize("snr", [18, 24])
 def test_top_threetrack_noisy_bitexact(snr):
     s = setup(data_len=512, snr=snr, seed=600 + snr)
@@ -197,8 +191,6 @@ def test_top_threetrack_noisy_bitexact(snr):
 
 
 @long_run
-@needs_units
-@needs_model
 @pytest.mark.parametrize("snr", [14, 18])
 def test_top_threetrack_soft_sync(snr):
     # The soft mark search at the SNRs where the hard one loses marks. Block and
@@ -215,12 +207,10 @@ def test_top_threetrack_soft_sync(snr):
 
 
 @long_run
-@needs_units
-@needs_model
 @pytest.mark.xfail(
     reason="known issue: the noiseless 528-bit sector has 2 bit errors on T1 (bits 257 and "
     "258), in block and model alike; it passed before the loop-hold changes and the "
-    "testbench's K beat rate moved the media", strict=False, run=True)
+    "testbench's K beat rate moved the media", strict=True)
 def test_top_threetrack_back_to_back():
     # One sector for each of the four slots, lengths across the upper tiling's
     # first core of 528 steps
@@ -239,8 +229,6 @@ def test_top_threetrack_back_to_back():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_threetrack_llr_backpressure():
     # Back-to-back sectors, TREADY held low for the contract's allowance once a
     # sector's upper windows are in flight. The watchdog is the check that the
@@ -276,8 +264,6 @@ def test_top_threetrack_llr_backpressure():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_threetrack_neighbor_error_response():
     s = setup(data_len=512, seed=53)
     s.add("axi_error", 2)
@@ -298,8 +284,6 @@ def test_top_threetrack_neighbor_error_response():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_threetrack_neighbor_late():
     # K's beats come long after the sector has passed. The lower windows must
     # stall on K rather than detect without it.
@@ -331,8 +315,6 @@ def test_top_threetrack_neighbor_late():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_threetrack_mode_change():
     # Into and out of three-track mode with the buffer still holding the
     # sector before, so the window kinds, the zone and the target change
@@ -354,8 +336,6 @@ def test_top_threetrack_mode_change():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_threetrack_accuracy_snr():
     # A few sectors at the accuracy run's three-track operating point, against
     # the fixed-point model bit for bit. The error count is printed to compare

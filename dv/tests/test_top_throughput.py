@@ -6,7 +6,7 @@ from collections import defaultdict
 import numpy as np
 import pytest
 
-from test_top_onetrack import BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr, needs_units
+from test_top_onetrack import BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr
 from test_top_twotrack import TWO_TRACKS, ZONES, beats, tb_run
 from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, Format, Script,
                     prepare_gap_bits, sequence_gap_bits)
@@ -45,9 +45,6 @@ READY_SECTOR, READY_SECTOR_RANDOM = 4, 5
 RANDOM_APR_GAP = 40
 RANDOM_APR_DEADLINE = 2
 RANDOM_READY_SPAN = 8000
-
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def tag(index):
@@ -275,25 +272,22 @@ model_issue = pytest.mark.xfail(
     "(T0, beat 7, step 112), while sectors 0 and 1 agree in both passes and every LLR of "
     "the run carries its written bit's sign. In the 200-sector run at the bounds the "
     "recording cut for the model holds no iteration pass of the first three sectors, and "
-    "sector 3 has one bit error on T1 in its first pass", run=True, strict=False)
+    "sector 3 has one bit error on T1 in its first pass", strict=True)
 
 
 @model_issue
 @pytest.mark.long
-@needs_units
 def test_top_throughput_short():
     run_throughput(SHORT_SECTORS, "bounds", f"throughput_{SHORT_SECTORS}", target=False)
 
 
 @model_issue
 @pytest.mark.long
-@needs_units
 def test_top_throughput_twotrack_iteration():
     run_throughput(SECTORS, "bounds", f"throughput_{SECTORS}")
 
 
 @model_issue
 @pytest.mark.long
-@needs_units
 def test_top_throughput_random_decoder():
     run_throughput(SECTORS, "random", f"throughput_{SECTORS}_random")

@@ -5,8 +5,7 @@ from contextlib import contextmanager
 import numpy as np
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, PREPARED, compare_with_model, nbr_addr,
-                               needs_model, needs_units, tb_run)
+from test_top_onetrack import (BLOCK_STATUS, CTRL, PREPARED, compare_with_model, nbr_addr, tb_run)
 from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
                     Script, prepare_gap_bits, sequence_gap_bits)
 
@@ -23,8 +22,6 @@ long_run = pytest.mark.long
 # Seconds of simulation allowed a run. The full-size top runs a few hundred
 # cycles a second on a loaded machine.
 RUN_TIMEOUT = 1800
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def setup(data_len=512, snr=99, seed=7, modes=(TWO_TRACKS,)):
@@ -207,7 +204,6 @@ def check_status(record, tag, data_len, pass_=PASS_FIRST, iteration=0, noiseless
 
 
 @long_run
-@needs_units
 def test_top_engine_assertions_in_build():
     """The build the top-level tests run carries every engine's survivor and
     metric-spread assertions, each followed by a stop, so a run in which one
@@ -228,8 +224,6 @@ def test_top_engine_assertions_in_build():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_twotrack_noiseless():
     s = setup(data_len=1008)
     sector(s, 0x12, 1008, first=True)
@@ -241,8 +235,6 @@ def test_top_twotrack_noiseless():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_twotrack_4k_noiseless():
     # A whole 4 KB sector, long enough for the timing loop's frequency code to
     # settle or drift
@@ -255,8 +247,6 @@ def test_top_twotrack_4k_noiseless():
     check_with_model(records)
 
 
-@needs_units
-@needs_model
 @pytest.mark.parametrize("snr", [18, pytest.param(24, marks=long_run)])
 def test_top_twotrack_noisy_bitexact(snr):
     s = setup(data_len=512, snr=snr, seed=200 + snr)
@@ -270,8 +260,6 @@ def test_top_twotrack_noisy_bitexact(snr):
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_twotrack_back_to_back():
     # One sector for each of the four slots. A fifth one this close behind
     # would wait for the first slot to free, and its read gate would find no
@@ -291,8 +279,6 @@ def test_top_twotrack_back_to_back():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_twotrack_mode_change():
     # The zone, the target and the window kind change between sectors that
     # follow each other with the buffer still holding the previous one. The
