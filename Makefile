@@ -14,7 +14,7 @@ include syn/unit.mk
 -include syn/synth.mk
 
 .PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
-        lint-slang-full lint-slang-small format-check test test-long tb-build latency throughput robustness accuracy \
+        lint-slang-full lint-slang-small format-check test test-long coverage tb-build latency throughput robustness accuracy \
         elab elab-full elab-small formal formal-prove mutants clean
 
 all: lint test elab
@@ -66,6 +66,20 @@ test-long:
 	@$(PYTHON) -c '$(tb_build)' > $(TB_LOG) 2>&1 & prebuild=$$!; \
 	nice -n 5 $(PYTEST) dv/tests -m long -n $(TEST_WORKERS) --dist worksteal --durations=20; \
 	status=$$?; wait $$prebuild; exit $$status
+
+# The test tier again with every testbench built with line, branch and
+# cover-point counters (dv/cover), in build/coverage, then the merge and the
+# report. CI runs this in place of make test, so the suite runs once. The
+# target fails when a test fails, when rtl/ line or branch coverage is under
+# 90 %, or when a cover point of the test plan is missed.
+COVERAGE_BUILD := $(BUILD)/coverage
+
+coverage:
+	@rm -rf $(COVERAGE_BUILD)/coverage-data
+	@SBR_COVERAGE=1 SBR_BUILD_TAG=coverage $(MAKE) --no-print-directory test; status=$$?; \
+	$(PYTHON) dv/cover/report.py --data $(COVERAGE_BUILD)/coverage-data \
+	  --out $(COVERAGE_BUILD)/report || status=1; \
+	exit $$status
 
 # Top-level testbench alone, the build the top-level tests use
 tb_build = import sys; sys.path[:0] = ["dv/tests", "dv/tb"]; import tb_run; print(tb_run.build())

@@ -8,6 +8,7 @@ import subprocess
 import sys
 import tempfile
 import time
+import uuid
 from pathlib import Path
 
 import pytest
@@ -15,7 +16,15 @@ import pytest
 ROOT = Path(__file__).resolve().parents[2]
 # A mutant run points RTL_ROOT at a mutated copy of the repository's rtl/ tree.
 RTL_ROOT = Path(os.environ.get("SBR_RTL_ROOT", ROOT))
-BUILD = ROOT / "build" / os.environ.get("SBR_BUILD_TAG", "")
+
+# SBR_COVERAGE=1 builds every testbench with line, branch and cover-point
+# counters and the cover modules of dv/cover bound in, and every run writes its
+# own counts under COVERAGE_DATA. Such builds live apart from the plain ones.
+COVERAGE = os.environ.get("SBR_COVERAGE") == "1"
+BUILD = ROOT / "build" / os.environ.get("SBR_BUILD_TAG", "coverage" if COVERAGE else "")
+COVERAGE_DATA = BUILD / "coverage-data"
+# Instrumented runs are slower, so their wall-clock limits are stretched by this much
+COVERAGE_TIMEOUT_FACTOR = 2
 # C++ compile jobs of one build, set with SBR_BUILD_JOBS. On pytest-xdist
 # workers the cores are shared between the workers' builds by default.
 _WORKERS = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
@@ -133,7 +142,11 @@ def verilator_build(name, sources, top, defines=(), flags=()):
     if name == "vtb/top":
         cmd += ["--output-split-cfuncs", "2000"]
     cmd += [f"+define+{d}" for d in defines]
-    cmd += list(flags) + args
+    cmd += list(flags)
+    if COVERAGE:
+        cmd += ["--coverage-line", "--coverage-user"]
+        args += _expand_filelist(ROOT / "dv" / "cover" / "cover.f")
+    cmd += args
     depfile = out / "obj" / f"V{top}__ver.d"
     stamp = out / "inputs.sha256"
     binary = out / top
@@ -186,6 +199,11 @@ def _changed_since(depfile, moment):
 def run_sim(binary, plusargs=(), timeout=300, cwd=None):
     """Run a simulation binary; returns CompletedProcess, raising on a non-zero exit."""
     cmd = [str(binary)] + [f"+{p}" if not str(p).startswith("+") else str(p) for p in plusargs]
+    if COVERAGE:
+        COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+        data = COVERAGE_DATA / f"{binary.parent.name}-{uuid.uuid4().hex}.dat"
+        cmd.append(f"+verilator+coverage+file+{data}")
+        timeout *= COVERAGE_TIMEOUT_FACTOR
     result = subprocess.run(
         cmd, capture_output=True, text=True, timeout=timeout, cwd=cwd or ROOT
     )
