@@ -67,24 +67,29 @@ bind sbr_llr tb_cover_llr u_cover (
 );
 
 bind sbr_axi tb_cover_axi u_cover (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_arvalid        (o_axi_arvalid),
-    .i_arready        (i_axi_arready),
-    .i_awvalid        (o_axi_awvalid),
-    .i_awready        (i_axi_awready),
-    .i_wvalid         (o_axi_wvalid),
-    .i_wready         (i_axi_wready),
-    .i_bvalid         (i_axi_bvalid),
-    .i_bready         (o_axi_bready),
-    .i_bresp          (i_axi_bresp),
-    .i_ev_nbr_error   (o_ev_nbr_error),
-    .i_capture_overrun(o_capture_status.overrun)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_arvalid     (o_axi_arvalid),
+    .i_arready     (i_axi_arready),
+    .i_ev_nbr_error(o_ev_nbr_error)
+);
+
+bind sbr_capture tb_cover_capture u_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_awvalid(o_axi_awvalid),
+    .i_awready(i_axi_awready),
+    .i_wvalid (o_axi_wvalid),
+    .i_wready (i_axi_wready),
+    .i_bvalid (i_axi_bvalid),
+    .i_bready (o_axi_bready),
+    .i_bresp  (i_axi_bresp),
+    .i_overrun(o_status.overrun)
 );
 
 bind sbr_regs tb_cover_regs u_cover (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
     .i_access(i_psel && i_penable && o_pready),
     .i_slverr(o_pslverr)
 );

@@ -10,8 +10,11 @@ module tb_cover_defect_reader #(
     input logic             i_failed
 );
 
-  c_asperity : cover property (@(posedge i_clk) i_rst_n && i_counts && |i_asperity);
-  c_dropout : cover property (@(posedge i_clk) i_rst_n && i_counts && |i_dropout);
-  c_reader_failed : cover property (@(posedge i_clk) i_rst_n && $rose(i_failed));
+  c_asperity :
+  cover property (@(posedge i_clk) i_rst_n && i_counts && |i_asperity);
+  c_dropout :
+  cover property (@(posedge i_clk) i_rst_n && i_counts && |i_dropout);
+  c_reader_failed :
+  cover property (@(posedge i_clk) i_rst_n && $rose(i_failed));
 
 endmodule

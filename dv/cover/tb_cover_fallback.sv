@@ -6,7 +6,8 @@ module tb_cover_fallback (
     input logic i_active
 );
 
-  c_reader_fallback : cover property (@(posedge i_clk) i_rst_n && i_fallback);
+  c_reader_fallback :
+  cover property (@(posedge i_clk) i_rst_n && i_fallback);
   c_reader_fallback_mid_sector :
   cover property (@(posedge i_clk) i_rst_n && i_fallback && i_active);
 

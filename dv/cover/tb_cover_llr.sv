@@ -9,9 +9,11 @@ module tb_cover_llr (
     input logic i_ev_apr_discard
 );
 
-  c_backpressure_llr : cover property (@(posedge i_clk) i_rst_n && i_llr_tvalid && !i_llr_tready);
+  c_backpressure_llr :
+  cover property (@(posedge i_clk) i_rst_n && i_llr_tvalid && !i_llr_tready);
   c_backpressure_apriori :
   cover property (@(posedge i_clk) i_rst_n && i_apr_tvalid && !i_apr_tready);
-  c_apriori_discard : cover property (@(posedge i_clk) i_rst_n && i_ev_apr_discard);
+  c_apriori_discard :
+  cover property (@(posedge i_clk) i_rst_n && i_ev_apr_discard);
 
 endmodule

@@ -6,6 +6,7 @@ module tb_cover_regs (
     input logic i_slverr
 );
 
-  c_apb_slverr : cover property (@(posedge i_clk) i_rst_n && i_access && i_slverr);
+  c_apb_slverr :
+  cover property (@(posedge i_clk) i_rst_n && i_access && i_slverr);
 
 endmodule

@@ -3,16 +3,16 @@ module tb_cover_top #(
     parameter int LANES    = 10,
     parameter int CONTEXTS = 2
 ) (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input logic                            i_drain,
-    input logic                            i_sector_active,
-    input logic                            i_llr_tvalid,
-    input logic                            i_capture_busy,
-    input logic                            i_fetch_busy,
-    input logic [   LANES-1:0]             i_issue_valid,
-    input logic                            i_issue_ctx,
-    input logic [   LANES-1:0][CONTEXTS-1:0] i_ctx_done
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_drain,
+    input logic                           i_sector_active,
+    input logic                           i_llr_tvalid,
+    input logic                           i_capture_busy,
+    input logic                           i_fetch_busy,
+    input logic [LANES-1:0]               i_issue_valid,
+    input logic                           i_issue_ctx,
+    input logic [LANES-1:0][CONTEXTS-1:0] i_ctx_done
 );
 
   // Engine contexts between issue and done. Their own reset is the block's,
@@ -49,7 +49,8 @@ module tb_cover_top #(
     drain_r   <= i_rst_n && i_drain;
   end
 
-  c_hard_reset_mid_traffic : cover property (@(posedge i_clk) !i_rst_n && rst_n_r && traffic_r);
+  c_hard_reset_mid_traffic :
+  cover property (@(posedge i_clk) !i_rst_n && rst_n_r && traffic_r);
   c_soft_reset_mid_traffic :
   cover property (@(posedge i_clk) i_rst_n && i_drain && !drain_r && traffic);
 
