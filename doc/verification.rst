@@ -161,6 +161,146 @@ register tests, and one or two short tests of each other file. Tests that do not
 suite, marked expected-to-fail with their reason, and the README lists them
 among the known issues.
 
+Coverage
+--------
+
+``make coverage`` runs the tier of ``make test`` once, with every unit and
+top-level testbench built with Verilator's line, branch and user coverage
+(``--coverage-line --coverage-user``) into ``build/coverage``, and then merges
+and reports the counts with ``dv/cover/report.py``. CI runs it in place of
+``make test``. Each simulation writes its own counts file, so runs on
+parallel workers never share one, and the merge is made with
+``verilator_coverage``, which also writes an lcov file and annotated sources
+next to the report. Wall-clock limits of instrumented runs are doubled.
+
+Only files in ``rtl/`` are counted. The testbenches, the cover modules and the
+macro models are left out. We count points, not source lines:
+
+* A line point is one of Verilator's statement blocks. The line figure is
+  the share of line points in ``rtl/`` that were counted at least once, in any
+  instance of any run.
+* A branch point is one arm of an ``if``, ``case`` or ``?:``. The branch
+  figure is the share of branch points counted at least once, in the same way.
+
+A point inside a row of ``dv/cover/exclusions.tsv`` is left out of both
+figures. Each row names a file, a line range, the text of its first line and
+the reason, and the report fails when a row's first line no longer holds its
+text, so an exclusion cannot drift onto other code when the RTL changes.
+``build/coverage/report/missed.txt`` lists every point not hit.
+
+The target is 90 % for each figure. The report also fails when a test fails
+or when any cover point below is missed.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are ``cover property`` statements in the modules
+of ``dv/cover``, which are bound into the RTL modules whose signals they
+watch. A point therefore counts whether a unit testbench or the top-level
+testbench hits it. Verilator's ``get_coverage()`` returns 0, so the report
+reads each point's count from the merged counts and lists it as hit or
+missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Item
+     - Bound into
+     - Points
+   * - Modes
+     - ``sbr_sync``
+     - A sector starts in one-, two- and three-track mode.
+   * - Mode changes
+     - ``sbr_sync``
+     - A sector starts in another mode than the sector before it: one to two
+       tracks, two to one, into three tracks and out of three tracks.
+   * - Errors and aborts
+     - ``sbr_sync``, ``sbr_axi``, ``sbr_capture``, ``sbr_llr``,
+       ``sbr_scheduler``, ``sbr_defect_reader``, ``sbr_regs``
+     - An end record with ``sync_fail`` and with each ``abort_*`` bit, the
+       empty command queue, a neighbor read error, a discarded a-priori beat,
+       a rejected retry, a reader declared failed, a capture write error, a
+       capture overrun and PSLVERR.
+   * - Backpressure
+     - ``sbr_llr``, ``sbr_axi``, ``sbr_capture``
+     - TREADY low with TVALID high on the LLR stream and on the a-priori
+       stream, and the ready low under a valid on the AXI read address, write
+       address and write data channels.
+   * - Resets in mid-traffic
+     - ``sbr_top``
+     - The hardware reset and the start of a soft reset while a sector is in
+       the sample path, an engine context is busy, an LLR beat waits, a
+       capture is running or a neighbor fetch is under way.
+   * - Iterations and retries
+     - ``sbr_scheduler``
+     - A window of an iteration pass and of a retry pass is issued, and a
+       retry command is taken with and without ``release_hold``.
+   * - Defects
+     - ``sbr_defect_reader``, ``sbr_defect``
+     - An asperity and a drop-out flagged on a counted step, and a switch to
+       the two-reader seeds (at any time and during a sector).
+   * - Late K
+     - ``sbr_sync``, ``sbr_bmu_lane``
+     - A sector with ``nbr_enable`` starts without ``nbr_in_time``, and a BMU
+       context waits on a neighbor word not yet written.
+
+Results
+~~~~~~~
+
+One ``make coverage`` run on this release's RTL, with two pytest workers and
+two compile jobs a build (three for the top-level build) on an 8-core machine shared with other builds (load
+average about 45), gave the figures below. The tier passed (245 tests, 2 known
+failures) in 204 simulation runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Line points in ``rtl/``
+     - 97.1 % (906 of 933), target 90 %
+   * - Branch points in ``rtl/``
+     - 99.0 % (1,301 of 1,314), target 90 %
+   * - Cover points
+     - 31 of 37 hit, so the target fails
+
+The lowest files are ``sbr_llr_apr.sv`` (86.5 % of line points) and
+``sbr_frontend_lane.sv`` (88.0 %). In both the unhit points are arms of
+functions called from continuous assignments (``track_count`` and
+``times_tracks``, and the interpolator's ``coef_row``). We have not excluded
+them. Note that every arm of ``track_count`` reads 0 although one-, two- and
+three-track sectors passed through the unit, so Verilator may not count
+function lines reached from a continuous assignment.
+
+The six missed cover points are these:
+
+* ``c_hard_reset_mid_traffic`` and ``c_soft_reset_mid_traffic``. The tier's
+  reset tests (``test_top_regs_hw_reset_mid_traffic``,
+  ``test_top_regs_soft_reset``) reset the block with no sector, context, LLR
+  beat, capture or fetch in flight. The tests that reset during a sector
+  (``test_top_onetrack_hw_reset_mid_traffic`` and
+  ``test_top_onetrack_soft_reset_mid_traffic``) carry the ``long`` mark and
+  were not run with coverage.
+* ``c_capture_error_response``, ``c_capture_overrun``,
+  ``c_backpressure_axi_write_address`` and ``c_backpressure_axi_write_data``.
+  In the measured run they were bound into ``sbr_axi``, which only the
+  top-level testbench contains, and the tier's one top-level capture test has
+  no write error, overrun or write stall. They are now bound into
+  ``sbr_capture`` so that ``test_capture.py`` can hit them.
+  Run again alone with coverage after the change, ``test_capture.py`` hit
+  all four (1, 1, 10 and 628 times).
+
+The instrumented builds are slower. The full-size top-level testbench took
+at least 2,450 CPU seconds to build with coverage, against about 1,100
+without, and 87 minutes of wall time on the loaded machine, part of it
+waiting for a build slot. The reduced scheduler testbench ran 1.45 times the CPU time of its
+plain build (7.27 s against 5.00 s over six runs). The top-level simulations
+were not timed against a plain build. The whole ``make coverage`` run took
+4,408 s on the loaded machine, with the top-level build already started
+24 minutes earlier, so it is no measure of the time on a free machine.
+
 Throughput
 ----------
 
