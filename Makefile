@@ -69,7 +69,7 @@ test-long:
 
 # The test tier again with every testbench built with line, branch and
 # cover-point counters (dv/cover), in build/coverage, then the merge and the
-# report. CI runs this in place of make test, so the suite runs once. The
+# report. CI can run this in place of make test, so the suite runs once. The
 # target fails when a test fails, when rtl/ line or branch coverage is under
 # 90 %, or when a cover point of the test plan is missed.
 COVERAGE_BUILD := $(BUILD)/coverage
