@@ -282,7 +282,9 @@ The six missed cover points are these:
   beat, capture or fetch in flight. The tests that reset during a sector
   (``test_top_onetrack_hw_reset_mid_traffic`` and
   ``test_top_onetrack_soft_reset_mid_traffic``) carry the ``long`` mark and
-  were not run with coverage.
+  were not run with coverage at full size. Run with coverage on the reduced
+  build (``SBR_TB_SMALL=1``), each of the two hit its point once and neither
+  tier test hit either.
 * ``c_capture_error_response``, ``c_capture_overrun``,
   ``c_backpressure_axi_write_address`` and ``c_backpressure_axi_write_data``.
   In the measured run they were bound into ``sbr_axi``, which only the
