@@ -196,7 +196,6 @@ def reset_cycles(records):
     return [c for c in low if c > first_high]
 
 
-@long_run
 def test_top_onetrack_hw_reset_mid_traffic():
     s = setup(data_len=1008)
     s.add("llr_ready", READY_PERIODIC, 1, 3)
@@ -229,7 +228,6 @@ def test_top_onetrack_hw_reset_mid_traffic():
     check_sector_beats(records, after, 1, 1008)
 
 
-@long_run
 def test_top_onetrack_soft_reset_mid_traffic():
     s = setup(data_len=1008)
     s.add("llr_ready", READY_PERIODIC, 1, 3)
