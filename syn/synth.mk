@@ -1,4 +1,4 @@
-# Full-size synthesis: every distinct unit once, then the top with its units as boxes
+# Full-size synthesis: every distinct unit once, side by side, then the top timed through their models
 
 SYNTH_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYNTH_ROOT    := $(abspath $(SYNTH_SYN_DIR)/..)
@@ -6,16 +6,17 @@ SYNTH_ROOT    := $(abspath $(SYNTH_SYN_DIR)/..)
 SYNTH_WORK   ?= $(SYNTH_ROOT)/build/synth
 SYNTH_MODELS := $(SYNTH_WORK)/models
 SYNTH_CORES  ?= 2
+SYNTH_JOBS   ?= 4
+SYNTH_PYTHON ?= python3
 
 synth_sources = $(addprefix $(SYNTH_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
   -e '/^[-+]/d' $(SYNTH_ROOT)/rtl/sbr_top.f))
 
-# Units in run order. The top's netlist needs no models, so it is made first
-# and timed again once every unit has its models. A unit with boxes of its own
-# comes after them.
-SYNTH_UNITS ?= sbr_top sbr_regs sbr_axi sbr_frontend_lane sbr_frontend sbr_timing sbr_sync \
-  sbr_defect sbr_sample_buffer sbr_scheduler sbr_llr sbr_bmu_lane sbr_sova_engine \
-  sbr_equalizer
+# Longest first, so that make -j starts the engine and the equalizer at once
+# and the short units share the remaining jobs.
+SYNTH_UNITS ?= sbr_sova_engine sbr_equalizer sbr_llr sbr_sample_buffer sbr_scheduler \
+  sbr_bmu_lane sbr_sync sbr_axi sbr_regs sbr_frontend_lane sbr_timing sbr_defect \
+  sbr_frontend sbr_top
 
 # The front end's three lanes are one box, mapped once. The BMU is only wiring
 # around its ten lanes, so the top boxes the lanes and flattens the BMU,
@@ -30,6 +31,27 @@ SYNTH_BOXES_sbr_top := sbr_regs sbr_axi sbr_frontend sbr_timing sbr_sync sbr_equ
 # select in front of it, it left the engine 683 ps worse than the flat netlist
 # (-335.8 ps against +347.2).
 SYNTH_FLAT := sbr_sova_engine
+
+# Everything that decides a unit's netlist besides its RTL goes into its digest
+synth_settings = boxes=$(strip $(SYNTH_BOXES_$(1))) flat=$(filter $(1),$(SYNTH_FLAT))
+synth_digest = $(SYNTH_PYTHON) $(SYNTH_SYN_DIR)/synth_digest.py $(1) --root $(2) \
+  --settings "$(call synth_settings,$(1))"
+
+synth_netlist = $(SYNTH_WORK)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+synth_stamp   = $(SYNTH_WORK)/$(1)/netlist.digest
+synth_summary = $(SYNTH_MODELS)/$(1).summary
+
+# A unit's timing is redone when its netlist, a box's netlist or the timing
+# set-up changes. The key is the list of those digests.
+synth_timing_files = $(SYNTH_SYN_DIR)/synth_timing.tcl $(SYNTH_SYN_DIR)/synth_unit.sdc \
+  $(SYNTH_SYN_DIR)/unit.sdc
+synth_timing_key = $$(cat $(synth_timing_files) | sha256sum | cut -c1-16) \
+  $$(cut -d' ' -f1 $(call synth_stamp,$(1))) \
+  $(foreach box,$(SYNTH_BOXES_$(1)),$(box)=$$(sed -n 's/^rtl_digest //p' $(call synth_summary,$(box))))
+
+synth_record_boxes = for box in $(SYNTH_BOXES_sbr_$*); do \
+	  echo "box_digest $$box $$(sed -n 's/^rtl_digest //p' $(SYNTH_MODELS)/$$box.summary)" >> $$summary; \
+	done;
 
 synth_flow = $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(SYNTH_SYN_DIR)/synth_config.mk \
@@ -46,52 +68,124 @@ synth_flow = $(MAKE) -C $(FLOW_HOME) \
   NUM_CORES=$(SYNTH_CORES) \
   TMPDIR=/tmp
 
-.PHONY: synth synth-report
-synth:
-	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
-	@failed=""; start=$$(date +%s); \
-	for unit in $(SYNTH_UNITS); do \
-	  $(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-$$unit || failed="$$failed $$unit"; \
-	done; \
-	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_top || failed="$$failed sbr_top"; \
-	echo "make synth wall time $$(( $$(date +%s) - start )) s"; \
-	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-report || failed="$$failed report"; \
-	test -z "$$failed" || { echo "synthesis failed:$$failed"; exit 1; }
+synth_need_flow = test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
 
-# One unit: netlist, then timing and its model at both corners
-synth-sbr_%:
-	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
-	@mkdir -p $(SYNTH_WORK)/sbr_$* $(SYNTH_MODELS)
-	@rm -f $(SYNTH_MODELS)/sbr_$*.summary
-	@echo "synthesizing sbr_$*"
+.PHONY: synth synth-all synth-report
+synth:
+	@$(synth_need_flow)
 	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk -k -j$(SYNTH_JOBS) synth-all; \
+	status=$$?; \
+	echo "make synth wall time $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-report || status=1; \
+	exit $$status
+
+synth-all: $(addprefix synth-sbr_,$(patsubst sbr_%,%,$(SYNTH_UNITS)))
+
+# A unit waits for its boxes' models before it is timed, but its netlist does not
+$(foreach unit,$(SYNTH_UNITS),$(if $(SYNTH_BOXES_$(unit)),$(eval \
+  synth-$(unit): $(addprefix synth-,$(SYNTH_BOXES_$(unit))))))
+
+# One unit: its netlist unless that is of the current RTL, then its timing
+# unless that is of the current netlists. SYNTH_FORCE=1 redoes both.
+synth-sbr_%: synth-netlist-sbr_%
+	@key="$(call synth_timing_key,sbr_$*)"; \
+	if [ -z "$(SYNTH_FORCE)" ] && grep -qxF "timing_key $$key" $(call synth_summary,sbr_$*) 2>/dev/null; then \
+	  echo "sbr_$* timing is of the current netlists"; \
+	else \
+	  $(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_$* || exit 1; \
+	fi
+
+synth-netlist-sbr_%:
+	@$(synth_need_flow)
+	@mkdir -p $(SYNTH_WORK)/sbr_$*
+	@digest=$$($(call synth_digest,sbr_$*,$(SYNTH_ROOT))) || exit 1; \
+	if [ -z "$(SYNTH_FORCE)" ] && [ -f $(call synth_netlist,sbr_$*) ] \
+	    && [ "$$(cut -d' ' -f1 $(call synth_stamp,sbr_$*) 2>/dev/null)" = "$$digest" ]; then \
+	  echo "sbr_$* netlist is of the current RTL ($$digest)"; exit 0; \
+	fi; \
+	rm -f $(call synth_stamp,sbr_$*); \
+	echo "synthesizing sbr_$* ($$digest)"; \
+	start=$$(date +%s); \
 	$(call synth_flow,sbr_$*) do-yosys-canonicalize do-yosys > $(SYNTH_WORK)/sbr_$*/yosys.log 2>&1 \
 	  || { tail -20 $(SYNTH_WORK)/sbr_$*/yosys.log; exit 1; }; \
-	$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_$* || exit 1; \
-	echo "seconds $$(( $$(date +%s) - start ))" >> $(SYNTH_MODELS)/sbr_$*.summary
+	after=$$($(call synth_digest,sbr_$*,$(SYNTH_ROOT))) || exit 1; \
+	test "$$after" = "$$digest" || { echo "sbr_$* RTL changed during its synthesis"; exit 1; }; \
+	echo "$$digest $$(( $$(date +%s) - start ))" > $(call synth_stamp,sbr_$*)
 
-# Timing of a unit already synthesized. The script rewrites the summary, so
-# the synthesis time of an earlier run is carried over into the new one.
+# Timing of a unit already synthesized, against the models there are so far.
+# The summary gets the unit's digest and its boxes', and the synthesis time
+# plus this timing's.
 synth-timing-sbr_%:
+	@$(synth_need_flow)
+	@test -f $(call synth_stamp,sbr_$*) || { echo "sbr_$* has no netlist of a known RTL"; exit 1; }
 	@mkdir -p $(SYNTH_MODELS)
-	@seconds="$$(grep -s '^seconds ' $(SYNTH_MODELS)/sbr_$*.summary)"; \
+	@key="$(call synth_timing_key,sbr_$*)"; \
+	start=$$(date +%s); \
 	$(call synth_flow,sbr_$*) run OPENROAD_EXE=$$(command -v sta) \
 	  RUN_SCRIPT=$(SYNTH_SYN_DIR)/synth_timing.tcl RUN_LOG_NAME_STEM=synth_timing \
 	  > $(SYNTH_WORK)/sbr_$*/timing.log 2>&1; \
 	grep -q '^SYNTH_DONE ' $(SYNTH_WORK)/sbr_$*/timing.log \
 	  || { grep -E '^Error' $(SYNTH_WORK)/sbr_$*/timing.log; exit 1; }; \
-	test -z "$$seconds" || echo "$$seconds" >> $(SYNTH_MODELS)/sbr_$*.summary
+	read digest seconds < $(call synth_stamp,sbr_$*); \
+	summary=$(call synth_summary,sbr_$*); \
+	echo "rtl_digest $$digest" >> $$summary; \
+	$(synth_record_boxes) \
+	echo "timing_key $$key" >> $$summary; \
+	case "$$seconds" in \
+	  imported) echo "imported $$(cat $(SYNTH_WORK)/sbr_$*/netlist.source)" >> $$summary ;; \
+	  *) echo "seconds $$(( seconds + $$(date +%s) - start ))" >> $$summary ;; \
+	esac
 	@grep -E '^corner ' $(SYNTH_WORK)/sbr_$*/timing.log
 
-# A unit whose netlist was made elsewhere, for example by make synth-unit, is
-# only timed and modelled here. Its summary names the netlist instead of a run time.
+# A netlist made elsewhere, for example by make synth-unit, is only timed and
+# modelled here. SYNTH_SOURCE_ROOT names the checkout it was synthesized from,
+# whose RTL gives its digest, so the report can tell whether it is current.
 synth-import-sbr_%:
 	@test -f "$(SYNTH_NETLIST)" || { echo "set SYNTH_NETLIST to the netlist of sbr_$*"; exit 1; }
-	@mkdir -p $(SYNTH_WORK)/sbr_$*/results/asap7/sbr_$*/base $(SYNTH_MODELS)
-	@rm -f $(SYNTH_MODELS)/sbr_$*.summary
-	@cp $(SYNTH_NETLIST) $(SYNTH_WORK)/sbr_$*/results/asap7/sbr_$*/base/1_2_yosys.v
+	@test -d "$(SYNTH_SOURCE_ROOT)" || { echo "set SYNTH_SOURCE_ROOT to the checkout sbr_$* was synthesized from"; exit 1; }
+	@mkdir -p $(dir $(call synth_netlist,sbr_$*))
+	@cp $(SYNTH_NETLIST) $(call synth_netlist,sbr_$*)
+	@echo "$(abspath $(SYNTH_NETLIST))" > $(SYNTH_WORK)/sbr_$*/netlist.source
+	@digest=$$($(call synth_digest,sbr_$*,$(SYNTH_SOURCE_ROOT))) || exit 1; \
+	echo "$$digest imported" > $(call synth_stamp,sbr_$*)
 	@$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_$*
-	@echo "imported $(abspath $(SYNTH_NETLIST))" >> $(SYNTH_MODELS)/sbr_$*.summary
 
+# Results of another make synth run of the same checkout's RTL, for example
+# one started before a change to this file. The netlist, summary and models are
+# copied as they are, so the timing set-up must be the same.
+synth-adopt-sbr_%:
+	@test -d "$(SYNTH_FROM)/sbr_$*" || { echo "set SYNTH_FROM to the work folder of the other run"; exit 1; }
+	@test -d "$(SYNTH_SOURCE_ROOT)" || { echo "set SYNTH_SOURCE_ROOT to the checkout of the other run"; exit 1; }
+	@for file in $(synth_timing_files); do \
+	  cmp -s $$file $(SYNTH_SOURCE_ROOT)/syn/$$(basename $$file) \
+	    || { echo "$$(basename $$file) differs from the other run's, so its timing cannot be taken"; exit 1; }; \
+	done
+	@test -z "$$(git -C $(SYNTH_SOURCE_ROOT) status --porcelain -- rtl syn)" \
+	  || { echo "the other run's checkout has changes, so its RTL is not known"; exit 1; }
+	@grep -q '^seconds ' $(SYNTH_FROM)/models/sbr_$*.summary \
+	  || { echo "the other run did not finish sbr_$*"; exit 1; }
+	@mkdir -p $(dir $(call synth_netlist,sbr_$*)) $(SYNTH_MODELS)
+	@cp $(SYNTH_FROM)/sbr_$*/results/asap7/sbr_$*/base/1_2_yosys.v $(call synth_netlist,sbr_$*)
+	@cp $(SYNTH_FROM)/sbr_$*/timing.log $(SYNTH_WORK)/sbr_$*/timing.log
+	@cp $(SYNTH_FROM)/models/sbr_$*.summary $(call synth_summary,sbr_$*)
+	@cp $(wildcard $(SYNTH_FROM)/models/sbr_$*_*.lib) $(SYNTH_MODELS)/
+	@digest=$$($(call synth_digest,sbr_$*,$(SYNTH_SOURCE_ROOT))) || exit 1; \
+	seconds=$$(sed -n 's/^seconds //p' $(SYNTH_FROM)/models/sbr_$*.summary); \
+	echo "$$digest $$seconds" > $(call synth_stamp,sbr_$*); \
+	key="$(call synth_timing_key,sbr_$*)"; \
+	summary=$(call synth_summary,sbr_$*); \
+	$(synth_record_boxes) \
+	echo "rtl_digest $$digest" >> $$summary; \
+	echo "timing_key $$key" >> $$summary; \
+	echo "taken_from $(abspath $(SYNTH_FROM))" >> $$summary
+	@echo "sbr_$* taken from $(SYNTH_FROM)"
+
+# The report recomputes every unit's digest, so a unit synthesized or timed
+# on other RTL than the checkout's fails it.
 synth-report:
-	@tclsh $(SYNTH_SYN_DIR)/synth_report.tcl $(SYNTH_MODELS) $(SYNTH_UNITS)
+	@mkdir -p $(SYNTH_WORK)
+	@rm -f $(SYNTH_WORK)/current.digests
+	@$(foreach unit,$(SYNTH_UNITS),digest=$$($(call synth_digest,$(unit),$(SYNTH_ROOT))) || exit 1; \
+	  echo "$(unit) $$digest" >> $(SYNTH_WORK)/current.digests;)
+	@tclsh $(SYNTH_SYN_DIR)/synth_report.tcl $(SYNTH_MODELS) $(SYNTH_WORK)/current.digests
