@@ -43,25 +43,29 @@ module sbr_scheduler_tiler
   assign last_window = next_first >= data_end;
   assign stopped = i_abort_known && core_first_r >= i_end_step;
 
-  // The count's successor is kept in a register, because the issue pick
-  // leaves no time for an increment behind it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      core_first_r  <= STEP_W'(STEP_BIAS);
-      issued_r      <= '0;
-      issued_next_r <= COUNT_W'(1);
-      done_r        <= 1'b1;
+      core_first_r <= STEP_W'(STEP_BIAS);
+      issued_r     <= '0;
+      done_r       <= 1'b1;
     end else if (i_start) begin
-      core_first_r  <= STEP_W'(STEP_BIAS);
-      issued_r      <= '0;
-      issued_next_r <= COUNT_W'(1);
-      done_r        <= !i_enable || i_data_len == '0;
+      core_first_r <= STEP_W'(STEP_BIAS);
+      issued_r     <= '0;
+      done_r       <= !i_enable || i_data_len == '0;
     end else if (i_issue) begin
-      issued_r      <= issued_next_r;
-      issued_next_r <= issued_next_r + 1'b1;
+      issued_r <= issued_next_r;
       if (last_window) done_r <= 1'b1;
       else core_first_r <= next_first;
     end
+  end
+
+  // The count's successor is taken from the count every cycle and not under
+  // i_issue, which comes late from the issue pick. Mapped alone, the tiler had
+  // the increment's carry chain start at i_issue. The successor is one cycle
+  // stale after an issue, when the issue stage never picks the same generator.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_start) issued_next_r <= COUNT_W'(1);
+    else issued_next_r <= issued_r + 1'b1;
   end
 
   assign o_pending     = !done_r && !stopped;
@@ -80,8 +84,13 @@ module sbr_scheduler_tiler
   else $error("sbr_scheduler_tiler: window issued with none pending");
 
   a_next_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) issued_next_r == issued_r + 1'b1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_issue |-> issued_next_r == issued_r + 1'b1)
   else $error("sbr_scheduler_tiler: count successor out of step");
+
+  a_issue_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_issue |=> !i_issue)
+  else $error("sbr_scheduler_tiler: issued in two cycles running");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_start |-> !i_issue)
@@ -93,7 +102,7 @@ module sbr_scheduler_tiler
     if (i_rst_n && !i_clear) begin
       assert (!i_issue || o_pending);
       assert (!(i_start && i_issue));
-      assert (issued_next_r == issued_r + 1'b1);
+      assert (!i_issue || issued_next_r == issued_r + 1'b1);
     end
   end
 `endif
