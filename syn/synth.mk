@@ -37,7 +37,8 @@ synth_settings = boxes=$(strip $(SYNTH_BOXES_$(1))) flat=$(filter $(1),$(SYNTH_F
 synth_digest = $(SYNTH_PYTHON) $(SYNTH_SYN_DIR)/synth_digest.py $(1) --root $(2) \
   --settings "$(call synth_settings,$(1))"
 
-synth_netlist = $(SYNTH_WORK)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+synth_netlist_in = $(1)/$(2)/results/asap7/$(2)/base/1_2_yosys.v
+synth_netlist = $(call synth_netlist_in,$(SYNTH_WORK),$(1))
 synth_stamp   = $(SYNTH_WORK)/$(1)/netlist.digest
 synth_summary = $(SYNTH_MODELS)/$(1).summary
 
@@ -52,6 +53,21 @@ synth_timing_key = $$(cat $(synth_timing_files) | sha256sum | cut -c1-16) \
 synth_record_boxes = for box in $(SYNTH_BOXES_sbr_$*); do \
 	  echo "box_digest $$box $$(sed -n 's/^rtl_digest //p' $(SYNTH_MODELS)/$$box.summary)" >> $$summary; \
 	done;
+
+# A netlist of the same digest from the run in SYNTH_FROM, with its summary
+# and models where that run timed it
+synth_take = mkdir -p $(dir $(call synth_netlist,$(1))) $(SYNTH_MODELS); \
+	cp $(call synth_netlist_in,$(SYNTH_FROM),$(1)) $(call synth_netlist,$(1)); \
+	cp $(SYNTH_FROM)/$(1)/netlist.digest $(call synth_stamp,$(1)); \
+	rm -f $(call synth_summary,$(1)); \
+	if grep -qxF "rtl_digest $$digest" $(SYNTH_FROM)/models/$(1).summary 2>/dev/null; then \
+	  cp $(SYNTH_FROM)/models/$(1).summary $(call synth_summary,$(1)); \
+	  echo "taken_from $(abspath $(SYNTH_FROM))" >> $(call synth_summary,$(1)); \
+	  for corner in WC BC; do \
+	    test ! -f $(SYNTH_FROM)/models/$(1)_$$corner.lib || cp $(SYNTH_FROM)/models/$(1)_$$corner.lib $(SYNTH_MODELS)/; \
+	  done; \
+	  test ! -f $(SYNTH_FROM)/$(1)/timing.log || cp $(SYNTH_FROM)/$(1)/timing.log $(SYNTH_WORK)/$(1)/; \
+	fi;
 
 synth_flow = $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(SYNTH_SYN_DIR)/synth_config.mk \
@@ -87,7 +103,9 @@ $(foreach unit,$(SYNTH_UNITS),$(if $(SYNTH_BOXES_$(unit)),$(eval \
   synth-$(unit): $(addprefix synth-,$(SYNTH_BOXES_$(unit))))))
 
 # One unit: its netlist unless that is of the current RTL, then its timing
-# unless that is of the current netlists. SYNTH_FORCE=1 redoes both.
+# unless that is of the current netlists. SYNTH_FORCE=1 redoes both. With
+# SYNTH_FROM set to the work folder of another run, a netlist of the current
+# RTL is taken from there instead of being made again.
 synth-sbr_%: synth-netlist-sbr_%
 	@key="$(call synth_timing_key,sbr_$*)"; \
 	if [ -z "$(SYNTH_FORCE)" ] && grep -qxF "timing_key $$key" $(call synth_summary,sbr_$*) 2>/dev/null; then \
@@ -103,6 +121,11 @@ synth-netlist-sbr_%:
 	if [ -z "$(SYNTH_FORCE)" ] && [ -f $(call synth_netlist,sbr_$*) ] \
 	    && [ "$$(cut -d' ' -f1 $(call synth_stamp,sbr_$*) 2>/dev/null)" = "$$digest" ]; then \
 	  echo "sbr_$* netlist is of the current RTL ($$digest)"; exit 0; \
+	fi; \
+	if [ -z "$(SYNTH_FORCE)" ] && [ -n "$(SYNTH_FROM)" ] && [ -f $(call synth_netlist_in,$(SYNTH_FROM),sbr_$*) ] \
+	    && [ "$$(cut -d' ' -f1 $(SYNTH_FROM)/sbr_$*/netlist.digest 2>/dev/null)" = "$$digest" ]; then \
+	  $(call synth_take,sbr_$*) \
+	  echo "sbr_$* taken from $(SYNTH_FROM) ($$digest)"; exit 0; \
 	fi; \
 	rm -f $(call synth_stamp,sbr_$*); \
 	echo "synthesizing sbr_$* ($$digest)"; \
@@ -169,7 +192,9 @@ synth-adopt-sbr_%:
 	@cp $(SYNTH_FROM)/sbr_$*/results/asap7/sbr_$*/base/1_2_yosys.v $(call synth_netlist,sbr_$*)
 	@cp $(SYNTH_FROM)/sbr_$*/timing.log $(SYNTH_WORK)/sbr_$*/timing.log
 	@cp $(SYNTH_FROM)/models/sbr_$*.summary $(call synth_summary,sbr_$*)
-	@cp $(wildcard $(SYNTH_FROM)/models/sbr_$*_*.lib) $(SYNTH_MODELS)/
+	@for corner in WC BC; do \
+	  test ! -f $(SYNTH_FROM)/models/sbr_$*_$$corner.lib || cp $(SYNTH_FROM)/models/sbr_$*_$$corner.lib $(SYNTH_MODELS)/; \
+	done
 	@digest=$$($(call synth_digest,sbr_$*,$(SYNTH_SOURCE_ROOT))) || exit 1; \
 	seconds=$$(sed -n 's/^seconds //p' $(SYNTH_FROM)/models/sbr_$*.summary); \
 	echo "$$digest $$seconds" > $(call synth_stamp,sbr_$*); \

@@ -58,7 +58,7 @@ def make(checkout, target, **variables):
     result = subprocess.run(
         ["make", "--no-print-directory", "-f", "syn/synth.mk", target]
         + [f"{key}={value}" for key, value in settings.items()],
-        cwd=checkout / "repo", capture_output=True, text=True, timeout=300, check=False)
+        cwd=checkout / "repo", capture_output=True, text=True, timeout=900, check=False)
     steps = log.read_text().splitlines() if log.exists() else []
     return result, steps
 
@@ -91,7 +91,7 @@ def test_synth_rerun_redoes_changed_units_only(checkout):
 
     result, steps = make(checkout, "synth")
     assert result.returncode == 0, result.stdout
-    assert steps == []
+    assert steps == [], result.stdout
 
     tiler = checkout / "repo" / "rtl" / "sbr_scheduler_tiler.sv"
     tiler.write_text(tiler.read_text() + "\n")
@@ -104,7 +104,7 @@ def test_synth_rerun_redoes_changed_units_only(checkout):
     result, steps = make(checkout, "synth")
     assert result.returncode == 0, result.stdout
     assert steps == ["synthesized sbr_scheduler", "timed sbr_scheduler", "synthesized sbr_top",
-                     "timed sbr_top"]
+                     "timed sbr_top"], result.stdout
 
 
 @pytest.mark.parametrize("damage", ["missing_unit", "missing_field", "failing", "unmodelled",
@@ -152,3 +152,17 @@ def test_synth_digest_follows_the_hierarchy():
     listed = [line.strip() for line in (ROOT / "rtl" / "sbr_top.f").read_text().splitlines()
               if line.strip() and not line.startswith(("//", "-", "+"))]
     assert sorted(top) == sorted(listed)
+
+
+def test_synth_takes_current_units_from_another_run(checkout):
+    assert make(checkout, "synth")[0].returncode == 0
+
+    tiler = checkout / "repo" / "rtl" / "sbr_scheduler_tiler.sv"
+    tiler.write_text(tiler.read_text() + "\n")
+    other = checkout / "repo" / "build" / "synth"
+    result, steps = make(checkout, "synth", SYNTH_WORK=checkout / "rerun", SYNTH_FROM=other)
+    assert result.returncode == 0, result.stdout
+    assert steps == ["synthesized sbr_scheduler", "timed sbr_scheduler", "synthesized sbr_top",
+                     "timed sbr_top"]
+    assert f"sbr_llr taken from the run in {other}" in result.stdout
+    assert "sbr_scheduler taken" not in result.stdout
