@@ -13,25 +13,58 @@ into another.
 Running it
 ----------
 
-``make synth`` needs ``FLOW_HOME`` set to the OpenROAD flow directory, and on
-the shared machines it runs under the synthesis lock (``flock
-/tmp/sbr-synth.lock make synth``). It runs the units one after another, in
-the order of ``SYNTH_UNITS`` in ``syn/synth.mk``, prints its wall time and
-ends with the table of ``make synth-report``. The report fails when a unit is
-missing, when a unit fails setup, or when a unit was timed with a box that
-has no model, and ``make synth`` fails with it. A unit can be rerun alone with
-``make synth-<module>`` (for example ``make synth-sbr_axi``) and its timing
-alone with ``make synth-timing-<module>``. A unit synthesized elsewhere, for
-example by its designer with ``make synth-unit``, is brought in with ``make
-synth-import-<module> SYNTH_NETLIST=<netlist>``, which times it and writes its
-models. The report marks such a unit as imported and leaves it out of the run
-time. A unit with boxes needs the timing models of its boxes, so
-``sbr_frontend_lane`` runs before ``sbr_frontend``. The top's netlist needs no
-models and is made first, and the top is timed again at the end, once every
-unit has its models. During a long run, ``make synth-timing-sbr_top`` times
-the top through the models that exist so far. The engine and the equalizer
-take most of the time, so they run last. The work goes to ``build/synth/<module>/``, and the timing models and
-unit summaries to ``build/synth/models/``.
+``make synth`` needs ``FLOW_HOME`` set to the OpenROAD flow directory. It
+runs the units side by side, ``SYNTH_JOBS`` at a time (4 by default), prints
+its wall time and ends with the table of ``make synth-report``. The engine
+and the equalizer are started first because they take longest, and the short
+units share the other jobs. A unit is timed in the same job right after its
+netlist, so the models come in as early as they can. The front end starts
+once its lanes have their models, and the top starts last and is timed
+through the models of every unit.
+
+Every unit records a digest of the RTL it read. The digest covers the file of
+the unit's module and, transitively, every file that declares a module or
+package the unit names, together with the unit's boxes and whether it is
+mapped flat. A rerun of ``make synth`` therefore synthesizes only the units
+whose digest has changed, and times a unit again only when its netlist, the
+netlist of one of its boxes or the timing set-up has changed. For example,
+after a change to ``rtl/sbr_llr_apr.sv`` it synthesizes and times
+``sbr_llr`` and the top, and takes every other unit as it is.
+``SYNTH_FORCE=1`` redoes every step.
+
+The report computes each unit's digest again from the checkout and fails
+when a unit is missing, when its summary lacks a field or a worst path, when a
+unit was synthesized from other RTL, when a unit was timed through a model of
+other RTL or with a box that has no model, or when a unit fails setup. Hold
+slack before placement is reported and does not fail the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Command
+     - What it does
+   * - ``make synth``
+     - Every unit that is not current, then the report
+   * - ``make synth SYNTH_JOBS=6``
+     - The same with six units at a time
+   * - ``make -f syn/synth.mk synth-sbr_axi``
+     - One unit, after its boxes, skipped where current
+   * - ``make -f syn/synth.mk synth-timing-sbr_top``
+     - Timing of a netlist against the models there are so far, for example
+       the top during a long run
+   * - ``make -f syn/synth.mk synth-import-sbr_llr SYNTH_NETLIST=<netlist> SYNTH_SOURCE_ROOT=<checkout>``
+     - Times a netlist made elsewhere, for example by ``make synth-unit``,
+       with the digest of the checkout it was made from. The report marks it
+       as imported and leaves it out of the run time
+   * - ``make -f syn/synth.mk synth-adopt-sbr_llr SYNTH_FROM=<work folder> SYNTH_SOURCE_ROOT=<checkout>``
+     - Takes a unit's netlist, summary and models from another ``make synth``
+       run of a clean checkout whose timing set-up is the same as this one's
+   * - ``make -f syn/synth.mk synth-report``
+     - The table alone
+
+The work goes to ``build/synth/<module>/``, and the timing models and unit
+summaries to ``build/synth/models/``.
 
 .. list-table::
    :header-rows: 1
@@ -41,6 +74,8 @@ unit summaries to ``build/synth/models/``.
      - Contents
    * - ``syn/synth.mk``
      - Unit list and order, boxes and flat units, the targets
+   * - ``syn/synth_digest.py``
+     - Digest of the RTL files a unit reads
    * - ``syn/synth_config.mk``
      - Flow configuration of ``make synth-unit`` with the boxes and the kept
        hierarchy added
@@ -49,7 +84,11 @@ unit summaries to ``build/synth/models/``.
    * - ``syn/synth_timing.tcl``
      - OpenSTA script: both corners, cell count, worst paths, timing models
    * - ``syn/synth_report.tcl``
-     - Table of all units and the block total
+     - Table of all units, the block total and the checks above
+
+``dv/tests/test_synth_flow.py`` runs ``syn/synth.mk`` on a copy of the
+repository with a stand-in for the flow, and checks the order of the steps,
+the reruns and each failure of the report.
 
 Hierarchy
 ---------
@@ -89,6 +128,21 @@ update into the path memory, where the flat netlist of the same RTL met
 timing with +347.2 ps. Boxing the LLR lanes was tried as well and dropped,
 because it saved no time and the flattened a-priori ring around them lost
 68 ps.
+
+ABC maps a kept submodule alone and takes every input of it as arriving at
+the clock edge. A signal that arrives late from another submodule can
+therefore end up at the start of a long chain. The scheduler's window
+generator did this with the issue pick, which it folded into the start of its
+count's carry chain, and the scheduler failed by 2.7 ps until the count's
+successor was taken from the count every cycle instead of under the issue.
+Where a late signal enters a kept submodule, we keep it out of arithmetic in
+the RTL and let it select only.
+
+The flow's ``SYNTH_ARGS = -noabc`` leaves out the generic ABC pass inside
+Yosys' ``synth``, but the mapping onto ASAP7 cells is ABC as well, and it runs
+on one thread for each unit. The flat engine is the largest single mapping,
+so it sets the length of the run, and the units are run side by side to fit
+the rest around it.
 
 The RAM wrappers pick ASAP7 fakeram and fakeregfile macros under
 ``SYNTHESIS`` for every array over 4,096 bits, because the flow refuses

@@ -98,7 +98,8 @@ synth:
 
 synth-all: $(addprefix synth-sbr_,$(patsubst sbr_%,%,$(SYNTH_UNITS)))
 
-# A unit waits for its boxes' models before it is timed, but its netlist does not
+# A unit's timing follows its netlist in the same job, so that models come in
+# early. A unit with boxes waits for their models.
 $(foreach unit,$(SYNTH_UNITS),$(if $(SYNTH_BOXES_$(unit)),$(eval \
   synth-$(unit): $(addprefix synth-,$(SYNTH_BOXES_$(unit))))))
 
@@ -106,7 +107,8 @@ $(foreach unit,$(SYNTH_UNITS),$(if $(SYNTH_BOXES_$(unit)),$(eval \
 # unless that is of the current netlists. SYNTH_FORCE=1 redoes both. With
 # SYNTH_FROM set to the work folder of another run, a netlist of the current
 # RTL is taken from there instead of being made again.
-synth-sbr_%: synth-netlist-sbr_%
+synth-sbr_%:
+	@$(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-netlist-sbr_$*
 	@key="$(call synth_timing_key,sbr_$*)"; \
 	if [ -z "$(SYNTH_FORCE)" ] && grep -qxF "timing_key $$key" $(call synth_summary,sbr_$*) 2>/dev/null; then \
 	  echo "sbr_$* timing is of the current netlists"; \
