@@ -181,13 +181,17 @@ against the two budgets.
 Results
 -------
 
-The figures below were measured with one ``make synth`` run on the
-full-size design, with the RTL as of main ``73fa998`` (the zone retry policy,
-before the soft mark search and the equalizer's variance seed). Cells are
-standard cells and exclude the RAM macros, which are counted apart. Setup
-slack is the worst at the slow corner and hold slack the worst at the fast
-corner, both before placement. The run time is synthesis and timing of the
-unit on the shared machine, which was at a load of 20 to 50 during the run.
+The figures below are of the current RTL, and the report checked each of
+them against the digests of the checkout. The LLR unit was taken with ``make
+synth-adopt-sbr_llr`` from a run of the same RTL that was started with the
+earlier ``syn/synth.mk``, which ran three units at a time, and the other units
+were run with the current one. Cells are standard cells and exclude the RAM
+macros, which are counted apart. Setup slack is the worst at the slow corner
+and hold slack the worst at the fast corner, both before placement. The run
+time is synthesis and timing of the unit on the shared machine, which was at a
+load of 35 to 60 during the run, so that a job had about a quarter of a core.
+The instance counts are those of ``sbr_top``, because the report counts
+instances through the top's summary, which was not written.
 
 .. list-table::
    :header-rows: 1
@@ -201,54 +205,30 @@ unit on the shared machine, which was at a load of 20 to 50 during the run.
      - Hold WNS (ps)
      - Failing endpoints
      - Run time (s)
-   * - ``sbr_regs``
-     - 1
-     - 26,683
-     - 8
-     - +680.3
-     - -8.0
-     - 0
-     - 179
-   * - ``sbr_axi``
-     - 1
-     - 36,796
-     - 40
-     - +550.8
-     - -7.9
-     - 0
-     - 222
    * - ``sbr_frontend_lane``
      - 3
-     - 22,671
+     - 23,541
      - 0
-     - +141.5
+     - +83.8
      - +1.1
      - 0
-     - 160
+     - 1,697
    * - ``sbr_frontend``
      - 1
-     - 138
+     - 149
      - 0
-     - +141.5
+     - +83.8
      - +1.1
      - 0
-     - 35
+     - 139
    * - ``sbr_timing``
      - 1
-     - 17,628
+     - 17,996
      - 0
-     - +558.2
+     - +543.8
      - +1.1
      - 0
-     - 174
-   * - ``sbr_sync``
-     - 1
-     - 55,532
-     - 0
-     - +716.9
-     - +1.1
-     - 0
-     - 274
+     - 985
    * - ``sbr_defect``
      - 1
      - 14,502
@@ -256,31 +236,23 @@ unit on the shared machine, which was at a load of 20 to 50 during the run.
      - +518.0
      - +1.1
      - 0
-     - 102
-   * - ``sbr_sample_buffer``
-     - 1
-     - 194,110
-     - 280
-     - +734.5
-     - +6.1
-     - 0
-     - 1,174
+     - 511
    * - ``sbr_scheduler``
      - 1
-     - 72,332
+     - 72,067
      - 144
-     - -37.2
+     - +109.3
      - +3.0
-     - 3
-     - 688
+     - 0
+     - 1,288
    * - ``sbr_llr``
      - 1
-     - 281,288
+     - 282,736
      - 44
-     - -76.8
+     - +232.5
      - -7.9
-     - 20
-     - 2,293
+     - 0
+     - 3,247
    * - ``sbr_bmu_lane``
      - 10
      - 44,270
@@ -288,54 +260,34 @@ unit on the shared machine, which was at a load of 20 to 50 during the run.
      - +585.0
      - +4.7
      - 0
-     - 416
+     - 2,758
 
-``sbr_frontend`` has 138 cells of its own around its three lane boxes, and its
-worst path is the lane's own, seen through the lane model. The run had not
-reached the report when these figures were taken. The units missing from the
-table (``sbr_sova_engine``, ``sbr_equalizer``) therefore have no figure of this RTL here, and the block
-total and the top-level timing with every unit are not given.
+The run did not finish ``sbr_regs``, ``sbr_axi``, ``sbr_sync``,
+``sbr_equalizer``, ``sbr_sample_buffer`` and ``sbr_sova_engine`` by the time
+these figures were taken. The engine and the equalizer were still in ABC's
+mapping after 1 h 50 min on the loaded machine. The engine's flat mapping is
+one ABC run, which had used 29 minutes of CPU time by then, and the equalizer
+maps its three kept tracks one after another, each for over 45 minutes at that
+load. These units therefore have no row here, because their only figures are
+of older RTL, and the block total is not given.
+
+The negative hold slack of the LLR unit is an input port (``i_engine_out``)
+that reaches a flip-flop with no cell between, at a minimum input delay of
+zero. Hold buffers are added in layout.
 
 Top level
 ---------
 
-The top has no cells of its own. It was timed with ``make -f syn/synth.mk
-synth-timing-sbr_top`` through the models of the units in the table, with the
-engines and the equalizer still black boxes. Every path between the modelled
-units meets timing, and the worst is +93.6 ps.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 34 12 20
-
-   * - Startpoint
-     - Endpoint
-     - Slack (ps)
-     - Through
-   * - ``u_bmu.g_lane[5].u_lane/o_apr_rd_valid[1]``
-     - ``u_bmu.g_lane[4].u_lane/i_apr_rd_ready[0]``
-     - +93.6
-     - ``u_llr``
-   * - ``u_bmu.g_lane[4].u_lane/o_apr_rd_valid[1]``
-     - ``u_llr/i_apr_rd_valid[9]``
-     - +233.8
-     -
-   * - ``u_sync/o_seq[21]``
-     - ``u_frontend/i_seq[21]``
-     - +306.8
-     -
-
-The first path is the LLR unit's failing path seen from the top. The BMU
-lanes launch the a-priori request sooner and capture the ready with less
-logic than the two 375 ps budgets assume, so the whole path meets timing
-although the unit alone does not. The sync unit's data flag into the front end failed by
-122.1 ps before the flag came from a flop.
+The top's netlist of the current RTL was made, but the top was not timed,
+because it is timed through the models of all twelve units and the engine's
+and the equalizer's did not exist yet. The paths between units are therefore
+checked only against the port budgets of each unit in this run.
 
 Worst paths
 -----------
 
 The worst setup path of each unit at the slow corner, with its depth in
-cells. The scheduler and the LLR unit fail.
+cells. Every unit in the table meets timing.
 
 .. list-table::
    :header-rows: 1
@@ -345,71 +297,71 @@ cells. The scheduler and the LLR unit fail.
      - Slack (ps)
      - Depth
      - Path
-   * - ``sbr_llr``
-     - -76.8
-     - 28
-     - ``i_apr_rd_word[231]`` to ``o_apr_rd_ready[13]``
-   * - ``sbr_scheduler``
-     - -37.2
-     - 38
-     - ``g_slot[0].g_kind[0].u_tiler/o_core_first[5]`` to ``g_slot[0].g_kind[1].u_tiler/o_issued[9]``
+   * - ``sbr_frontend``
+     - +83.8
+     - 0
+     - ``i_zone[3324]`` to ``g_reader[0].u_lane/i_agc_shift[1]``
    * - ``sbr_frontend_lane``
-     - +141.5
-     - 30
-     - ``i_dc_shift[1]`` to ``dc_acc_r[0]``
+     - +83.8
+     - 34
+     - ``i_agc_shift[1]`` to ``gain_acc_r[22]``
+   * - ``sbr_scheduler``
+     - +109.3
+     - 36
+     - ``g_slot[3].g_kind[1].u_tiler/o_issued[5]`` to ``u_issue/ready_r[7]``
+   * - ``sbr_llr``
+     - +232.5
+     - 20
+     - ``i_apr_rd_word[193]`` to ``o_apr_rd_ready[19]``
    * - ``sbr_defect``
      - +518.0
      - 30
      - ``pre_margin_r[2]`` to ``u_erase_span/remaining_r[0]``
-   * - ``sbr_axi``
-     - +550.8
-     - 23
-     - ``i_stream_start`` to ``u_buffer/read_b_r[17]``
    * - ``sbr_timing``
-     - +558.2
-     - 20
-     - ``i_zone[3111]`` to ``ideal_table_r[6][9]``
+     - +543.8
+     - 22
+     - ``i_zone[3110]`` to ``ideal_table_r[9][9]``
    * - ``sbr_bmu_lane``
      - +585.0
      - 13
      - ``i_sector_cfg[669]`` to ``o_nbr_rd_valid[0]``
-   * - ``sbr_regs``
-     - +680.3
-     - 7
-     - ``i_penable`` to ``u_prep/u_zone_ram/g_macro.g_row[0].g_col[0].g_256x32.u_ram/addr_in[0]``
-   * - ``sbr_sync``
-     - +716.9
-     - 9
-     - ``i_ctrl[73]`` to ``o_cmd_pop``
-   * - ``sbr_sample_buffer``
-     - +734.5
-     - 16
-     - ``u_write/o_word_slot[0]`` to ``o_overflow``
 
-The scheduler's path runs from the window generator of one kind through the
-generator's compare chain (490 ps), the issue stage's ready, pick and grant
-(997 ps) and the other generator's issued count (301 ps). It met timing with
-+37.2 ps before the retry policy was added.
+The scheduler's worst path now runs from an upper window generator's count
+through the issue stage's dependency check into its ready register. Before
+the fix described under Hierarchy, a run of the same flow failed by 2.7 ps
+at one endpoint (72,607 cells), from a generator's core start through the
+pick into another generator's count successor. The LLR unit's path from the
+a-priori read word to its ready meets the port budgets with +232.5 ps, where
+it failed by 76.8 ps before the ring's one-hot round-robin grant. The front
+end lane's worst path, from the AGC shift input into the gain accumulator,
+has 83.8 ps left.
 
-The LLR unit's path is combinational from the a-priori read word to its
-ready, through the a-priori ring's header compare and grant (1,202 ps between
-the two 375 ps port budgets). It met timing with +10.6 ps before the retry
-field was added to the a-priori sideband. The AXI side drives the word and
-takes the ready, so the path also crosses units at the top. Both paths have
-gone to their designer with the places where they can be cut.
+Engine cells
+------------
 
-The negative hold slacks are input ports that reach a flip-flop directly or
-through a single cell, with a minimum input delay of zero.
+Most of the engine is its reliability update. One ``sbr_sova_rel_update``
+mapped alone (``make -f syn/synth.mk synth-netlist-sbr_sova_rel_update``) is
+1,209 cells, so the 240 copies in the full-size engine account for about
+290,000 of its 331,889 cells (``make synth-unit``). The other 42,000 or so
+are the register-exchange path memory and pipeline flip-flops, the two-stage
+ACS, the context selects and the best-state search, while the frozen columns
+are held in eight ``fakeregfile_32x46`` macros.
 
-Not run
--------
+Reruns
+------
 
-* The units missing from the table above, on the RTL of ``73fa998``.
-* Every unit on the RTL merged after ``73fa998``: the soft mark search in
-  the sync unit, the equalizer's variance seed, the capture change, the zone
-  fields of the soft search and the scheduler's and LLR unit's later
-  changes. The zone and status record types grew again with them, so every
-  unit with a zone or status port needs a new run for the top-level timing.
+A later change reruns only the units whose digest it changes. The LLR unit,
+the sample buffer and the sync unit are being reduced and split, which will
+leave stale ``sbr_llr``, ``sbr_sample_buffer`` and ``sbr_sync``, and also
+``sbr_scheduler``, which reads ``rtl/sbr_sample_buffer_fifo.sv``, and
+``sbr_top``, which reads every file. A change to ``rtl/sbr_pkg.sv`` makes every
+unit stale. In a checkout with such changes, the command below takes every
+unit that is still current from this run's work folder and synthesizes the
+rest, the engine and the equalizer included where they are missing.
+
+.. code-block:: sh
+
+   make synth SYNTH_FROM=<work folder of this run>
 
 No layout has been run on the full-size design. Wires, the clock tree and
 the reset tree are therefore not in these figures.
