@@ -481,12 +481,18 @@ Synthesis
 ``make synth-sbr_scheduler`` (full size, ASAP7 slow corner, before placement)
 gave 71,400 cells and 144 macros with a worst setup slack of +37.2 ps before
 the retry policy, and 72,332 cells with -37.2 ps on 3 endpoints after it. The
-worst path runs from a window generator's core start through the issue choice
+worst path ran from a window generator's core start through the issue choice
 into a generator's count, and about 300 ps of it was the count's increment.
-Each generator now keeps the successor of its count in a register, so the
-issue only selects it. That version has not been synthesized yet. Before the store was banked the worst
-slack was -5,758.5 ps, almost all of it in the one enable net into every
-macro.
+With the count's successor in a register that was incremented under the
+issue, the scheduler failed by 2.7 ps on one endpoint, because ABC maps the
+generator alone and started the successor's carry chain at the late issue
+input. The successor is now the count plus one on every cycle, and the issue
+only selects it. The successor is stale in the cycle after an issue, when the
+issue stage cannot pick the same generator again (its ready bit is cleared for
+that cycle). This version gives 72,067 cells and 144 macros with +109.3 ps,
+and its worst path ends at the issue stage's ready register. Before the store
+was banked the worst slack was -5,758.5 ps, almost all of it in the one enable
+net into every macro.
 
 Verification
 ------------
