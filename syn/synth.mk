@@ -48,10 +48,10 @@ synth_timing_files = $(SYNTH_SYN_DIR)/synth_timing.tcl $(SYNTH_SYN_DIR)/synth_un
   $(SYNTH_SYN_DIR)/unit.sdc
 synth_timing_key = $$(cat $(synth_timing_files) | sha256sum | cut -c1-16) \
   $$(cut -d' ' -f1 $(call synth_stamp,$(1))) \
-  $(foreach box,$(SYNTH_BOXES_$(1)),$(box)=$$(sed -n 's/^rtl_digest //p' $(call synth_summary,$(box))))
+  $(foreach box,$(SYNTH_BOXES_$(1)),$(box)=$$(sed -n 's/^rtl_digest //p' $(call synth_summary,$(box)) 2>/dev/null))
 
 synth_record_boxes = for box in $(SYNTH_BOXES_sbr_$*); do \
-	  echo "box_digest $$box $$(sed -n 's/^rtl_digest //p' $(SYNTH_MODELS)/$$box.summary)" >> $$summary; \
+	  echo "box_digest $$box $$(sed -n 's/^rtl_digest //p' $(SYNTH_MODELS)/$$box.summary 2>/dev/null)" >> $$summary; \
 	done;
 
 # A netlist of the same digest from the run in SYNTH_FROM, with its summary

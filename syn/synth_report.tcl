@@ -79,6 +79,9 @@ foreach unit $units {
       now [dict get $current $unit])"
   }
   foreach {box count} [dict get $fields boxes] {
+    if {[lsearch -exact [dict get $fields unmodelled] $box] >= 0} {
+      continue
+    }
     if {![dict exists [dict get $fields box_digests] $box]} {
       lappend problems "$unit: timed without a record of the model of $box"
     } elseif {![dict exists $current $box]} {
