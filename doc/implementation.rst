@@ -181,17 +181,17 @@ against the two budgets.
 Results
 -------
 
-The figures below are of the current RTL, and the report checked each of
-them against the digests of the checkout. The LLR unit was taken with ``make
-synth-adopt-sbr_llr`` from a run of the same RTL that was started with the
-earlier ``syn/synth.mk``, which ran three units at a time, and the other units
-were run with the current one. Cells are standard cells and exclude the RAM
-macros, which are counted apart. Setup slack is the worst at the slow corner
-and hold slack the worst at the fast corner, both before placement. The run
-time is synthesis and timing of the unit on the shared machine, which was at a
-load of 35 to 60 during the run, so that a job had about a quarter of a core.
-The instance counts are those of ``sbr_top``, because the report counts
-instances through the top's summary, which was not written.
+The figures below are of the current RTL, and the report checked each of them
+against the digests of the checkout. The LLR unit and the sample buffer were
+taken with ``make synth-adopt-<module>`` from a run of the same RTL that was
+started with the earlier ``syn/synth.mk``, which ran three units at a time,
+and the other units were run with the current one. Cells are standard cells
+and exclude the RAM macros, which are counted apart. Setup slack is the worst
+at the slow corner and hold slack the worst at the fast corner, both before
+placement. The run time is synthesis and timing of the unit on the shared
+machine, which was at a load of 35 to 60 during the run, so that a job had
+about a quarter of a core. The instance counts are those the report counted
+through the top.
 
 .. list-table::
    :header-rows: 1
@@ -205,6 +205,22 @@ instances through the top's summary, which was not written.
      - Hold WNS (ps)
      - Failing endpoints
      - Run time (s)
+   * - ``sbr_regs``
+     - 1
+     - 27,103
+     - 8
+     - +660.6
+     - -8.0
+     - 0
+     - 696
+   * - ``sbr_axi``
+     - 1
+     - 36,770
+     - 40
+     - +635.3
+     - -7.9
+     - 0
+     - 1,068
    * - ``sbr_frontend_lane``
      - 3
      - 23,541
@@ -229,6 +245,14 @@ instances through the top's summary, which was not written.
      - +1.1
      - 0
      - 985
+   * - ``sbr_sync``
+     - 1
+     - 83,791
+     - 0
+     - +420.3
+     - -7.9
+     - 0
+     - 690
    * - ``sbr_defect``
      - 1
      - 14,502
@@ -237,6 +261,14 @@ instances through the top's summary, which was not written.
      - +1.1
      - 0
      - 511
+   * - ``sbr_sample_buffer``
+     - 1
+     - 194,110
+     - 280
+     - +734.5
+     - +6.1
+     - 0
+     - 3,929
    * - ``sbr_scheduler``
      - 1
      - 72,067
@@ -261,27 +293,60 @@ instances through the top's summary, which was not written.
      - +4.7
      - 0
      - 2,758
+   * - ``sbr_top``
+     - 1
+     - 0
+     - 0
+     - +229.8
+     - -8.0
+     - 0
+     - 143
 
-The run did not finish ``sbr_regs``, ``sbr_axi``, ``sbr_sync``,
-``sbr_equalizer``, ``sbr_sample_buffer`` and ``sbr_sova_engine`` by the time
-these figures were taken. The engine and the equalizer were still in ABC's
-mapping after 1 h 50 min on the loaded machine. The engine's flat mapping is
-one ABC run, which had used 29 minutes of CPU time by then, and the equalizer
-maps its three kept tracks one after another, each for over 45 minutes at that
-load. These units therefore have no row here, because their only figures are
-of older RTL, and the block total is not given.
+The run did not finish ``sbr_equalizer`` and ``sbr_sova_engine`` by the time
+these figures were taken. Two hours after they were started, both were still
+in ABC's mapping on the loaded machine. The engine's flat mapping is one ABC
+run, which had used 34 minutes of CPU time in its two hours, and the equalizer
+maps its three kept tracks one after another and was on the last, after 45 to
+60 minutes a track at that load. These units therefore have no row here,
+because their only figures are of older RTL, and the block total is not given.
 
-The negative hold slack of the LLR unit is an input port (``i_engine_out``)
-that reaches a flip-flop with no cell between, at a minimum input delay of
-zero. Hold buffers are added in layout.
+Four units fail hold at the fast corner by 7.9 to 8.0 ps. In the LLR unit,
+the sync unit and the AXI manager an input port (``i_engine_out``,
+``i_eq_sample``, ``i_axi_rdata``) reaches a flip-flop with no cell between.
+In the register block ``i_paddr`` reaches the chip enable of a zone-table RAM
+macro through two cells, against the macro's 50 ps hold time. The minimum
+input delay is zero and the clock is ideal before placement, and hold buffers
+are added in layout.
 
 Top level
 ---------
 
-The top's netlist of the current RTL was made, but the top was not timed,
-because it is timed through the models of all twelve units and the engine's
-and the equalizer's did not exist yet. The paths between units are therefore
-checked only against the port budgets of each unit in this run.
+The top has no cells of its own. It was timed through the models of the ten
+units above, with the ten engines and the equalizer left as black boxes
+because their models did not exist yet, so no path into or out of them is
+timed. Every path between the modelled units meets timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Startpoint
+     - Endpoint
+     - Slack (ps)
+   * - ``u_sync/o_seq[21]``
+     - ``u_frontend/i_seq[21]``
+     - +229.8
+   * - ``u_bmu.g_lane[9].u_lane/o_apr_rd_valid[0]``
+     - ``u_llr/i_apr_rd_valid[18]``
+     - +324.7
+   * - ``u_sync/o_zone[3324]``
+     - ``u_frontend/i_zone[3324]``
+     - +359.9
+
+The worst path runs from the sync unit's sequencer flags into the front end's
+AGC gating, the path that failed by 122.1 ps before the flag came from a
+flop. The top's hold slack of -8.0 ps is the register block's path from
+``i_apb_paddr`` into its zone-table RAM enable.
 
 Worst paths
 -----------
@@ -309,10 +374,18 @@ cells. Every unit in the table meets timing.
      - +109.3
      - 36
      - ``g_slot[3].g_kind[1].u_tiler/o_issued[5]`` to ``u_issue/ready_r[7]``
+   * - ``sbr_top``
+     - +229.8
+     - 0
+     - ``u_sync/o_seq[21]`` to ``u_frontend/i_seq[21]``
    * - ``sbr_llr``
      - +232.5
      - 20
      - ``i_apr_rd_word[193]`` to ``o_apr_rd_ready[19]``
+   * - ``sbr_sync``
+     - +420.3
+     - 24
+     - ``i_eq_sample[0]`` to ``u_soft/product_r[245]``
    * - ``sbr_defect``
      - +518.0
      - 30
@@ -325,6 +398,18 @@ cells. Every unit in the table meets timing.
      - +585.0
      - 13
      - ``i_sector_cfg[669]`` to ``o_nbr_rd_valid[0]``
+   * - ``sbr_axi``
+     - +635.3
+     - 21
+     - ``i_stream_start`` to ``u_buffer/read_b_r[75]``
+   * - ``sbr_regs``
+     - +660.6
+     - 7
+     - ``i_penable`` to ``u_prep/u_zone_ram/g_macro.g_row[0].g_col[0].g_256x32.u_ram/addr_in[0]``
+   * - ``sbr_sample_buffer``
+     - +734.5
+     - 16
+     - ``u_write/o_word_slot[0]`` to ``o_overflow``
 
 The scheduler's worst path now runs from an upper window generator's count
 through the issue stage's dependency check into its ready register. Before
