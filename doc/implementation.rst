@@ -442,7 +442,9 @@ leave stale ``sbr_llr``, ``sbr_sample_buffer`` and ``sbr_sync``, and also
 ``sbr_top``, which reads every file. A change to ``rtl/sbr_pkg.sv`` makes every
 unit stale. In a checkout with such changes, the command below takes every
 unit that is still current from this run's work folder and synthesizes the
-rest, the engine and the equalizer included where they are missing.
+rest, the engine and the equalizer included where they are missing. Once the
+earlier run has finished the engine and the equalizer, they can be taken from
+it with ``make synth-adopt-<module>`` first, because their RTL has not changed.
 
 .. code-block:: sh
 
