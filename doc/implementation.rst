@@ -13,25 +13,58 @@ into another.
 Running it
 ----------
 
-``make synth`` needs ``FLOW_HOME`` set to the OpenROAD flow directory, and on
-the shared machines it runs under the synthesis lock (``flock
-/tmp/sbr-synth.lock make synth``). It runs the units one after another, in
-the order of ``SYNTH_UNITS`` in ``syn/synth.mk``, prints its wall time and
-ends with the table of ``make synth-report``. The report fails when a unit is
-missing, when a unit fails setup, or when a unit was timed with a box that
-has no model, and ``make synth`` fails with it. A unit can be rerun alone with
-``make synth-<module>`` (for example ``make synth-sbr_axi``) and its timing
-alone with ``make synth-timing-<module>``. A unit synthesized elsewhere, for
-example by its designer with ``make synth-unit``, is brought in with ``make
-synth-import-<module> SYNTH_NETLIST=<netlist>``, which times it and writes its
-models. The report marks such a unit as imported and leaves it out of the run
-time. A unit with boxes needs the timing models of its boxes, so
-``sbr_frontend_lane`` runs before ``sbr_frontend``. The top's netlist needs no
-models and is made first, and the top is timed again at the end, once every
-unit has its models. During a long run, ``make synth-timing-sbr_top`` times
-the top through the models that exist so far. The engine and the equalizer
-take most of the time, so they run last. The work goes to ``build/synth/<module>/``, and the timing models and
-unit summaries to ``build/synth/models/``.
+``make synth`` needs ``FLOW_HOME`` set to the OpenROAD flow directory. It
+runs the units side by side, ``SYNTH_JOBS`` at a time (4 by default), prints
+its wall time and ends with the table of ``make synth-report``. The engine
+and the equalizer are started first because they take longest, and the short
+units share the other jobs. A unit is timed in the same job right after its
+netlist, so the models come in as early as they can. The front end starts
+once its lanes have their models, and the top starts last and is timed
+through the models of every unit.
+
+Every unit records a digest of the RTL it read. The digest covers the file of
+the unit's module and, transitively, every file that declares a module or
+package the unit names, together with the unit's boxes and whether it is
+mapped flat. A rerun of ``make synth`` therefore synthesizes only the units
+whose digest has changed, and times a unit again only when its netlist, the
+netlist of one of its boxes or the timing set-up has changed. For example,
+after a change to ``rtl/sbr_llr_apr.sv`` it synthesizes and times
+``sbr_llr`` and the top, and takes every other unit as it is.
+``SYNTH_FORCE=1`` redoes every step.
+
+The report computes each unit's digest again from the checkout and fails
+when a unit is missing, when its summary lacks a field or a worst path, when a
+unit was synthesized from other RTL, when a unit was timed through a model of
+other RTL or with a box that has no model, or when a unit fails setup. Hold
+slack before placement is reported and does not fail the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Command
+     - What it does
+   * - ``make synth``
+     - Every unit that is not current, then the report
+   * - ``make synth SYNTH_JOBS=6``
+     - The same with six units at a time
+   * - ``make -f syn/synth.mk synth-sbr_axi``
+     - One unit, after its boxes, skipped where current
+   * - ``make -f syn/synth.mk synth-timing-sbr_top``
+     - Timing of a netlist against the models there are so far, for example
+       the top during a long run
+   * - ``make -f syn/synth.mk synth-import-sbr_llr SYNTH_NETLIST=<netlist> SYNTH_SOURCE_ROOT=<checkout>``
+     - Times a netlist made elsewhere, for example by ``make synth-unit``,
+       with the digest of the checkout it was made from. The report marks it
+       as imported and leaves it out of the run time
+   * - ``make -f syn/synth.mk synth-adopt-sbr_llr SYNTH_FROM=<work folder> SYNTH_SOURCE_ROOT=<checkout>``
+     - Takes a unit's netlist, summary and models from another ``make synth``
+       run of a clean checkout whose timing set-up is the same as this one's
+   * - ``make -f syn/synth.mk synth-report``
+     - The table alone
+
+The work goes to ``build/synth/<module>/``, and the timing models and unit
+summaries to ``build/synth/models/``.
 
 .. list-table::
    :header-rows: 1
@@ -41,6 +74,8 @@ unit summaries to ``build/synth/models/``.
      - Contents
    * - ``syn/synth.mk``
      - Unit list and order, boxes and flat units, the targets
+   * - ``syn/synth_digest.py``
+     - Digest of the RTL files a unit reads
    * - ``syn/synth_config.mk``
      - Flow configuration of ``make synth-unit`` with the boxes and the kept
        hierarchy added
@@ -49,7 +84,11 @@ unit summaries to ``build/synth/models/``.
    * - ``syn/synth_timing.tcl``
      - OpenSTA script: both corners, cell count, worst paths, timing models
    * - ``syn/synth_report.tcl``
-     - Table of all units and the block total
+     - Table of all units, the block total and the checks above
+
+``dv/tests/test_synth_flow.py`` runs ``syn/synth.mk`` on a copy of the
+repository with a stand-in for the flow, and checks the order of the steps,
+the reruns and each failure of the report.
 
 Hierarchy
 ---------
@@ -90,6 +129,21 @@ timing with +347.2 ps. Boxing the LLR lanes was tried as well and dropped,
 because it saved no time and the flattened a-priori ring around them lost
 68 ps.
 
+ABC maps a kept submodule alone and takes every input of it as arriving at
+the clock edge. A signal that arrives late from another submodule can
+therefore end up at the start of a long chain. The scheduler's window
+generator did this with the issue pick, which it folded into the start of its
+count's carry chain, and the scheduler failed by 2.7 ps until the count's
+successor was taken from the count every cycle instead of under the issue.
+Where a late signal enters a kept submodule, we keep it out of arithmetic in
+the RTL and let it select only.
+
+The flow's ``SYNTH_ARGS = -noabc`` leaves out the generic ABC pass inside
+Yosys' ``synth``, but the mapping onto ASAP7 cells is ABC as well, and it runs
+on one thread for each unit. The flat engine is the largest single mapping,
+so it sets the length of the run, and the units are run side by side to fit
+the rest around it.
+
 The RAM wrappers pick ASAP7 fakeram and fakeregfile macros under
 ``SYNTHESIS`` for every array over 4,096 bits, because the flow refuses
 larger memories. Every macro the wrappers can pick is listed in
@@ -127,13 +181,17 @@ against the two budgets.
 Results
 -------
 
-The figures below were measured with one ``make synth`` run on the
-full-size design, with the RTL as of main ``73fa998`` (the zone retry policy,
-before the soft mark search and the equalizer's variance seed). Cells are
-standard cells and exclude the RAM macros, which are counted apart. Setup
-slack is the worst at the slow corner and hold slack the worst at the fast
-corner, both before placement. The run time is synthesis and timing of the
-unit on the shared machine, which was at a load of 20 to 50 during the run.
+The figures below are of the current RTL, and the report checked each of them
+against the digests of the checkout. The LLR unit and the sample buffer were
+taken with ``make synth-adopt-<module>`` from a run of the same RTL that was
+started with the earlier ``syn/synth.mk``, which ran three units at a time,
+and the other units were run with the current one. Cells are standard cells
+and exclude the RAM macros, which are counted apart. Setup slack is the worst
+at the slow corner and hold slack the worst at the fast corner, both before
+placement. The run time is synthesis and timing of the unit on the shared
+machine, which was at a load of 35 to 60 during the run, so that a job had
+about a quarter of a core. The instance counts are those the report counted
+through the top.
 
 .. list-table::
    :header-rows: 1
@@ -149,52 +207,52 @@ unit on the shared machine, which was at a load of 20 to 50 during the run.
      - Run time (s)
    * - ``sbr_regs``
      - 1
-     - 26,683
+     - 27,103
      - 8
-     - +680.3
+     - +660.6
      - -8.0
      - 0
-     - 179
+     - 696
    * - ``sbr_axi``
      - 1
-     - 36,796
+     - 36,770
      - 40
-     - +550.8
+     - +635.3
      - -7.9
      - 0
-     - 222
+     - 1,068
    * - ``sbr_frontend_lane``
      - 3
-     - 22,671
+     - 23,541
      - 0
-     - +141.5
+     - +83.8
      - +1.1
      - 0
-     - 160
+     - 1,697
    * - ``sbr_frontend``
      - 1
-     - 138
+     - 149
      - 0
-     - +141.5
+     - +83.8
      - +1.1
      - 0
-     - 35
+     - 139
    * - ``sbr_timing``
      - 1
-     - 17,628
+     - 17,996
      - 0
-     - +558.2
+     - +543.8
      - +1.1
      - 0
-     - 174
+     - 985
    * - ``sbr_sync``
      - 1
-     - 55,532
+     - 83,791
      - 0
-     - +716.9
-     - +1.1
+     - +420.3
+     - -7.9
      - 0
-     - 274
+     - 690
    * - ``sbr_defect``
      - 1
      - 14,502
@@ -202,7 +260,7 @@ unit on the shared machine, which was at a load of 20 to 50 during the run.
      - +518.0
      - +1.1
      - 0
-     - 102
+     - 511
    * - ``sbr_sample_buffer``
      - 1
      - 194,110
@@ -210,23 +268,23 @@ unit on the shared machine, which was at a load of 20 to 50 during the run.
      - +734.5
      - +6.1
      - 0
-     - 1,174
+     - 3,929
    * - ``sbr_scheduler``
      - 1
-     - 72,332
+     - 72,067
      - 144
-     - -37.2
+     - +109.3
      - +3.0
-     - 3
-     - 688
+     - 0
+     - 1,288
    * - ``sbr_llr``
      - 1
-     - 281,288
+     - 282,736
      - 44
-     - -76.8
+     - +232.5
      - -7.9
-     - 20
-     - 2,293
+     - 0
+     - 3,247
    * - ``sbr_bmu_lane``
      - 10
      - 44,270
@@ -234,54 +292,67 @@ unit on the shared machine, which was at a load of 20 to 50 during the run.
      - +585.0
      - +4.7
      - 0
-     - 416
+     - 2,758
+   * - ``sbr_top``
+     - 1
+     - 0
+     - 0
+     - +229.8
+     - -8.0
+     - 0
+     - 143
 
-``sbr_frontend`` has 138 cells of its own around its three lane boxes, and its
-worst path is the lane's own, seen through the lane model. The run had not
-reached the report when these figures were taken. The units missing from the
-table (``sbr_sova_engine``, ``sbr_equalizer``) therefore have no figure of this RTL here, and the block
-total and the top-level timing with every unit are not given.
+The run did not finish ``sbr_equalizer`` and ``sbr_sova_engine`` by the time
+these figures were taken. Two hours after they were started, both were still
+in ABC's mapping on the loaded machine. The engine's flat mapping is one ABC
+run, which had used 34 minutes of CPU time in its two hours, and the equalizer
+maps its three kept tracks one after another and was on the last, after 45 to
+60 minutes a track at that load. These units therefore have no row here,
+because their only figures are of older RTL, and the block total is not given.
+
+Four units fail hold at the fast corner by 7.9 to 8.0 ps. In the LLR unit,
+the sync unit and the AXI manager an input port (``i_engine_out``,
+``i_eq_sample``, ``i_axi_rdata``) reaches a flip-flop with no cell between.
+In the register block ``i_paddr`` reaches the chip enable of a zone-table RAM
+macro through two cells, against the macro's 50 ps hold time. The minimum
+input delay is zero and the clock is ideal before placement, and hold buffers
+are added in layout.
 
 Top level
 ---------
 
-The top has no cells of its own. It was timed with ``make -f syn/synth.mk
-synth-timing-sbr_top`` through the models of the units in the table, with the
-engines and the equalizer still black boxes. Every path between the modelled
-units meets timing, and the worst is +93.6 ps.
+The top has no cells of its own. It was timed through the models of the ten
+units above, with the ten engines and the equalizer left as black boxes
+because their models did not exist yet, so no path into or out of them is
+timed. Every path between the modelled units meets timing.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 34 12 20
+   :widths: 40 40 20
 
    * - Startpoint
      - Endpoint
      - Slack (ps)
-     - Through
-   * - ``u_bmu.g_lane[5].u_lane/o_apr_rd_valid[1]``
-     - ``u_bmu.g_lane[4].u_lane/i_apr_rd_ready[0]``
-     - +93.6
-     - ``u_llr``
-   * - ``u_bmu.g_lane[4].u_lane/o_apr_rd_valid[1]``
-     - ``u_llr/i_apr_rd_valid[9]``
-     - +233.8
-     -
    * - ``u_sync/o_seq[21]``
      - ``u_frontend/i_seq[21]``
-     - +306.8
-     -
+     - +229.8
+   * - ``u_bmu.g_lane[9].u_lane/o_apr_rd_valid[0]``
+     - ``u_llr/i_apr_rd_valid[18]``
+     - +324.7
+   * - ``u_sync/o_zone[3324]``
+     - ``u_frontend/i_zone[3324]``
+     - +359.9
 
-The first path is the LLR unit's failing path seen from the top. The BMU
-lanes launch the a-priori request sooner and capture the ready with less
-logic than the two 375 ps budgets assume, so the whole path meets timing
-although the unit alone does not. The sync unit's data flag into the front end failed by
-122.1 ps before the flag came from a flop.
+The worst path runs from the sync unit's sequencer flags into the front end's
+AGC gating, the path that failed by 122.1 ps before the flag came from a
+flop. The top's hold slack of -8.0 ps is the register block's path from
+``i_apb_paddr`` into its zone-table RAM enable.
 
 Worst paths
 -----------
 
 The worst setup path of each unit at the slow corner, with its depth in
-cells. The scheduler and the LLR unit fail.
+cells. Every unit in the table meets timing.
 
 .. list-table::
    :header-rows: 1
@@ -291,71 +362,93 @@ cells. The scheduler and the LLR unit fail.
      - Slack (ps)
      - Depth
      - Path
-   * - ``sbr_llr``
-     - -76.8
-     - 28
-     - ``i_apr_rd_word[231]`` to ``o_apr_rd_ready[13]``
-   * - ``sbr_scheduler``
-     - -37.2
-     - 38
-     - ``g_slot[0].g_kind[0].u_tiler/o_core_first[5]`` to ``g_slot[0].g_kind[1].u_tiler/o_issued[9]``
+   * - ``sbr_frontend``
+     - +83.8
+     - 0
+     - ``i_zone[3324]`` to ``g_reader[0].u_lane/i_agc_shift[1]``
    * - ``sbr_frontend_lane``
-     - +141.5
-     - 30
-     - ``i_dc_shift[1]`` to ``dc_acc_r[0]``
+     - +83.8
+     - 34
+     - ``i_agc_shift[1]`` to ``gain_acc_r[22]``
+   * - ``sbr_scheduler``
+     - +109.3
+     - 36
+     - ``g_slot[3].g_kind[1].u_tiler/o_issued[5]`` to ``u_issue/ready_r[7]``
+   * - ``sbr_top``
+     - +229.8
+     - 0
+     - ``u_sync/o_seq[21]`` to ``u_frontend/i_seq[21]``
+   * - ``sbr_llr``
+     - +232.5
+     - 20
+     - ``i_apr_rd_word[193]`` to ``o_apr_rd_ready[19]``
+   * - ``sbr_sync``
+     - +420.3
+     - 24
+     - ``i_eq_sample[0]`` to ``u_soft/product_r[245]``
    * - ``sbr_defect``
      - +518.0
      - 30
      - ``pre_margin_r[2]`` to ``u_erase_span/remaining_r[0]``
-   * - ``sbr_axi``
-     - +550.8
-     - 23
-     - ``i_stream_start`` to ``u_buffer/read_b_r[17]``
    * - ``sbr_timing``
-     - +558.2
-     - 20
-     - ``i_zone[3111]`` to ``ideal_table_r[6][9]``
+     - +543.8
+     - 22
+     - ``i_zone[3110]`` to ``ideal_table_r[9][9]``
    * - ``sbr_bmu_lane``
      - +585.0
      - 13
      - ``i_sector_cfg[669]`` to ``o_nbr_rd_valid[0]``
+   * - ``sbr_axi``
+     - +635.3
+     - 21
+     - ``i_stream_start`` to ``u_buffer/read_b_r[75]``
    * - ``sbr_regs``
-     - +680.3
+     - +660.6
      - 7
      - ``i_penable`` to ``u_prep/u_zone_ram/g_macro.g_row[0].g_col[0].g_256x32.u_ram/addr_in[0]``
-   * - ``sbr_sync``
-     - +716.9
-     - 9
-     - ``i_ctrl[73]`` to ``o_cmd_pop``
    * - ``sbr_sample_buffer``
      - +734.5
      - 16
      - ``u_write/o_word_slot[0]`` to ``o_overflow``
 
-The scheduler's path runs from the window generator of one kind through the
-generator's compare chain (490 ps), the issue stage's ready, pick and grant
-(997 ps) and the other generator's issued count (301 ps). It met timing with
-+37.2 ps before the retry policy was added.
+The scheduler's worst path now runs from an upper window generator's count
+through the issue stage's dependency check into its ready register. Before
+the fix described under Hierarchy, a run of the same flow failed by 2.7 ps
+at one endpoint (72,607 cells), from a generator's core start through the
+pick into another generator's count successor. The LLR unit's path from the
+a-priori read word to its ready meets the port budgets with +232.5 ps, where
+it failed by 76.8 ps before the ring's one-hot round-robin grant. The front
+end lane's worst path, from the AGC shift input into the gain accumulator,
+has 83.8 ps left.
 
-The LLR unit's path is combinational from the a-priori read word to its
-ready, through the a-priori ring's header compare and grant (1,202 ps between
-the two 375 ps port budgets). It met timing with +10.6 ps before the retry
-field was added to the a-priori sideband. The AXI side drives the word and
-takes the ready, so the path also crosses units at the top. Both paths have
-gone to their designer with the places where they can be cut.
+Engine cells
+------------
 
-The negative hold slacks are input ports that reach a flip-flop directly or
-through a single cell, with a minimum input delay of zero.
+Most of the engine is its reliability update. One ``sbr_sova_rel_update``
+mapped alone (``make -f syn/synth.mk synth-netlist-sbr_sova_rel_update``) is
+1,209 cells, so the 240 copies in the full-size engine account for about
+290,000 of its 331,889 cells (``make synth-unit``). The other 42,000 or so
+are the register-exchange path memory and pipeline flip-flops, the two-stage
+ACS, the context selects and the best-state search, while the frozen columns
+are held in eight ``fakeregfile_32x46`` macros.
 
-Not run
--------
+Reruns
+------
 
-* The units missing from the table above, on the RTL of ``73fa998``.
-* Every unit on the RTL merged after ``73fa998``: the soft mark search in
-  the sync unit, the equalizer's variance seed, the capture change, the zone
-  fields of the soft search and the scheduler's and LLR unit's later
-  changes. The zone and status record types grew again with them, so every
-  unit with a zone or status port needs a new run for the top-level timing.
+A later change reruns only the units whose digest it changes. The LLR unit,
+the sample buffer and the sync unit are being reduced and split, which will
+leave stale ``sbr_llr``, ``sbr_sample_buffer`` and ``sbr_sync``, and also
+``sbr_scheduler``, which reads ``rtl/sbr_sample_buffer_fifo.sv``, and
+``sbr_top``, which reads every file. A change to ``rtl/sbr_pkg.sv`` makes every
+unit stale. In a checkout with such changes, the command below takes every
+unit that is still current from this run's work folder and synthesizes the
+rest, the engine and the equalizer included where they are missing. Once the
+earlier run has finished the engine and the equalizer, they can be taken from
+it with ``make synth-adopt-<module>`` first, because their RTL has not changed.
+
+.. code-block:: sh
+
+   make synth SYNTH_FROM=<work folder of this run>
 
 No layout has been run on the full-size design. Wires, the clock tree and
 the reset tree are therefore not in these figures.
