@@ -86,10 +86,6 @@ summaries to ``build/synth/models/``.
    * - ``syn/synth_report.tcl``
      - Table of all units, the block total and the checks above
 
-``dv/tests/test_synth_flow.py`` runs ``syn/synth.mk`` on a copy of the
-repository with a stand-in for the flow, and checks the order of the steps,
-the reruns and each failure of the report.
-
 Hierarchy
 ---------
 
