@@ -39,6 +39,7 @@ module sbr_scheduler_order_formal
   logic      [  NUM_GEN-1:0][ STEP_W-1:0] gen_last_step;
   logic      [  NUM_GEN-1:0]              gen_last_window;
   logic      [  NUM_GEN-1:0]              gen_issue;
+  logic      [  NUM_GEN-1:0]              gen_done;
   logic      [NUM_LANES-1:0]              issue_valid;
   logic                                   issue_ctx;
   win_desc_t                              issue_desc;
@@ -70,6 +71,8 @@ module sbr_scheduler_order_formal
           .o_last_step  (gen_last_step[2*slot+kind]),
           .o_last_window(gen_last_window[2*slot+kind])
       );
+
+      assign gen_done[2*slot+kind] = u_tiler.done_r;
     end
   end
 
@@ -267,6 +270,74 @@ module sbr_scheduler_order_formal
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
       for (int index = 0; index < NUM_GEN; index++) assert (32'(wait_r[index]) < PROGRESS_BOUND);
+    end
+  end
+
+  // Strengthening for induction. The harness learns of an issue one cycle
+  // after the tiler and the issue unit do, so each mirror equals the design's
+  // own state but for the window now reported on issue_valid.
+  logic                    reported;
+  logic [     NUM_CTX-1:0] reported_ctx;
+  logic [RETIRE_SLOTS-1:0] reported_rslot;
+
+  assign reported       = issue_valid != '0;
+  assign reported_ctx   = reported ? NUM_CTX'(1) << ctx : '0;
+  assign reported_rslot = reported ? RETIRE_SLOTS'(1) << issue_desc.rslot : '0;
+
+  function automatic int rfree_position(input int offset);
+    return (int'(u_issue.rfree_head_r) + offset) % RETIRE_SLOTS;
+  endfunction
+
+  always_comb begin
+    if (i_rst_n && !init_r) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          int index;
+          logic [STEP_W-1:0] data_end;
+          index    = 2 * slot + kind;
+          data_end = STEP_W'(STEP_BIAS) + i_data_len[slot];
+          if (reported && gen == index) begin
+            assert (gen_done[index] == issue_desc.last_window);
+            if (!issue_desc.last_window)
+              assert (gen_core_first[index] == issue_desc.core_last + 1'b1);
+          end
+          if (!gen_done[index]) begin
+            assert (gen_core_first[index] >= STEP_W'(STEP_BIAS));
+            assert (gen_core_first[index] < data_end);
+            if (!(reported && gen == index)) begin
+              assert (!finished_r[index]);
+              assert (gen_core_first[index] == expect_next_r[index]);
+            end
+          end
+        end
+      end
+
+      assert (u_issue.ctx_busy_r == (ctx_busy_r | reported_ctx));
+      assert ((ctx_busy_r & reported_ctx) == '0);
+      assert (u_issue.rslot_busy_r == (rslot_held_r | reported_rslot));
+      assert ((rslot_held_r & reported_rslot) == '0);
+
+      assert (32'(u_issue.rfree_count_r) <= RETIRE_SLOTS);
+      assert (32'(u_issue.rfree_head_r) < RETIRE_SLOTS);
+      assert (int'(u_issue.rfree_tail_r) == rfree_position(int'(u_issue.rfree_count_r)));
+      assert (32'(u_issue.rfree_count_r) + 32'($countones(u_issue.rslot_busy_r)) == RETIRE_SLOTS);
+      for (int offset = 0; offset < RETIRE_SLOTS; offset++) begin
+        logic [RSLOT_W-1:0] listed;
+        listed = u_issue.rfree_r[rfree_position(offset)];
+        if (offset < int'(u_issue.rfree_count_r)) begin
+          assert (32'(listed) < RETIRE_SLOTS);
+          assert (!u_issue.rslot_busy_r[listed]);
+          for (int other = offset + 1; other < RETIRE_SLOTS; other++) begin
+            if (other < int'(u_issue.rfree_count_r))
+              assert (listed != u_issue.rfree_r[rfree_position(other)]);
+          end
+        end
+      end
+
+      for (int index = 0; index < NUM_GEN; index++) begin
+        if (wait_r[index] != '0) assert (u_issue.ready_r[index] || reported);
+        if (32'(wait_r[index]) >= 2) assert (reported);
+      end
     end
   end
 
