@@ -310,6 +310,13 @@ module sbr_scheduler_issue
   a_issue_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(issue_valid_r))
   else $error("sbr_scheduler_issue: more than one lane issued");
+
+  a_retire_in_issue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    issue_valid_r != '0 |=> retire_valid_r && retire_desc_r == $past(
+      issue_desc_r
+  ))
+  else $error("sbr_scheduler_issue: window handed to retirement out of issue order");
 `endif
 
 `ifdef FORMAL

@@ -86,6 +86,18 @@ module sbr_scheduler_tiler
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_start |-> !i_issue)
   else $error("sbr_scheduler_tiler: pass starts while a window is issued");
+
+  a_window_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_issue && !last_window |=> core_first_r == $past(
+      o_core_last
+  ) + 1'b1)
+  else $error("sbr_scheduler_tiler: next window does not follow the one issued");
+
+  a_last_window_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_issue && last_window |=> !o_pending)
+  else $error("sbr_scheduler_tiler: window pending after the last one was issued");
 `endif
 
 `ifdef FORMAL
