@@ -15,7 +15,7 @@ include syn/unit.mk
 
 .PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
         lint-slang-full lint-slang-small format-check test test-long tb-build latency throughput robustness accuracy \
-        elab elab-full elab-small formal formal-prove mutants clean
+        elab elab-full elab-small formal mutants clean
 
 all: lint test elab
 
@@ -141,15 +141,39 @@ elab-small:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys_small.log -s syn/elab_small.ys
 
-# Bounded proofs at reduced size, outside CI (each takes several minutes)
-formal:
-	cd dv/formal && sby -f -d ../../$(BUILD)/formal/scheduler_order sbr_scheduler_order.sby bmc
-	cd dv/formal && sby -f -d ../../$(BUILD)/formal/buffer_segments sbr_sample_buffer_segments.sby bmc
+# Proofs at reduced size, one sby run each. Every run has its own time limit
+# in its sby file, and a failed, undecided or timed-out run fails its target.
+# Run with make -j to prove side by side. formal-open holds the k-induction
+# proofs that do not close within their limits yet (outside CI).
+FORMAL_PROOFS := window-order segment-ownership
+FORMAL_OPEN   := segment-ownership-prove metric-spread-two-track metric-spread-one-track
 
-# Unbounded proofs of the same properties (PDR), which do not finish yet
-formal-prove:
-	cd dv/formal && sby -f -d ../../$(BUILD)/formal/scheduler_order_prove sbr_scheduler_order.sby prove
-	cd dv/formal && sby -f -d ../../$(BUILD)/formal/buffer_segments_prove sbr_sample_buffer_segments.sby prove
+.PHONY: formal-open $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-open: $(addprefix formal-,$(FORMAL_OPEN))
+
+formal_run = @mkdir -p $(BUILD)/formal; cd dv/formal && \
+  sby -f -d ../../$(BUILD)/formal/$(1) $(2) > ../../$(BUILD)/formal/$(1).log 2>&1; \
+  status=$$?; tail -n 4 ../../$(BUILD)/formal/$(1).log; \
+  grep -q 'DONE (PASS, rc=0)' ../../$(BUILD)/formal/$(1).log && exit $$status; \
+  echo "formal: $(1) did not pass"; exit 1
+
+formal-window-order:
+	$(call formal_run,window-order,sbr_scheduler_order.sby)
+
+formal-segment-ownership:
+	$(call formal_run,segment-ownership,sbr_sample_buffer_segments.sby bmc)
+
+formal-segment-ownership-prove:
+	$(call formal_run,segment-ownership-prove,sbr_sample_buffer_segments.sby prove)
+
+formal-metric-spread-two-track:
+	$(call formal_run,metric-spread-two-track,sbr_sova_acs_spread.sby two_track)
+
+formal-metric-spread-one-track:
+	$(call formal_run,metric-spread-one-track,sbr_sova_acs_spread.sby one_track)
 
 # Mutants of dv/mutants/mutants.tsv, each on a copy of rtl/ (outside CI)
 mutants:

@@ -241,6 +241,148 @@ dB. With 500 errors a point the gaps are 0.07, 0.07 and 0.20 dB. Most of the
 three-track loss comes from the 7-bit ADC: without its rounding the
 three-track gap is 0.09 dB.
 
+Formal proofs
+-------------
+
+The proofs run on SymbiYosys at the reduced sizes (``SBR_SMALL``), each from
+its own sby file and harness in ``dv/formal``. A harness drives the unit's
+ports freely, within the assumptions listed below, and keeps its own
+reference state. The proved properties are written as immediate assertions
+under ``FORMAL``, because Yosys takes no other form, and the same rules are
+concurrent assertions in the RTL, which every Verilator build checks (the
+unit and top-level testbenches build with ``--assert``).
+
+We prove by k-induction with the smtbmc engine and Yices. Induction only
+closes on an inductive property, so each harness also asserts helper
+invariants that tie its reference state to the unit's own registers (for
+example, the scheduler harness's mirror of busy contexts equals the issue
+unit's ``ctx_busy_r`` except for the window reported on ``issue_valid`` in
+that cycle). The helpers are proved along with the property. Every sby file
+sets a time limit, and ``make formal`` fails on a failed, undecided or
+timed-out run. ``make -j formal`` runs the proofs side by side. The
+proofs that do not close yet are collected in ``make formal-open``, outside
+CI, and each of them fails today on its time limit of 10 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 12 40
+
+   * - Proof
+     - Make target
+     - Depth
+     - Result
+   * - Window order and issue progress
+     - ``make formal-window-order``
+     - 3
+     - unbounded, passes (30 s of CPU)
+   * - Buffer segment ownership, bounded
+     - ``make formal-segment-ownership``
+     - 7
+     - bounded to 7 steps, passes (8 s of CPU)
+   * - Buffer segment ownership
+     - ``make formal-segment-ownership-prove``
+     - 1
+     - not closed, time limit
+   * - Metric spread, two tracks
+     - ``make formal-metric-spread-two-track``
+     - 1
+     - not closed, time limit
+   * - Metric spread, one track
+     - ``make formal-metric-spread-one-track``
+     - 1
+     - not closed, time limit
+
+Window order
+~~~~~~~~~~~~
+
+``sbr_scheduler_order_formal`` holds the eight window generators of four
+slots and the issue unit, with two lanes of two contexts and six retirement
+slots. It checks that every window of a generator is issued once, with its
+``core_first`` one step after the previous window's ``core_last``, and never
+after the pass's last window. The window goes to an idle context and a
+retirement slot that is not held, on one lane, and is handed to retirement
+in the next cycle with the same descriptor, so retirement sees windows in
+issue order. While a window of a running slot has its inputs, a context and a
+retirement slot are free and no drain is on, some window is issued within 3
+cycles.
+
+The environment starts a pass only on a slot that is not running, keeps every
+sector length a multiple of 16 steps up to the maximum and unchanged, reports
+a context done only while it is busy and returns only held retirement slots,
+and keeps a pass running while a window of it is pending. The concurrent
+forms are ``a_window_order`` and ``a_last_window_done`` in
+``sbr_scheduler_tiler`` and ``a_ctx_free_on_issue``,
+``a_rslot_free_on_issue`` and ``a_retire_in_issue_order`` in
+``sbr_scheduler_issue``.
+
+Buffer segments
+~~~~~~~~~~~~~~~
+
+``sbr_sample_buffer_segments_check`` is bound into the segment unit (eight
+segments, four slots, maps of eight entries). It keeps the place of every
+segment, either a position on the free list or a live map entry of one slot,
+and asserts that each place holds the segment placed there and that the free
+list and the live entries together are exactly eight. So no segment is on two
+maps, on a map and the free list at once, or lost. The unit's own
+``owned_r`` mirror must agree, as in ``a_alloc_unowned``, ``a_release_owned``
+and ``a_free_count``.
+
+The environment keeps the unit's own conditions: the words of a sector are
+written in order, a sector starts only on an empty slot and is not written in
+its start cycle, a slot never holds more segments than its map, and no sector
+is longer than the largest one (73 segments).
+
+Metric spread
+~~~~~~~~~~~~~
+
+``sbr_sova_acs_spread_check`` is bound into the ACS, which has the same 16
+states, 11-bit metrics and two contexts in both size sets. For every context
+that has started a window since reset, every path metric lies within v
+branch metrics above the context's smallest one, where v is the number of
+steps in which every state reaches every other: 2 x 336 = 672 for two tracks
+and 4 x 200 = 800 for one track. With one more branch metric this is still
+below 1,024, half the modulo range, so every modulo comparison of the
+candidates is exact. Every survivor is also the modulo minimum of its
+candidates. The helper invariants bound states that share ancestors more
+tightly (one branch metric for two-track states with equal bits 2 and 0, and
+k branch metrics for one-track states that share their low 4 - k bits), and
+keep the candidates in stage one within one branch metric of their
+predecessors.
+
+The environment keeps the branch metrics of every used branch within
+``BM_MAX`` of the trellis, lets a context step again two cycles later at the
+earliest, and starts a window before a context's first step after reset. Each
+run uses one trellis, which is enough because a window start loads the branch
+metrics alone. The clock gates are their simulation model, so these runs use
+``multiclock on`` with a clock from ``sbr_formal_clock.v`` that toggles every
+solver step, and ``sbr_clock_gate_check`` holds the gates' sampled enables
+equal to their enables while the clock is low. The concurrent forms are
+``a_metric_spread`` and ``a_survivor_min`` in ``sbr_sova_acs``.
+
+Not proved yet
+~~~~~~~~~~~~~~
+
+The segment-ownership and metric-spread proofs are written with their helper
+invariants but do not close. Their base cases pass, and the induction step
+did not finish within the 10-minute limit with Yices at depth 1. For the
+segments, Boolector at depth 1 and ABC's PDR also ran out at 20 minutes, and
+a bounded run with the new invariants did not get past step 5 in 5 minutes.
+The bounded run in ``make formal`` therefore checks the unit's own
+assertions alone (a segment taken from the free list is on no map, a
+released one is, and the free count and the owned segments add up to eight),
+with no assumptions on the unit's inputs. An induction step that does not
+finish is no evidence of a fault, but none of these has been proved.
+
+Two properties of the requirements have no proof yet:
+
+* Windows leave the LLR stream once each and in order. The window-order proof
+  ends where the issue unit hands a window to retirement, and the retirement
+  slots, window queues and output FIFO of ``sbr_llr_retire`` are not in it.
+* The three-track cascade cannot deadlock under decoder backpressure. The
+  planned form is a counter of cycles in which work is pending and no window
+  retires, kept under a stated bound while ``i_llr_tready`` stays within the
+  decoder contract, on the scheduler with the LLR unit's retirement.
+
 Mutants
 -------
 
