@@ -364,7 +364,8 @@ Not proved yet
 
 The segment-ownership and metric-spread proofs are written with their helper
 invariants but do not close. Their base cases pass, and the induction step
-did not finish within the 10-minute limit with Yices at depth 1. For the
+did not finish with Yices at depth 1, neither within the 10-minute limit
+nor in a 40-minute run (about 10 minutes of solver CPU each). For the
 segments, Boolector at depth 1 and ABC's PDR also ran out at 20 minutes, and
 a bounded run with the new invariants did not get past step 5 in 5 minutes.
 The bounded run in ``make formal`` therefore checks the unit's own
