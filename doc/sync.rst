@@ -355,6 +355,31 @@ Events
    * - ``o_ev_overflow``
      - With an end record that has ``abort_overflow``.
 
+Modules
+-------
+
+The unit is four modules under ``sbr_sync``, which connects them and holds the
+two token FIFOs. End tokens wait there, with the start records of sectors that
+never found the mark, until the writer reaches the sector's end word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``sbr_sync_seq``
+     - Gate and word alignment, the sector phases, search window and retries,
+       command capture, ``o_seq``, the start and end records and the timing of
+       the end token.
+   * - ``sbr_sync_detect``
+     - Preamble detection and the mark match on the tentative decisions.
+   * - ``sbr_sync_soft``
+     - The soft mark search on T0's samples.
+   * - ``sbr_sync_writer``
+     - The sample delay line, the buffer writes and the records sent to the
+       buffer and the status path.
+
 Drain and clear
 ---------------
 

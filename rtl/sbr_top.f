@@ -52,6 +52,7 @@ rtl/sbr_sync.sv
 rtl/sbr_sync_detect.sv
 rtl/sbr_sync_soft.sv
 rtl/sbr_sync_writer.sv
+rtl/sbr_sync_seq.sv
 rtl/sbr_timing.sv
 rtl/sbr_timing_zps.sv
 rtl/sbr_top.sv
