@@ -50,7 +50,9 @@ module sbr_llr_lane
   retire_word_t [NUM_CONTEXTS-1:0] pending_r;
 
   // Side queues
-  logic [NUM_CONTEXTS-1:0][SIDE_W-1:0] side_head;
+  localparam int SIDE_PTR_W = $clog2(SIDE_DEPTH);
+  localparam int SIDE_LEVEL_W = $clog2(SIDE_DEPTH + 1);
+
   logic [NUM_CONTEXTS-1:0] side_empty;
   logic [NUM_CONTEXTS-1:0] side_full;
   logic [NUM_CONTEXTS-1:0] side_in;
@@ -62,7 +64,12 @@ module sbr_llr_lane
   logic [NUM_CONTEXTS-1:0] words_done_r;
   logic [NUM_CONTEXTS-1:0] side_done_r;
   logic [NUM_CONTEXTS-1:0] side_pop;
-  logic [NUM_CONTEXTS-1:0][$clog2(SIDE_DEPTH+1)-1:0] side_level;
+  logic [NUM_CONTEXTS-1:0] side_write;
+  logic [NUM_CONTEXTS-1:0] side_read;
+  logic [NUM_CONTEXTS-1:0][SIDE_LEVEL_W-1:0] side_level;
+  logic [NUM_CONTEXTS-1:0][SIDE_PTR_W-1:0] side_write_ptr_r;
+  logic [NUM_CONTEXTS-1:0][SIDE_PTR_W-1:0] side_read_ptr_r;
+  logic [NUM_CONTEXTS-1:0][SIDE_LEVEL_W-1:0] side_level_r;
 
   // Pipeline registers
   logic a_valid_r;
@@ -70,8 +77,8 @@ module sbr_llr_lane
   logic a_last_r;
   logic [SYM_W-1:0] a_symbol_r;
   logic [NUM_SYMBOLS-1:0][REL_W-1:0] a_rel_r;
-  logic a_erase_r;
-  apr_t [1:0] a_apr_r;
+  logic a_erase;
+  apr_t [1:0] a_apr;
 
   logic b_valid_r;
   logic b_ctx_r;
@@ -87,8 +94,9 @@ module sbr_llr_lane
   logic c_erase_r;
   logic [1:0] c_weak_r;
 
-  // Side queues, one per context. The BMU sends every step of a window, and
-  // only core steps are queued, so its last warm-up step is seen too.
+  // Side queues, one per context, in one RAM with the context as the top
+  // address bit. The BMU sends every step of a window, and only core steps
+  // are queued, so its last warm-up step is seen too.
   for (genvar ctx = 0; ctx < NUM_CONTEXTS; ctx++) begin : g_side
     localparam logic CTX_BIT = ctx == 1;
 
@@ -96,36 +104,56 @@ module sbr_llr_lane
     assign side_push[ctx] = side_in[ctx] && side_step_r[ctx] >= core_first_r[ctx]
         && side_step_r[ctx] <= core_last_r[ctx];
     assign side_pop[ctx] = i_engine_out.valid && i_engine_out.ctx == CTX_BIT;
+    assign side_write[ctx] = side_push[ctx] && (!side_full[ctx] || side_read[ctx]);
+    assign side_read[ctx] = side_pop[ctx] && !side_empty[ctx];
+    assign side_empty[ctx] = side_level_r[ctx] == '0;
+    assign side_full[ctx] = side_level_r[ctx] == SIDE_LEVEL_W'(SIDE_DEPTH);
+    assign side_level[ctx] = side_level_r[ctx];
 
-    sbr_fifo #(
-        .WIDTH(SIDE_W),
-        .DEPTH(SIDE_DEPTH)
-    ) u_side (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_clear(i_clear),
-        .i_push (side_push[ctx]),
-        .i_wdata({i_side.erase, i_side.apriori}),
-        .i_pop  (side_pop[ctx]),
-        .o_rdata(side_head[ctx]),
-        .o_full (side_full[ctx]),
-        .o_empty(side_empty[ctx]),
-        .o_level(side_level[ctx])
-    );
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_clear) begin
+        side_write_ptr_r[ctx] <= '0;
+        side_read_ptr_r[ctx]  <= '0;
+        side_level_r[ctx]     <= '0;
+      end else begin
+        if (side_write[ctx]) side_write_ptr_r[ctx] <= side_write_ptr_r[ctx] + 1'b1;
+        if (side_read[ctx]) side_read_ptr_r[ctx] <= side_read_ptr_r[ctx] + 1'b1;
+        side_level_r[ctx] <= side_level_r[ctx] + SIDE_LEVEL_W'(side_write[ctx])
+            - SIDE_LEVEL_W'(side_read[ctx]);
+      end
+    end
   end
 
-  // Stage A: step and its sideband
+  // Stage A: step and its sideband. The side RAM's read register is the
+  // stage register of the sideband.
+  logic [SIDE_W-1:0] side_head;
+
+  sbr_ram_1r1w #(
+      .WIDTH    (SIDE_W),
+      .DEPTH    (NUM_CONTEXTS * SIDE_DEPTH),
+      .MACRO_ANY(1'b1)
+  ) u_side (
+      .i_clk  (i_clk),
+      .i_we   (|side_write),
+      .i_waddr({i_side.ctx, side_write_ptr_r[i_side.ctx]}),
+      .i_wdata({i_side.erase, i_side.apriori}),
+      .i_re   (i_engine_out.valid),
+      .i_raddr({i_engine_out.ctx, side_read_ptr_r[i_engine_out.ctx]}),
+      .o_rdata(side_head)
+  );
+
+  assign {a_erase, a_apr} = side_head;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) a_valid_r <= 1'b0;
     else a_valid_r <= i_engine_out.valid;
   end
 
   always_ff @(posedge i_clk) begin
-    a_ctx_r              <= i_engine_out.ctx;
-    a_last_r             <= i_engine_out.last;
-    a_symbol_r           <= i_engine_out.symbol;
-    a_rel_r              <= i_engine_out.rel;
-    {a_erase_r, a_apr_r} <= side_head[i_engine_out.ctx];
+    a_ctx_r    <= i_engine_out.ctx;
+    a_last_r   <= i_engine_out.last;
+    a_symbol_r <= i_engine_out.symbol;
+    a_rel_r    <= i_engine_out.rel;
   end
 
   // Stage B: bit LLRs
@@ -166,8 +194,8 @@ module sbr_llr_lane
     b_ctx_r   <= a_ctx_r;
     b_last_r  <= a_last_r;
     b_llr_r   <= bit_llr_nxt;
-    b_erase_r <= a_erase_r;
-    b_apr_r   <= a_apr_r;
+    b_erase_r <= a_erase;
+    b_apr_r   <= a_apr;
   end
 
   // Decision store writes from lower sub-detector windows

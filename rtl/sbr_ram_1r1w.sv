@@ -1,8 +1,12 @@
 // Two-port RAM, one read and one write port, read data one cycle after the enable
 module sbr_ram_1r1w #(
-    parameter int WIDTH  = 32,
-    parameter int DEPTH  = 256,
-    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int WIDTH     = 32,
+    parameter int DEPTH     = 256,
+    // Read in synthesis only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit MACRO_ANY = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_we,
@@ -13,8 +17,10 @@ module sbr_ram_1r1w #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  // MACRO_ANY puts an array of any size into a macro, for arrays that are
+  // small but replicated many times.
 `ifdef SYNTHESIS
-  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
+  localparam bit USE_MACRO = MACRO_ANY || WIDTH * DEPTH > 4096;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -7,8 +7,8 @@ from conftest import run_sim, verilator_build
 from sbr_model import llr, stimulus
 from sbr_model.params import FULL
 
-SOURCES = ["rtl/sbr_pkg.sv", "rtl/sbr_llr_pkg.sv", "rtl/sbr_fifo.sv", "rtl/sbr_llr_lane.sv",
-           "dv/units/llr/sbr_llr_lane_tb.sv"]
+SOURCES = ["rtl/sbr_pkg.sv", "rtl/sbr_llr_pkg.sv", "rtl/sbr_fifo.sv", "rtl/sbr_ram_1r1w.sv",
+           "rtl/sbr_llr_lane.sv", "dv/units/llr/sbr_llr_lane_tb.sv"]
 
 
 @pytest.fixture(scope="module")

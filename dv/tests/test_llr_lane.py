@@ -10,6 +10,7 @@ SOURCES = [
     "rtl/sbr_pkg.sv",
     "rtl/sbr_llr_pkg.sv",
     "rtl/sbr_fifo.sv",
+    "rtl/sbr_ram_1r1w.sv",
     "rtl/sbr_llr_lane.sv",
     "dv/units/llr/sbr_llr_lane_tb.sv",
 ]
