@@ -50,6 +50,9 @@ module sbr_sample_buffer_banks
   logic      [NUM_BANKS-1:0][      REQ_W-1:0] rd_req_r;
   logic      [NUM_BANKS-1:0][  WORD_BITS-1:0] bank_rdata;
 
+  logic      [  NUM_REQ-1:0]                  resp_valid_r;
+  logic      [  NUM_REQ-1:0][     BANK_W-1:0] resp_bank_r;
+
   logic      [NUM_BANKS-1:0][      REQ_W-1:0] rr_next_r;
   logic      [NUM_BANKS-1:0]                  bank_grant;
   logic      [NUM_BANKS-1:0][      REQ_W-1:0] bank_pick;
@@ -127,18 +130,37 @@ module sbr_sample_buffer_banks
     );
   end
 
-  // Responses, at most one bank a requester in any cycle
-  always_comb begin
-    for (int req = 0; req < NUM_REQ; req++) begin
-      o_resp_valid[req] = 1'b0;
-      o_resp_data[req]  = '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (rd_valid_r[bank] && rd_req_r[bank] == REQ_W'(req)) begin
-          o_resp_valid[req] = 1'b1;
-          o_resp_data[req]  = bank_rdata[bank];
+  // Responses, at most one bank a requester in any cycle. Each requester's
+  // bank is decoded a cycle ahead, so a response is one 4:1 pick of the bank
+  // outputs rather than a chain over all banks.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      resp_valid_r <= '0;
+    end else begin
+      for (int req = 0; req < NUM_REQ; req++) begin
+        resp_valid_r[req] <= 1'b0;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (bank_en_r[bank] && !bank_we_r[bank] && bank_req_r[bank] == REQ_W'(req)) begin
+            resp_valid_r[req] <= 1'b1;
+          end
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int req = 0; req < NUM_REQ; req++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank_en_r[bank] && !bank_we_r[bank] && bank_req_r[bank] == REQ_W'(req)) begin
+          resp_bank_r[req] <= BANK_W'(bank);
+        end
+      end
+    end
+  end
+
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_resp
+    assign o_resp_valid[req] = resp_valid_r[req];
+    assign o_resp_data[req]  = bank_rdata[resp_bank_r[req]];
   end
 
   assign o_written_valid = wr_valid_r;
@@ -163,6 +185,23 @@ module sbr_sample_buffer_banks
   a_one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) responses_distinct())
   else $error("sbr_sample_buffer_banks: two banks answer one requester in a cycle");
+
+  // The decoded response of a requester must match what the banks read for it
+  function automatic logic response_decoded(input int req);
+    logic expected;
+    expected = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (rd_valid_r[bank] && rd_req_r[bank] == REQ_W'(req)) expected = 1'b1;
+    end
+    return resp_valid_r[req] == expected && (!expected
+        || (rd_valid_r[resp_bank_r[req]] && rd_req_r[resp_bank_r[req]] == REQ_W'(req)));
+  endfunction
+
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_resp_check
+    a_resp_decode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) response_decoded(req))
+    else $error("sbr_sample_buffer_banks: response %0d decoded from the wrong bank", req);
+  end
 
   a_write_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
