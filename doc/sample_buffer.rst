@@ -157,6 +157,9 @@ port and an in-order response FIFO of two words.
 An accepted request passes through the map lookup (cycle 1), bank arbitration
 (cycle 2), the RAM access (cycle 3) and lands in the response FIFO at the end
 of cycle 4, so the earliest answer is visible four cycles after the request.
+The bank that answers each requester is decoded in cycle 3 from the
+arbitration result, so a response is a single 4:1 pick of the four bank
+outputs.
 Every bank has its own round-robin arbiter over the 20 requesters. Consecutive
 words of a sector lie in different banks and a bank sees a write at most once
 every 16 cycles, so a request whose FIFO has room is answered within 28 cycles.
@@ -228,6 +231,17 @@ sector n frees a segment every 512 cycles, as fast as sector n + 2 takes them,
 because the a-priori data arrives at the media rate. Note that the bound does
 not hold if sector n uses the whole 2,000-cycle latency allowance and G is
 below about 500 cycles. The throughput test measures T and P.
+
+Synthesis
+---------
+
+``make synth`` gave 194,110 cells outside the macros with a worst setup slack
+of +734.5 ps at 533 MHz, on the RTL before the response pick. A generic-gate
+count with the hierarchy kept (Yosys ``synth -noabc``, macros as black boxes)
+put 41,287 of 112,767 gates in the bank module. 37,720 of them were two-input
+multiplexers, nearly all in the response network that routes four 448-bit bank
+outputs to 20 requesters. With the bank decoded a cycle ahead the bank module
+has 32,407 gates and the buffer 103,887.
 
 Verification
 ------------
