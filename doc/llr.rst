@@ -20,6 +20,13 @@ from ``first_step`` to ``last_step``. The lane counts them, queues those of
 core steps per context (``2 * PATH_DEPTH`` entries), and so pairs them without
 depending on the engine's latency.
 
+Both queues of a lane live in one ``sbr_ram_1r1w`` with the context as the top
+address bit. This works because a lane receives at most one ``side_t`` and
+sends at most one step a cycle. The RAM is only 1,920 bits, but it is mapped
+to a register-file macro anyway, since the ten lanes would otherwise hold
+19,200 bits of queue in flops. Its read register acts as the sideband's first
+pipeline stage, so the read is issued in the cycle the engine's step arrives.
+
 Bit LLRs
 ^^^^^^^^
 
@@ -205,15 +212,70 @@ window reads 34 words of three tracks, 102 beats).
 Synthesis
 ---------
 
-``make synth-sbr_llr`` (full size, ASAP7 slow corner, before placement) gave
-283,763 cells and 44 macros with a worst setup slack of +10.6 ps and no
-failing endpoint before the a-priori retry. The worst path runs from
-``i_apr_rd_word`` through the read grant to ``o_apr_rd_ready``, with the
-375 ps port budget at each end. With the retry field, the ring alone
-(``make synth-sbr_llr_apr``) gave -109.4 ps on that path. The grant is now
-formed one-hot, the lowest eligible requester at or above the round-robin
-pointer or else the lowest of all, which keeps the order and takes the index
-encode and decode off the path. That version has not been synthesized yet.
+Figures are from ``make synth-unit UNIT=sbr_llr FILELIST=rtl/sbr_llr.f`` at
+full size, ASAP7 slow corner, before placement. Cells exclude the macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 10 30
+
+   * - RTL
+     - Cells
+     - Macros
+     - Worst setup slack
+   * - One-hot read grant, side queues in flops
+     - 281,389
+     - 44
+     - +252.6 ps
+   * - Side queues in register-file macros
+     - 174,163
+     - 54
+     - +213.7 ps
+
+Before the side-queue change the worst path ran from ``i_apr_rd_word`` through
+the a-priori read grant to ``o_apr_rd_ready``, with the 375 ps port budget at
+each end. That path failed by 76.8 ps before the grant was formed one-hot (the
+lowest eligible requester at or above the round-robin pointer, or else the
+lowest of all). After the change the worst path runs from ``i_sector_cfg``
+into the first register stage of the ring's release tree.
+
+A generic-gate count with the hierarchy kept (Yosys ``synth -noabc``, macros as
+black boxes) shows where the cells go. The side queues were the largest single
+structure, and they are state rather than logic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Part
+     - Before
+     - After
+   * - Side queues of the ten lanes
+     - 43,960
+     - 0
+   * - Rest of the ten lanes
+     - 47,240
+     - 49,010
+   * - A-priori ring logic
+     - 20,070
+     - 20,070
+   * - A-priori response FIFOs, 20 of two words
+     - 15,980
+     - 15,980
+   * - Retirement, write arbiter and sender
+     - 14,909
+     - 14,909
+   * - RAM wrappers, output FIFO and window queues
+     - 4,738
+     - 4,792
+   * - Total
+     - 146,897
+     - 104,761
+
+The rest is mostly function. Each lane holds a gather word and a pending word
+per context (1,024 bits of LLRs), the response FIFOs hold the twenty heads
+that the BMU lanes see on their ports, and the ring logic is the address and
+eligibility arithmetic of twenty requesters and the release tree.
 
 Soft reset
 ----------
