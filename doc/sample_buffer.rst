@@ -242,6 +242,10 @@ put 41,287 of 112,767 gates in the bank module. 37,720 of them were two-input
 multiplexers, nearly all in the response network that routes four 448-bit bank
 outputs to 20 requesters. With the bank decoded a cycle ahead the bank module
 has 32,407 gates and the buffer 103,887.
+``make synth-unit UNIT=sbr_sample_buffer FILELIST=rtl/sbr_top.f`` on the new
+RTL gave 205,000 cells outside 280 macros and +598.6 ps. There is no run of
+that target on the old RTL, so this figure can't be set against the 194,110
+of ``make synth``, which uses its own set-up.
 
 Verification
 ------------
