@@ -727,6 +727,11 @@ command names it. Signed fields are two's complement.
      - 23:16
      - lol_count
      -
+   * - 6
+     - 31:24
+     - ta_sample_threshold
+     - Asperity limit of a single sample, in units of 4 front-end LSBs, 0 for
+       off (see :doc:`defect`)
    * - 7
      - 11:0
      - ta_threshold

@@ -47,6 +47,7 @@ module sbr_defect
 
   // Zone fields, registered because they come from a wide mux in the sequencer
   logic [11:0] ta_threshold_r;
+  logic [7:0] ta_sample_threshold_r;
   logic [FE_W-1:0] dropout_threshold_r;
   logic [7:0] dropout_len_r;
   logic [15:0] fail_len_r;
@@ -60,21 +61,23 @@ module sbr_defect
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ta_threshold_r      <= '0;
-      dropout_threshold_r <= '0;
-      dropout_len_r       <= '0;
-      fail_len_r          <= '0;
-      pre_margin_r        <= '0;
-      post_margin_r       <= '0;
-      span_length_r       <= '0;
+      ta_threshold_r        <= '0;
+      ta_sample_threshold_r <= '0;
+      dropout_threshold_r   <= '0;
+      dropout_len_r         <= '0;
+      fail_len_r            <= '0;
+      pre_margin_r          <= '0;
+      post_margin_r         <= '0;
+      span_length_r         <= '0;
     end else begin
-      ta_threshold_r      <= i_zone.ta_threshold;
-      dropout_threshold_r <= i_zone.dropout_threshold;
-      dropout_len_r       <= i_zone.dropout_len;
-      fail_len_r          <= i_zone.fail_len;
-      pre_margin_r        <= pre_margin;
-      post_margin_r       <= SPAN_W'(i_zone.erase_post);
-      span_length_r       <= SPAN_W'(pre_margin) + SPAN_W'(i_zone.erase_post);
+      ta_threshold_r        <= i_zone.ta_threshold;
+      ta_sample_threshold_r <= i_zone.ta_sample_threshold;
+      dropout_threshold_r   <= i_zone.dropout_threshold;
+      dropout_len_r         <= i_zone.dropout_len;
+      fail_len_r            <= i_zone.fail_len;
+      pre_margin_r          <= pre_margin;
+      post_margin_r         <= SPAN_W'(i_zone.erase_post);
+      span_length_r         <= SPAN_W'(pre_margin) + SPAN_W'(i_zone.erase_post);
     end
   end
 
@@ -86,21 +89,22 @@ module sbr_defect
 
   for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_reader
     sbr_defect_reader u_reader (
-        .i_clk              (i_clk),
-        .i_rst_n            (i_rst_n),
-        .i_clear            (i_clear),
-        .i_sample           (i_fe_sample[reader]),
-        .i_clip             (i_fe_clip[reader]),
-        .i_valid            (i_fe_valid),
-        .i_active           (i_seq.active),
-        .i_fail_clear       (i_ctrl.reader_fail_clear[reader]),
-        .i_ta_threshold     (ta_threshold_r),
-        .i_dropout_threshold(dropout_threshold_r),
-        .i_dropout_len      (dropout_len_r),
-        .i_fail_len         (fail_len_r),
-        .o_event            (reader_event[reader]),
-        .o_fail_step        (reader_fail_step[reader]),
-        .o_failed           (failed[reader])
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_clear              (i_clear),
+        .i_sample             (i_fe_sample[reader]),
+        .i_clip               (i_fe_clip[reader]),
+        .i_valid              (i_fe_valid),
+        .i_active             (i_seq.active),
+        .i_fail_clear         (i_ctrl.reader_fail_clear[reader]),
+        .i_ta_threshold       (ta_threshold_r),
+        .i_ta_sample_threshold(ta_sample_threshold_r),
+        .i_dropout_threshold  (dropout_threshold_r),
+        .i_dropout_len        (dropout_len_r),
+        .i_fail_len           (fail_len_r),
+        .o_event              (reader_event[reader]),
+        .o_fail_step          (reader_fail_step[reader]),
+        .o_failed             (failed[reader])
     );
   end
 

@@ -51,7 +51,8 @@ def make_stimulus(rng, cycles, dying_reader, fail_clear_cycle):
 def write_stimulus(path, stim, zone):
     lines = ["zone " + " ".join(str(zone[key]) for key in
                                 ("ta_threshold", "dropout_threshold", "dropout_len",
-                                 "erase_pre", "erase_post", "fail_len"))]
+                                 "erase_pre", "erase_post", "fail_len",
+                                 "ta_sample_threshold"))]
     cycles = len(stim["rst"])
     for cycle in range(cycles):
         clip_mask = 0
@@ -94,12 +95,14 @@ def model(stim, zone):
                 level = sum(window[:8])
                 activity = sum(abs(window[j] - window[j + 1]) for j in range(8))
                 asperity = zone["ta_threshold"] != 0 and abs(level) > zone["ta_threshold"]
+                sample_limit = 4 * zone["ta_sample_threshold"]
+                spike = zone["ta_sample_threshold"] != 0 and abs(window[0]) > sample_limit
                 quiet = activity < 8 * zone["dropout_threshold"]
                 run[reader] = min(run[reader] + 1, 65535) if quiet else 0
                 dropout = zone["dropout_len"] != 0 and run[reader] >= zone["dropout_len"]
                 fail_len = zone["fail_len"]
                 fail = fail_len != 0 and run[reader] >= fail_len and previous < fail_len
-                if asperity or dropout or stim["clips"][reader, n] or fail:
+                if asperity or spike or dropout or stim["clips"][reader, n] or fail:
                     ev[n] = 1
                 found = found or fail
             if clear:
@@ -138,12 +141,14 @@ def parse(path):
 
 
 ZONES = [
-    dict(ta_threshold=1200, dropout_threshold=20, dropout_len=16, erase_pre=8, erase_post=16,
-         fail_len=300),
-    dict(ta_threshold=900, dropout_threshold=30, dropout_len=40, erase_pre=200, erase_post=3,
-         fail_len=800),
-    dict(ta_threshold=0, dropout_threshold=12, dropout_len=0, erase_pre=0, erase_post=255,
-         fail_len=150),
+    dict(ta_threshold=1200, ta_sample_threshold=0, dropout_threshold=20, dropout_len=16,
+         erase_pre=8, erase_post=16, fail_len=300),
+    dict(ta_threshold=900, ta_sample_threshold=120, dropout_threshold=30, dropout_len=40,
+         erase_pre=200, erase_post=3, fail_len=800),
+    dict(ta_threshold=0, ta_sample_threshold=0, dropout_threshold=12, dropout_len=0,
+         erase_pre=0, erase_post=255, fail_len=150),
+    dict(ta_threshold=0, ta_sample_threshold=127, dropout_threshold=20, dropout_len=16,
+         erase_pre=8, erase_post=16, fail_len=300),
 ]
 
 

@@ -14,7 +14,8 @@ RUN_MAX = 65535
 def run_defect(cycles, zone):
     """cycles: list of dicts rst_n, clear, active, fe_valid, fail_clear (mask),
     clip (mask, bit 4r + l), samples (3 x 4). zone: ta_threshold,
-    dropout_threshold, dropout_len, erase_pre, erase_post, fail_len.
+    ta_sample_threshold (0 when left out), dropout_threshold, dropout_len,
+    erase_pre, erase_post, fail_len.
 
     Returns per cycle a tuple (loop_hold, erase mask, reader_failed mask,
     fallback, defect_event, ev_reader_fail).
@@ -28,6 +29,7 @@ def run_defect(cycles, zone):
     fail_event = np.zeros(total + FAIL_DELAY + 2, dtype=np.int64)
 
     history = np.zeros((3, 9), dtype=np.int64)   # y[n - 8] .. y[n]
+    sample_threshold = zone.get("ta_sample_threshold", 0)
     run = np.zeros(3, dtype=np.int64)
     state = {"cycle": -1, "failed": 0}
 
@@ -71,12 +73,14 @@ def run_defect(cycles, zone):
                 window = history[reader]
                 asperity = (zone["ta_threshold"]
                             and abs(int(window[1:].sum())) > zone["ta_threshold"])
+                peak = (sample_threshold
+                        and abs(int(window[-1])) > 4 * sample_threshold)
                 quiet = (zone["dropout_threshold"]
                          and int(np.abs(np.diff(window)).sum()) < 8 * zone["dropout_threshold"])
                 run[reader] = min(run[reader] + 1, RUN_MAX) if quiet else 0
                 dropout = zone["dropout_len"] and run[reader] >= zone["dropout_len"]
                 clip = (entry["clip"] >> (4 * reader + lane)) & 1
-                if asperity or clip or dropout:
+                if asperity or peak or clip or dropout:
                     event = True
                 if zone["fail_len"] and run[reader] == zone["fail_len"]:
                     event = True

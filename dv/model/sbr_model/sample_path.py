@@ -309,6 +309,8 @@ def _defect(fe_cycles, zones):
 
     The defect model takes one zone for a whole run.
     """
-    zone = next((z for z in zones if z["fail_len"] or z["ta_threshold"]), zones[-1])
+    zone = next((z for z in zones
+                 if z["fail_len"] or z["ta_threshold"] or z.get("ta_sample_threshold")),
+                zones[-1])
     out = defect.run_defect(fe_cycles, zone)
     return [tuple(int(v) for v in entry) for entry in out]

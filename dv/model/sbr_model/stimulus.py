@@ -639,9 +639,10 @@ def defect_run(rng, total=1400, reset_cycles=4, asperities=(), dropouts=(), dead
 
 
 def write_defect_stimulus(path, entries, zone):
-    lines = ["zone " + " ".join(str(int(zone[key])) for key in
+    lines = ["zone " + " ".join(str(int(zone.get(key, 0))) for key in
                                 ("ta_threshold", "dropout_threshold", "dropout_len",
-                                 "erase_pre", "erase_post", "fail_len"))]
+                                 "erase_pre", "erase_post", "fail_len",
+                                 "ta_sample_threshold"))]
     for entry in entries:
         fields = [entry["rst_n"], entry["clear"], entry["active"], entry["fe_valid"],
                   entry["fail_clear"], entry["clip"]]

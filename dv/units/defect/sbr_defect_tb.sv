@@ -2,6 +2,7 @@
 //
 // Stimulus (+stim=<file>), whitespace-separated decimal:
 //   zone <ta_threshold> <dropout_threshold> <dropout_len> <erase_pre> <erase_post> <fail_len>
+//        <ta_sample_threshold>
 //   cycle <rst_n> <clear> <active> <fe_valid> <fail_clear mask> <clip mask, bit 4r + l>
 //         <sample r0 l0> .. <sample r2 l3>
 // A zone line is applied as soon as it is read, so it is already in force at
@@ -57,7 +58,7 @@ module sbr_defect_tb;
   integer out;
   integer cycle;
   integer field[6];
-  integer value[6];
+  integer value[7];
   integer number;
   logic [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] sample_next;
 
@@ -82,13 +83,14 @@ module sbr_defect_tb;
         stim, "%s", keyword
     ) == 1) begin
       if (keyword == "zone") begin
-        for (int index = 0; index < 6; index++) void'($fscanf(stim, "%d", value[index]));
+        for (int index = 0; index < 7; index++) void'($fscanf(stim, "%d", value[index]));
         zone.ta_threshold      = 12'(value[0]);
         zone.dropout_threshold = FE_W'(value[1]);
         zone.dropout_len       = 8'(value[2]);
         zone.erase_pre         = 8'(value[3]);
         zone.erase_post        = 8'(value[4]);
         zone.fail_len          = 16'(value[5]);
+        zone.ta_sample_threshold = 8'(value[6]);
       end else if (keyword == "cycle") begin
         for (int index = 0; index < 6; index++) void'($fscanf(stim, "%d", field[index]));
         for (int reader = 0; reader < NUM_READERS; reader++) begin
