@@ -29,7 +29,8 @@ Per reader and step:
        baseline shows up here within a few steps, while DC-free data sums to
        little.
    * - clip
-     - ``i_fe_clip`` of the lane.
+     - ``i_fe_clip`` of the lane, or |x| ≥ ``ta_adc_threshold`` for the ADC
+       sample x of the step (see below).
    * - quiet
      - Q[n] = |y[n] − y[n − 1]| + ... + |y[n − 7] − y[n − 8]| (the last eight
        absolute differences), and the flag is Q[n] < 8 × ``dropout_threshold``.
@@ -103,6 +104,25 @@ timing loop apply it to their updates for that word, which come later anyway,
 and the front end, whose DC and AGC loops have already used the word, rolls
 both back when the hold rises (see :doc:`equalizer`, :doc:`timing` and
 :doc:`frontend`).
+
+ADC level
+---------
+
+The monitor also takes the block's ADC port (``i_adc_sample``). A sample x
+with |x| ≥ ``ta_adc_threshold`` (in ADC codes, 0 for off) is treated as
+clipped. The flag is formed in the cycle the ADC word arrives and delayed by
+the front end's latency, so ADC word a joins front-end word a + 7 like the
+front end's own clip flag. A reset or clear flushes the delay line. The
+threshold is the registered zone field of the cycle the ADC word arrives.
+
+We need this because the front end saturates at ±512 LSBs, which is about 42
+ADC codes at ``agc_target`` 160, and random data peaks reach that too. A short
+asperity that decays within a few bits leaves the eight-sample sum small and
+its saturated front-end samples look like data. On the ADC side data stay
+below about 46 codes at the accuracy run's SNR, while the first samples of a
+full-scale asperity sit well above. Firmware should set the level a few codes
+above the data's peak for the zone's gain and SNR (46 in the robustness run),
+and set ``ta_threshold`` high enough (3,400 there) that data rarely cross it.
 
 Reader failure example
 ----------------------

@@ -727,11 +727,6 @@ command names it. Signed fields are two's complement.
      - 23:16
      - lol_count
      -
-   * - 6
-     - 31:24
-     - ta_sample_threshold
-     - Asperity limit of a single sample, in units of 4 front-end LSBs, 0 for
-       off (see :doc:`defect`)
    * - 7
      - 11:0
      - ta_threshold
@@ -740,6 +735,10 @@ command names it. Signed fields are two's complement.
      - 25:16
      - dropout_threshold
      -
+   * - 7
+     - 31:26
+     - ta_adc_threshold
+     - ADC level in codes that counts as clipped, 0 for off (see :doc:`defect`)
    * - 8
      - 7:0
      - dropout_len

@@ -1,26 +1,28 @@
 // Defect monitor.
 // Per-reader detectors flag asperities, clipping, drop-outs and failing readers
-// on the front-end words. The flags open an erasure span with margins on both
+// on the front-end words. ADC samples beyond a zone level count as clipped,
+// which catches short asperities that the front end's saturation would hide. The flags open an erasure span with margins on both
 // sides, delivered to the buffer writer in line with the samples it covers, and
 // a hold span for the loops that starts at the first flagged step.
 module sbr_defect
   import sbr_pkg::*;
 (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_clear,
-    input  ctrl_t                                            i_ctrl,
-    input  zone_cfg_t                                        i_zone,
-    input  seq_t                                             i_seq,
-    input  logic      [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] i_fe_sample,
-    input  logic      [NUM_READERS-1:0][LANES-1:0]           i_fe_clip,
-    input  logic                                             i_fe_valid,
-    output logic                                             o_loop_hold,
-    output logic      [      LANES-1:0]                      o_erase,
-    output logic      [NUM_READERS-1:0]                      o_reader_failed,
-    output logic                                             o_fallback,
-    output logic                                             o_defect_event,
-    output logic                                             o_ev_reader_fail
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_clear,
+    input  ctrl_t                                             i_ctrl,
+    input  zone_cfg_t                                         i_zone,
+    input  seq_t                                              i_seq,
+    input  logic      [NUM_READERS-1:0][LANES-1:0][ADC_W-1:0] i_adc_sample,
+    input  logic      [NUM_READERS-1:0][LANES-1:0][ FE_W-1:0] i_fe_sample,
+    input  logic      [NUM_READERS-1:0][LANES-1:0]            i_fe_clip,
+    input  logic                                              i_fe_valid,
+    output logic                                              o_loop_hold,
+    output logic      [      LANES-1:0]                       o_erase,
+    output logic      [NUM_READERS-1:0]                       o_reader_failed,
+    output logic                                              o_fallback,
+    output logic                                              o_defect_event,
+    output logic                                              o_ev_reader_fail
 );
 
   // Erasure flags meet the buffer writer 15 cycles after the equalizer output,
@@ -47,7 +49,7 @@ module sbr_defect
 
   // Zone fields, registered because they come from a wide mux in the sequencer
   logic [11:0] ta_threshold_r;
-  logic [7:0] ta_sample_threshold_r;
+  logic [5:0] ta_adc_threshold_r;
   logic [FE_W-1:0] dropout_threshold_r;
   logic [7:0] dropout_len_r;
   logic [15:0] fail_len_r;
@@ -61,23 +63,52 @@ module sbr_defect
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ta_threshold_r        <= '0;
-      ta_sample_threshold_r <= '0;
-      dropout_threshold_r   <= '0;
-      dropout_len_r         <= '0;
-      fail_len_r            <= '0;
-      pre_margin_r          <= '0;
-      post_margin_r         <= '0;
-      span_length_r         <= '0;
+      ta_threshold_r      <= '0;
+      ta_adc_threshold_r  <= '0;
+      dropout_threshold_r <= '0;
+      dropout_len_r       <= '0;
+      fail_len_r          <= '0;
+      pre_margin_r        <= '0;
+      post_margin_r       <= '0;
+      span_length_r       <= '0;
     end else begin
-      ta_threshold_r        <= i_zone.ta_threshold;
-      ta_sample_threshold_r <= i_zone.ta_sample_threshold;
-      dropout_threshold_r   <= i_zone.dropout_threshold;
-      dropout_len_r         <= i_zone.dropout_len;
-      fail_len_r            <= i_zone.fail_len;
-      pre_margin_r          <= pre_margin;
-      post_margin_r         <= SPAN_W'(i_zone.erase_post);
-      span_length_r         <= SPAN_W'(pre_margin) + SPAN_W'(i_zone.erase_post);
+      ta_threshold_r      <= i_zone.ta_threshold;
+      ta_adc_threshold_r  <= i_zone.ta_adc_threshold;
+      dropout_threshold_r <= i_zone.dropout_threshold;
+      dropout_len_r       <= i_zone.dropout_len;
+      fail_len_r          <= i_zone.fail_len;
+      pre_margin_r        <= pre_margin;
+      post_margin_r       <= SPAN_W'(i_zone.erase_post);
+      span_length_r       <= SPAN_W'(pre_margin) + SPAN_W'(i_zone.erase_post);
+    end
+  end
+
+  // ADC level flags, delayed to the front-end word of the same samples
+  logic [NUM_READERS-1:0][LANES-1:0] adc_level;
+  logic [NUM_READERS-1:0][LANES-1:0] adc_level_r[FE_LATENCY];
+  logic signed [ADC_W:0] adc_limit;
+
+  assign adc_limit = $signed({2'b00, ta_adc_threshold_r});
+
+  always_comb begin
+    for (int reader = 0; reader < NUM_READERS; reader++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic signed [ADC_W:0] code;
+        code = (ADC_W + 1)'($signed(i_adc_sample[reader][lane]));
+        adc_level[reader][lane] = (ta_adc_threshold_r != '0) &&
+                                  ((code >= adc_limit) || (code <= -adc_limit));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      adc_level_r <= '{default: '0};
+    end else begin
+      adc_level_r[0] <= adc_level;
+      for (int stage = 1; stage < FE_LATENCY; stage++) begin
+        adc_level_r[stage] <= adc_level_r[stage-1];
+      end
     end
   end
 
@@ -89,22 +120,21 @@ module sbr_defect
 
   for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_reader
     sbr_defect_reader u_reader (
-        .i_clk                (i_clk),
-        .i_rst_n              (i_rst_n),
-        .i_clear              (i_clear),
-        .i_sample             (i_fe_sample[reader]),
-        .i_clip               (i_fe_clip[reader]),
-        .i_valid              (i_fe_valid),
-        .i_active             (i_seq.active),
-        .i_fail_clear         (i_ctrl.reader_fail_clear[reader]),
-        .i_ta_threshold       (ta_threshold_r),
-        .i_ta_sample_threshold(ta_sample_threshold_r),
-        .i_dropout_threshold  (dropout_threshold_r),
-        .i_dropout_len        (dropout_len_r),
-        .i_fail_len           (fail_len_r),
-        .o_event              (reader_event[reader]),
-        .o_fail_step          (reader_fail_step[reader]),
-        .o_failed             (failed[reader])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_clear            (i_clear),
+        .i_sample           (i_fe_sample[reader]),
+        .i_clip             (i_fe_clip[reader] | adc_level_r[FE_LATENCY-1][reader]),
+        .i_valid            (i_fe_valid),
+        .i_active           (i_seq.active),
+        .i_fail_clear       (i_ctrl.reader_fail_clear[reader]),
+        .i_ta_threshold     (ta_threshold_r),
+        .i_dropout_threshold(dropout_threshold_r),
+        .i_dropout_len      (dropout_len_r),
+        .i_fail_len         (fail_len_r),
+        .o_event            (reader_event[reader]),
+        .o_fail_step        (reader_fail_step[reader]),
+        .o_failed           (failed[reader])
     );
   end
 

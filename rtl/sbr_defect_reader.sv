@@ -1,8 +1,6 @@
 // Defect detectors of one reader.
 // Eight-sample running sums of the samples and of their absolute differences,
 // formed as differences of modular prefix sums, flag asperities and quiet steps.
-// A single sample beyond its own threshold also flags an asperity, which catches
-// short ones that decay before the eight-sample sum gets large.
 // A run of quiet steps flags a drop-out and, when long enough, a failed reader,
 // which stays failed until firmware clears it.
 module sbr_defect_reader
@@ -17,7 +15,6 @@ module sbr_defect_reader
     input  logic                       i_active,
     input  logic                       i_fail_clear,
     input  logic [     11:0]           i_ta_threshold,
-    input  logic [      7:0]           i_ta_sample_threshold,
     input  logic [ FE_W-1:0]           i_dropout_threshold,
     input  logic [      7:0]           i_dropout_len,
     input  logic [     15:0]           i_fail_len,
@@ -56,37 +53,6 @@ module sbr_defect_reader
         clip_r[stage] <= clip_r[stage-1];
       end
       valid_r <= {valid_r[3:0], i_valid};
-    end
-  end
-
-  // Sample-level asperity flags, aligned with the clip flags
-  localparam int PEAK_STAGES = 4;
-  localparam int MAGNITUDE_W = FE_W + 1;
-
-  logic [LANES-1:0] peak;
-  logic [LANES-1:0] peak_r[PEAK_STAGES];
-  logic [MAGNITUDE_W-1:0] peak_limit;
-
-  assign peak_limit = MAGNITUDE_W'({i_ta_sample_threshold, 2'b0});
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [MAGNITUDE_W-1:0] wide;
-      logic [MAGNITUDE_W-1:0] magnitude;
-      wide       = MAGNITUDE_W'(sample_r[lane]);
-      magnitude  = $unsigned((wide < 0) ? -wide : wide);
-      peak[lane] = (i_ta_sample_threshold != '0) && (magnitude > peak_limit);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (reset) begin
-      peak_r <= '{default: '0};
-    end else begin
-      peak_r[0] <= peak;
-      for (int stage = 1; stage < PEAK_STAGES; stage++) begin
-        peak_r[stage] <= peak_r[stage-1];
-      end
     end
   end
 
@@ -253,7 +219,7 @@ module sbr_defect_reader
       o_event     <= '0;
       o_fail_step <= '0;
     end else begin
-      o_event     <= counts ? (asperity_r[1] | peak_r[PEAK_STAGES-1] | clip_r[4] | dropout) : '0;
+      o_event     <= counts ? (asperity_r[1] | clip_r[4] | dropout) : '0;
       o_fail_step <= counts ? fail_step : '0;
     end
   end

@@ -210,7 +210,7 @@ package sbr_pkg;
     logic [11:0] lol_threshold;
     logic [7:0] lol_count;
     logic [11:0] ta_threshold;
-    logic [7:0] ta_sample_threshold;
+    logic [5:0] ta_adc_threshold;
     logic [FE_W-1:0] dropout_threshold;
     logic [7:0] dropout_len;
     logic [7:0] erase_pre;

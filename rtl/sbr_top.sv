@@ -368,6 +368,7 @@ module sbr_top
       .i_ctrl          (ctrl),
       .i_zone          (zone_active),
       .i_seq           (seq),
+      .i_adc_sample    (i_adc_sample),
       .i_fe_sample     (fe_sample),
       .i_fe_clip       (fe_clip),
       .i_fe_valid      (fe_valid),

@@ -163,8 +163,8 @@
 #define SBR_ZW_SHAPING      3u  /* postamble_len 7:0, dc_shift 11:8, agc_shift 15:12, agc_target 25:16 */
 #define SBR_ZW_DELAY        4u  /* delay_int[r] 4r+3:4r, delay_frac[r] 4r+19:4r+16 */
 #define SBR_ZW_LOOP_SHIFTS  5u  /* timing_kp 3:0, timing_ki 7:4, lms 11:8, var 15:12 */
-#define SBR_ZW_LOCK         6u  /* lol_threshold 11:0, lol_count 23:16, ta_sample_threshold 31:24 */
-#define SBR_ZW_DEFECT       7u  /* ta_threshold 11:0, dropout_threshold 25:16 */
+#define SBR_ZW_LOCK         6u  /* lol_threshold 11:0, lol_count 23:16 */
+#define SBR_ZW_DEFECT       7u  /* ta_threshold 11:0, dropout_threshold 25:16, ta_adc_threshold 31:26 */
 #define SBR_ZW_ERASE        8u  /* dropout_len 7:0, erase_pre 15:8, erase_post 23:16 */
 #define SBR_ZW_FAIL_LEN     9u  /* fail_len 15:0 */
 /* Retry policy in zone words 8 and 9 */

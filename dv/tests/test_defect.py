@@ -62,11 +62,12 @@ def test_gates_disabled_detectors_and_clear(harness, tmp_path):
         asperities=((2780, 30, 300),), inactive=((900, 920),), invalid=set(range(500, 505)))
 
 
-def test_short_asperities_caught_by_sample_threshold(harness, tmp_path):
-    # Short asperities whose eight-sample sum stays under ta_threshold: only
-    # the sample-level test can flag them
-    zone = dict(ZONE, ta_threshold=3000, ta_sample_threshold=110, erase_pre=0, erase_post=0)
-    asperities = ((1200, 3, 420), (2400, 2, -430), (3600, 4, 400), (4800, 1, 500))
+def test_short_asperities_caught_by_adc_level(harness, tmp_path):
+    # Short asperities whose eight-sample sum stays under ta_threshold and
+    # whose front-end samples saturate like data peaks: only the ADC level
+    # can flag them
+    zone = dict(ZONE, ta_threshold=3000, ta_adc_threshold=40, erase_pre=0, erase_post=0)
+    asperities = ((1200, 3, 520), (2400, 2, -530), (3600, 4, 500), (4800, 1, 600))
     expected = run(harness, tmp_path, 5, zone, asperities=asperities, clip_rate=0)
     erased = {4 * (cycle - defect.ERASE_DELAY) + lane
               for cycle, line in enumerate(expected) for lane in range(4) if line[1] >> lane & 1}
@@ -75,5 +76,5 @@ def test_short_asperities_caught_by_sample_threshold(harness, tmp_path):
 
     without = defect.run_defect(stimulus.defect_run(np.random.default_rng(5), asperities=asperities,
                                                     clip_rate=0),
-                                dict(zone, ta_sample_threshold=0))
+                                dict(zone, ta_adc_threshold=0))
     assert sum(line[4] for line in without) < sum(line[4] for line in expected)

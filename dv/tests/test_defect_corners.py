@@ -72,24 +72,25 @@ def test_clear_with_events_pending(harness, tmp_path, pre, post):
         "the asperity was not flagged before the clear"
 
 
-@pytest.mark.parametrize("threshold", [1, 100, 127])
-def test_sample_threshold_edges(harness, tmp_path, threshold):
-    """A sample flags exactly when its magnitude is over 4 x ta_sample_threshold,
-    on both signs and at the negative rail."""
+@pytest.mark.parametrize("threshold", [1, 46, 63])
+def test_adc_level_edges(harness, tmp_path, threshold):
+    """An ADC sample flags the front-end step it becomes exactly when its
+    magnitude reaches ta_adc_threshold, on both signs and at both rails."""
     rng = np.random.default_rng(13)
     entries = stimulus.defect_run(rng, total=600, clip_rate=0)
     for entry in entries:
         entry["samples"] = [[0] * 4 for _ in range(3)]
-    limit = 4 * threshold
-    planted = {400: limit, 801: limit + 1, 1202: -limit, 1603: -limit - 1, 2000: -512,
-               2201: 511}
+        entry["adc"] = [[0] * 4 for _ in range(3)]
+    planted = {400: threshold - 1, 801: threshold, 1202: 1 - threshold, 1603: -threshold,
+               2000: -64, 2201: 63}
     for step, value in planted.items():
         cycle, lane = divmod(step, 4)
-        entries[cycle]["samples"][step % 3][lane] = max(min(value, 511), -512)
+        entries[cycle]["adc"][step % 3][lane] = value
     zone = dict(ZONE, ta_threshold=0, dropout_threshold=0, dropout_len=0, fail_len=0,
-                erase_pre=0, erase_post=0, ta_sample_threshold=threshold)
+                erase_pre=0, erase_post=0, ta_adc_threshold=threshold)
     expected = compare(harness, tmp_path, 13, entries, zone)
     flagged = {4 * (cycle - defect.ERASE_DELAY) + lane
                for cycle, line in enumerate(expected) for lane in range(4) if line[1] >> lane & 1}
-    want = {step for step, value in planted.items() if abs(max(min(value, 511), -512)) > limit}
+    want = {step + 4 * defect.FE_LATENCY for step, value in planted.items()
+            if abs(value) >= threshold}
     assert flagged == want

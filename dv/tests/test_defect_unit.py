@@ -12,6 +12,7 @@ RESET_CYCLES = 4
 ERASE_LAG = 29
 HOLD_LAG = 7
 DECIDE_LAG = 5
+ADC_LEAD = 7
 
 
 @pytest.fixture(scope="module")
@@ -33,6 +34,9 @@ def make_stimulus(rng, cycles, dying_reader, fail_clear_cycle):
     dead_from = steps // 3
     samples[dying_reader, dead_from:dead_from + steps // 4] = rng.integers(-2, 3)
     clips = (rng.random((READERS, steps)) < 0.0008).astype(int)
+    adc = rng.integers(-40, 41, (READERS, steps))
+    for start in rng.integers(400, steps - 100, size=6):
+        adc[rng.integers(0, READERS), start:start + rng.integers(1, 4)] = rng.choice([-64, 50, 63])
     rst = np.ones(cycles, dtype=int)
     rst[:RESET_CYCLES] = 0
     active = np.zeros(cycles, dtype=int)
@@ -44,7 +48,7 @@ def make_stimulus(rng, cycles, dying_reader, fail_clear_cycle):
         valid[start:start + rng.integers(2, 12)] = 0
     fail_clear = np.zeros(cycles, dtype=int)
     fail_clear[fail_clear_cycle:fail_clear_cycle + 2] = 1 << dying_reader
-    return dict(samples=samples, clips=clips, rst=rst, active=active, valid=valid,
+    return dict(samples=samples, clips=clips, adc=adc, rst=rst, active=active, valid=valid,
                 fail_clear=fail_clear)
 
 
@@ -52,7 +56,7 @@ def write_stimulus(path, stim, zone):
     lines = ["zone " + " ".join(str(zone[key]) for key in
                                 ("ta_threshold", "dropout_threshold", "dropout_len",
                                  "erase_pre", "erase_post", "fail_len",
-                                 "ta_sample_threshold"))]
+                                 "ta_adc_threshold"))]
     cycles = len(stim["rst"])
     for cycle in range(cycles):
         clip_mask = 0
@@ -62,6 +66,8 @@ def write_stimulus(path, stim, zone):
         fields = [stim["rst"][cycle], 0, stim["active"][cycle], stim["valid"][cycle],
                   stim["fail_clear"][cycle], clip_mask]
         fields += [stim["samples"][reader, LANES * cycle + lane]
+                   for reader in range(READERS) for lane in range(LANES)]
+        fields += [stim["adc"][reader, LANES * cycle + lane]
                    for reader in range(READERS) for lane in range(LANES)]
         lines.append("cycle " + " ".join(str(int(v)) for v in fields))
     path.write_text("\n".join(lines) + "\n")
@@ -95,8 +101,11 @@ def model(stim, zone):
                 level = sum(window[:8])
                 activity = sum(abs(window[j] - window[j + 1]) for j in range(8))
                 asperity = zone["ta_threshold"] != 0 and abs(level) > zone["ta_threshold"]
-                sample_limit = 4 * zone["ta_sample_threshold"]
-                spike = zone["ta_sample_threshold"] != 0 and abs(window[0]) > sample_limit
+                # ADC sample of the same step, presented ADC_LEAD cycles earlier
+                adc_step = n - LANES * ADC_LEAD
+                level = zone["ta_adc_threshold"]
+                spike = (level != 0 and word - ADC_LEAD >= first
+                         and abs(stim["adc"][reader, adc_step]) >= level)
                 quiet = activity < 8 * zone["dropout_threshold"]
                 run[reader] = min(run[reader] + 1, 65535) if quiet else 0
                 dropout = zone["dropout_len"] != 0 and run[reader] >= zone["dropout_len"]
@@ -141,13 +150,13 @@ def parse(path):
 
 
 ZONES = [
-    dict(ta_threshold=1200, ta_sample_threshold=0, dropout_threshold=20, dropout_len=16,
+    dict(ta_threshold=1200, ta_adc_threshold=0, dropout_threshold=20, dropout_len=16,
          erase_pre=8, erase_post=16, fail_len=300),
-    dict(ta_threshold=900, ta_sample_threshold=120, dropout_threshold=30, dropout_len=40,
+    dict(ta_threshold=900, ta_adc_threshold=48, dropout_threshold=30, dropout_len=40,
          erase_pre=200, erase_post=3, fail_len=800),
-    dict(ta_threshold=0, ta_sample_threshold=0, dropout_threshold=12, dropout_len=0,
+    dict(ta_threshold=0, ta_adc_threshold=0, dropout_threshold=12, dropout_len=0,
          erase_pre=0, erase_post=255, fail_len=150),
-    dict(ta_threshold=0, ta_sample_threshold=127, dropout_threshold=20, dropout_len=16,
+    dict(ta_threshold=0, ta_adc_threshold=63, dropout_threshold=20, dropout_len=16,
          erase_pre=8, erase_post=16, fail_len=300),
 ]
 

@@ -3,6 +3,7 @@ erasure span and loop hold, computed over a whole recorded run."""
 
 import numpy as np
 
+FE_LATENCY = 7
 COUNT_DELAY = 5
 FAIL_DELAY = 6
 HOLD_DELAY = 7
@@ -13,8 +14,9 @@ RUN_MAX = 65535
 
 def run_defect(cycles, zone):
     """cycles: list of dicts rst_n, clear, active, fe_valid, fail_clear (mask),
-    clip (mask, bit 4r + l), samples (3 x 4). zone: ta_threshold,
-    ta_sample_threshold (0 when left out), dropout_threshold, dropout_len,
+    clip (mask, bit 4r + l), samples (3 x 4) and adc (3 x 4, the ADC word on
+    the block's port in that cycle, zero when left out). zone: ta_threshold,
+    ta_adc_threshold (0 when left out), dropout_threshold, dropout_len,
     erase_pre, erase_post, fail_len.
 
     Returns per cycle a tuple (loop_hold, erase mask, reader_failed mask,
@@ -29,7 +31,24 @@ def run_defect(cycles, zone):
     fail_event = np.zeros(total + FAIL_DELAY + 2, dtype=np.int64)
 
     history = np.zeros((3, 9), dtype=np.int64)   # y[n - 8] .. y[n]
-    sample_threshold = zone.get("ta_sample_threshold", 0)
+    adc_threshold = zone.get("ta_adc_threshold", 0)
+
+    def adc_levels(word):
+        """Clip mask of the ADC samples at or beyond the zone level. ADC word
+        f - FE_LATENCY belongs to front-end word f, and a reset or clear in
+        between flushes it."""
+        source = word - FE_LATENCY
+        if not adc_threshold or source < 0:
+            return 0
+        if any(not c["rst_n"] or c["clear"] for c in cycles[source:word]):
+            return 0
+        mask = 0
+        for reader, values in enumerate(cycles[source].get("adc", [[0] * 4] * 3)):
+            for lane, value in enumerate(values):
+                if abs(int(value)) >= adc_threshold:
+                    mask |= 1 << (4 * reader + lane)
+        return mask
+
     run = np.zeros(3, dtype=np.int64)
     state = {"cycle": -1, "failed": 0}
 
@@ -60,6 +79,7 @@ def run_defect(cycles, zone):
         later = cycles[check] if check < total else None
         counts = bool(entry["fe_valid"] and later is not None and later["active"])
         failed_then = failed_in(check)
+        clips = entry["clip"] | adc_levels(word)
         for lane in range(4):
             n = 4 * word + lane
             column = np.array(entry["samples"], dtype=np.int64)[:, lane:lane + 1]
@@ -73,14 +93,12 @@ def run_defect(cycles, zone):
                 window = history[reader]
                 asperity = (zone["ta_threshold"]
                             and abs(int(window[1:].sum())) > zone["ta_threshold"])
-                peak = (sample_threshold
-                        and abs(int(window[-1])) > 4 * sample_threshold)
                 quiet = (zone["dropout_threshold"]
                          and int(np.abs(np.diff(window)).sum()) < 8 * zone["dropout_threshold"])
                 run[reader] = min(run[reader] + 1, RUN_MAX) if quiet else 0
                 dropout = zone["dropout_len"] and run[reader] >= zone["dropout_len"]
-                clip = (entry["clip"] >> (4 * reader + lane)) & 1
-                if asperity or peak or clip or dropout:
+                clip = (clips >> (4 * reader + lane)) & 1
+                if asperity or clip or dropout:
                     event = True
                 if zone["fail_len"] and run[reader] == zone["fail_len"]:
                     event = True

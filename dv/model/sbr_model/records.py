@@ -56,7 +56,7 @@ def decode_zone(words):
         "lol_threshold": field_of(words[6], 0, 12),
         "lol_count": field_of(words[6], 16, 8),
         "ta_threshold": field_of(words[7], 0, 12),
-        "ta_sample_threshold": field_of(words[6], 24, 8),
+        "ta_adc_threshold": field_of(words[7], 26, 6),
         "dropout_threshold": field_of(words[7], 16, 10),
         "dropout_len": field_of(words[8], 0, 8),
         "erase_pre": field_of(words[8], 8, 8),

@@ -220,7 +220,8 @@ class _Replay:
         self.fe_cycles.append({"rst_n": rst_n, "clear": clear, "active": here["active"],
                                "fe_valid": fe_valid,
                                "fail_clear": int(self.fail_clear[cycle]),
-                               "clip": fe.get("clip", 0), "samples": fe_samples})
+                               "clip": fe.get("clip", 0), "samples": fe_samples,
+                               "adc": samples})
 
         eq = equalizer.step({"rst_n": rst_n, "clear": clear, "fe_valid": fe_valid, "hold": hold,
                              "fallback": fallback, "reader_failed": failed, "seq": here,
@@ -310,7 +311,7 @@ def _defect(fe_cycles, zones):
     The defect model takes one zone for a whole run.
     """
     zone = next((z for z in zones
-                 if z["fail_len"] or z["ta_threshold"] or z.get("ta_sample_threshold")),
+                 if z["fail_len"] or z["ta_threshold"] or z.get("ta_adc_threshold")),
                 zones[-1])
     out = defect.run_defect(fe_cycles, zone)
     return [tuple(int(v) for v in entry) for entry in out]

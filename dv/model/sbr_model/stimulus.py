@@ -606,6 +606,9 @@ def write_frontend_stimulus(path, entries, zones):
 
 # Defect monitor stimulus
 
+ADC_LEAD = 7
+
+
 def defect_run(rng, total=1400, reset_cycles=4, asperities=(), dropouts=(), dead=None,
                fail_clear_at=(), clear_at=None, inactive=(), invalid=(), clip_rate=0.002):
     """Front-end words with asperities (first, length, height), drop-outs
@@ -620,6 +623,9 @@ def defect_run(rng, total=1400, reset_cycles=4, asperities=(), dropouts=(), dead
     if dead is not None:
         reader, first = dead
         samples[reader, first:] = 7
+    # ADC codes at about a twelfth of the front-end scale, with the same
+    # asperities, ahead of the front-end words by the front end's latency
+    adc = np.clip(np.trunc(np.roll(samples, -4 * ADC_LEAD, axis=1) / 12), -64, 63).astype(int)
     samples = np.clip(np.rint(samples), -512, 511).astype(int)
     entries = []
     for cycle in range(total):
@@ -634,6 +640,7 @@ def defect_run(rng, total=1400, reset_cycles=4, asperities=(), dropouts=(), dead
             "fe_valid": int(cycle not in invalid),
             "fail_clear": 0b111 if cycle in fail_clear_at else 0,
             "clip": clip, "samples": block.tolist(),
+            "adc": adc[:, 4 * cycle:4 * cycle + 4].tolist(),
         })
     return entries
 
@@ -642,11 +649,12 @@ def write_defect_stimulus(path, entries, zone):
     lines = ["zone " + " ".join(str(int(zone.get(key, 0))) for key in
                                 ("ta_threshold", "dropout_threshold", "dropout_len",
                                  "erase_pre", "erase_post", "fail_len",
-                                 "ta_sample_threshold"))]
+                                 "ta_adc_threshold"))]
     for entry in entries:
         fields = [entry["rst_n"], entry["clear"], entry["active"], entry["fe_valid"],
                   entry["fail_clear"], entry["clip"]]
         fields += [value for reader in entry["samples"] for value in reader]
+        fields += [value for reader in entry.get("adc", [[0] * 4] * 3) for value in reader]
         lines.append("cycle " + " ".join(str(int(value)) for value in fields))
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -2,9 +2,9 @@
 //
 // Stimulus (+stim=<file>), whitespace-separated decimal:
 //   zone <ta_threshold> <dropout_threshold> <dropout_len> <erase_pre> <erase_post> <fail_len>
-//        <ta_sample_threshold>
+//        <ta_adc_threshold>
 //   cycle <rst_n> <clear> <active> <fe_valid> <fail_clear mask> <clip mask, bit 4r + l>
-//         <sample r0 l0> .. <sample r2 l3>
+//         <sample r0 l0> .. <sample r2 l3> <adc r0 l0> .. <adc r2 l3>
 // A zone line is applied as soon as it is read, so it is already in force at
 // the clock edge that ends the cycle of the preceding cycle line.
 //
@@ -14,21 +14,22 @@
 module sbr_defect_tb;
   import sbr_pkg::*;
 
-  logic                                             clk;
-  logic                                             rst_n;
-  logic                                             clear;
-  ctrl_t                                            ctrl;
-  zone_cfg_t                                        zone;
-  seq_t                                             seq;
-  logic      [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] fe_sample;
-  logic      [NUM_READERS-1:0][LANES-1:0]           fe_clip;
-  logic                                             fe_valid;
-  logic                                             loop_hold;
-  logic      [      LANES-1:0]                      erase;
-  logic      [NUM_READERS-1:0]                      reader_failed;
-  logic                                             fallback;
-  logic                                             defect_event;
-  logic                                             ev_reader_fail;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic                                              clear;
+  ctrl_t                                             ctrl;
+  zone_cfg_t                                         zone;
+  seq_t                                              seq;
+  logic      [NUM_READERS-1:0][LANES-1:0][ADC_W-1:0] adc_sample;
+  logic      [NUM_READERS-1:0][LANES-1:0][ FE_W-1:0] fe_sample;
+  logic      [NUM_READERS-1:0][LANES-1:0]            fe_clip;
+  logic                                              fe_valid;
+  logic                                              loop_hold;
+  logic      [      LANES-1:0]                       erase;
+  logic      [NUM_READERS-1:0]                       reader_failed;
+  logic                                              fallback;
+  logic                                              defect_event;
+  logic                                              ev_reader_fail;
 
   sbr_defect u_dut (
       .i_clk           (clk),
@@ -37,6 +38,7 @@ module sbr_defect_tb;
       .i_ctrl          (ctrl),
       .i_zone          (zone),
       .i_seq           (seq),
+      .i_adc_sample    (adc_sample),
       .i_fe_sample     (fe_sample),
       .i_fe_clip       (fe_clip),
       .i_fe_valid      (fe_valid),
@@ -61,6 +63,7 @@ module sbr_defect_tb;
   integer value[7];
   integer number;
   logic [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] sample_next;
+  logic [NUM_READERS-1:0][LANES-1:0][ADC_W-1:0] adc_next;
 
   initial begin
     if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim=<file>");
@@ -69,15 +72,16 @@ module sbr_defect_tb;
     out  = $fopen(out_name, "w");
     if (stim == 0 || out == 0) $fatal(1, "cannot open the stimulus or output file");
 
-    ctrl      = '0;
-    zone      = '0;
-    seq       = '0;
-    fe_sample = '0;
-    fe_clip   = '0;
-    fe_valid  = 1'b0;
-    rst_n     = 1'b0;
-    clear     = 1'b0;
-    cycle     = 0;
+    ctrl       = '0;
+    zone       = '0;
+    seq        = '0;
+    fe_sample  = '0;
+    adc_sample = '0;
+    fe_clip    = '0;
+    fe_valid   = 1'b0;
+    rst_n      = 1'b0;
+    clear      = 1'b0;
+    cycle      = 0;
 
     while ($fscanf(
         stim, "%s", keyword
@@ -90,7 +94,7 @@ module sbr_defect_tb;
         zone.erase_pre         = 8'(value[3]);
         zone.erase_post        = 8'(value[4]);
         zone.fail_len          = 16'(value[5]);
-        zone.ta_sample_threshold = 8'(value[6]);
+        zone.ta_adc_threshold  = 6'(value[6]);
       end else if (keyword == "cycle") begin
         for (int index = 0; index < 6; index++) void'($fscanf(stim, "%d", field[index]));
         for (int reader = 0; reader < NUM_READERS; reader++) begin
@@ -99,8 +103,15 @@ module sbr_defect_tb;
             sample_next[reader][lane] = FE_W'(number);
           end
         end
+        for (int reader = 0; reader < NUM_READERS; reader++) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            void'($fscanf(stim, "%d", number));
+            adc_next[reader][lane] = ADC_W'(number);
+          end
+        end
         @(negedge clk);
         fe_sample              = sample_next;
+        adc_sample             = adc_next;
         rst_n                  = field[0][0];
         clear                  = field[1][0];
         seq.active             = field[2][0];

@@ -335,7 +335,7 @@ module sbr_regs_tb
     value.lol_threshold     = zone_words[zone][6][11:0];
     value.lol_count         = zone_words[zone][6][23:16];
     value.ta_threshold      = zone_words[zone][7][11:0];
-    value.ta_sample_threshold = zone_words[zone][6][31:24];
+    value.ta_adc_threshold  = zone_words[zone][7][31:26];
     value.dropout_threshold = zone_words[zone][7][25:16];
     value.dropout_len       = zone_words[zone][8][7:0];
     value.erase_pre         = zone_words[zone][8][15:8];
