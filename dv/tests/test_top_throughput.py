@@ -23,7 +23,7 @@ SYNC_FAIL = 1 << 16
 ABORT_BITS = 0xF << 17
 OVERFLOW_COUNT = ERR_COUNT[3]
 TRACKS = 0b011
-MODEL_SECTORS = 3
+MODEL_SECTORS = 10
 CUT_TAIL = 256
 APR_MAGNITUDE = 20
 
@@ -212,8 +212,9 @@ def cut_recording(records, last_cycle, folder):
 
 def compare_first_sectors(records, count):
     """Every LLR beat of both passes of the first sectors, and every AFE code
-    until their last beat, against the model. The model runs on the recording
-    cut after that beat, because the whole run would take it over an hour."""
+    and status record read until their last beat, against the model. The
+    model runs on the recording cut after that beat, because the whole run
+    would take it over an hour."""
     tags = {tag(index) for index in range(count)}
     got = defaultdict(list)
     last_cycle = 0
@@ -231,11 +232,17 @@ def compare_first_sectors(records, count):
         if beat[0] in tags:
             data = sum((value & 0xFF) << (8 * i) for i, value in enumerate(beat[10]))
             want[tuple(beat[:5])].append(tuple(beat[:10]) + (data,))
+    passes = {(key[0], key[3]) for key in want}
+    assert passes == {(value, p) for value in tags for p in (0, 1)}, \
+        f"passes of the model's cut recording: {sorted(passes)}"
     assert got.keys() == want.keys(), f"passes: block {sorted(got)}, model {sorted(want)}"
     for key in want:
         for index, (g, w) in enumerate(zip(got[key], want[key])):
             assert g == w, f"{key} beat {index}: block {g}, model {w}"
         assert len(got[key]) == len(want[key]), f"{key}: beat count"
+    reads = [r for r in records.reads() if 0x0080 <= r.addr <= 0x0094 and r.cycle <= last_cycle]
+    got_status = [tuple(r.data for r in reads[i:i + 6]) for i in range(0, len(reads) - 5, 6)]
+    assert got_status == list(result.status[:len(got_status)]), "status records"
     afe = {int(r[0]): (int(r[1]), int(r[2])) for r in tb_run._rows(records.folder / "afe.txt")
            if int(r[0]) <= last_cycle}
     for cycle, phase, freq in result.afe:
@@ -271,11 +278,11 @@ def run_throughput(sectors, decoder, name, target=True):
 
 # Listed in the README's known issues
 model_issue = pytest.mark.xfail(
-    reason="known issue: in the 10-sector run block and model part in sector 2's first pass "
-    "(T0, beat 7, step 112), while sectors 0 and 1 agree in both passes and every LLR of "
-    "the run carries its written bit's sign. In the 200-sector run at the bounds the "
-    "recording cut for the model holds no iteration pass of the first three sectors, and "
-    "sector 3 has one bit error on T1 in its first pass", run=True, strict=False)
+    reason="known issue: in the 10-sector run block and model first part in sector 2's "
+    "first pass at T0's LLR of step 127 (-111 against -106), while every sample-path unit "
+    "boundary agrees and every LLR carries its written bit's sign. The 200-sector runs were "
+    "not rerun after the model's end-status fix, and the comparison of a sector in the "
+    "middle of the run is not written", run=True, strict=False)
 
 
 @model_issue

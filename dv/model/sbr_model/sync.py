@@ -242,17 +242,20 @@ def _search(sector, rise, cycles, gate, decision, total, package, blocked=lambda
                 found = (lane, miss, mark_word)
 
         # End conditions of this word
+        # The gates and lock are checked through the word of the last
+        # postamble step, so the word after it ends the sector normally
         status = {}
         if sector.mark is not None:
             last_word = sector.mark_word + (bias + sector.data_len + 31 - (63 - sector.lane)) // 4
             if word == last_word + 1:
                 status["normal"] = 1
-        if gate("servo_gate", word):
-            status["abort_servo"] = 1
-        if cycles[word]["lock_lost"]:
-            status["abort_lock"] = 1
-        if not gate("read_gate", word):
-            status["abort_read_gate" if sector.mark is not None else "sync_fail"] = 1
+        if not status:
+            if gate("servo_gate", word):
+                status["abort_servo"] = 1
+            if cycles[word]["lock_lost"]:
+                status["abort_lock"] = 1
+            if not gate("read_gate", word):
+                status["abort_read_gate" if sector.mark is not None else "sync_fail"] = 1
         window_closed = sector.mark is None and limit is not None and word == limit + 1
         if window_closed and not status and sector.retries < sector.sync_retry_limit:
             # Re-acquisition: detections cleared, a new d and window to come
