@@ -124,7 +124,9 @@ watch every port. A cycle watchdog fails a run that hangs.
        backpressure during an iteration, a soft reset in mid-iteration.
    * - ``test_top_defect.py``
      - Asperities and drop-outs through the front end, defect monitor and
-       erasure spans (loops held, LLRs over a span zero), an asperity over the
+       erasure spans (LLRs over a span zero, AFE codes unchanged in every
+       cycle a hold stops, for a long hold and for the shortest one of a
+       single event step), an asperity over the
        sync mark, a drop-out at the start of data, overlapping spans, a reader
        failing mid-sector (dead and stuck) with the switch to the two-reader
        seeds until firmware clears it.
@@ -186,8 +188,9 @@ after it. This is timed in a run of the same sectors with both erasure margins
 zero, so that every erased step is an event, and asperities in sectors that
 lose their mark are left out of the count. The LLRs over every span must be zero, and
 the BER outside the spans, from the block's LLRs, is compared with the BER of a
-run of the same sectors without asperities. A few sectors are compared with the
-model bit for bit.
+run of the same sectors without asperities. The spans that the status records
+of that clean run count are the false alarms. A few sectors are compared with
+the model bit for bit.
 
 Accuracy
 --------

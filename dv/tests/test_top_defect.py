@@ -28,8 +28,10 @@ ERASE_DELAY = 29
 INTERPOLATOR_DELAY = 1
 ADC_RAILS = (-64, 63)
 FLAG_LIMIT_BITS = 8
-HOLD_SETTLE = 17
-HOLD_LEAD = 11
+SINGLE_STEP_HEIGHT = 2200
+# The hold of cycle h stops the timing loop's update for the eq word of cycle
+# h + 7, and an update is on the AFE ports 6 cycles after its eq word
+HOLD_TO_CODES = 13
 
 long_run = pytest.mark.long
 
@@ -50,7 +52,8 @@ if tb_run.stub_mode():
 
 def defect_zone_words(mode, zone=DEFECT_ZONE, fmt=Format(), design_snr=20.0):
     words = tb_run.zone_words(mode, fmt, snr_db=design_snr)
-    words[7] = zone["ta_threshold"] | zone["dropout_threshold"] << 16
+    words[7] = (zone["ta_threshold"] | zone["dropout_threshold"] << 16
+                | zone.get("ta_adc_threshold", 0) << 26)
     words[8] = zone["dropout_len"] | zone["erase_pre"] << 8 | zone["erase_post"] << 16
     words[9] = zone["fail_len"]
     return words
@@ -169,19 +172,24 @@ def check_llrs_zero_on_span(records, index, tag, data_len, mode=THREE_TRACKS, ll
 
 
 def check_loops_held(records):
-    """The AFE codes stay put while the loops hold. The timing loop applies
-    the hold of cycle e - 7 to its update for the equalized word of cycle e
-    and moves the codes 6 cycles after an update, so the codes are checked
-    from HOLD_SETTLE cycles after a hold rises until HOLD_LEAD cycles after it
-    falls."""
+    """The AFE codes do not move in the cycles whose update a hold stops:
+    for every held cycle h, the codes of cycle h + 13 equal those of cycle
+    h + 12. Returns the number of cycles checked."""
     codes = {cycle: (phase, freq) for cycle, phase, freq in records.afe()}
     checked = 0
     for first, last in hold_intervals(records):
-        window = range(first + HOLD_SETTLE, last + HOLD_LEAD)
-        values = {codes[c] for c in window if c in codes}
-        assert len(values) <= 1, f"AFE codes move in the hold of cycles {first} to {last}"
-        checked += len(window)
+        for held in range(first + HOLD_TO_CODES, last + HOLD_TO_CODES + 1):
+            assert held in codes and held - 1 in codes, f"no AFE codes recorded for cycle {held}"
+            assert codes[held] == codes[held - 1], \
+                f"AFE codes move in cycle {held}, held from the hold of cycles {first} to {last}"
+            checked += 1
     return checked
+
+
+def code_moves(records, first, last):
+    """Cycles from first to last in which the AFE codes change."""
+    codes = {cycle: (phase, freq) for cycle, phase, freq in records.afe()}
+    return sum(codes[c] != codes[c - 1] for c in range(first, last + 1) if c - 1 in codes)
 
 
 def check_status_counts(records, status, index):
@@ -236,18 +244,21 @@ def onset(records, index, at):
 
 # Tests
 
-@needs_units
-@pytest.mark.xfail(
-    reason="the loop hold applied per word lasts 7 cycles for this asperity, shorter "
-           "than the AFE-code check's margins, so the check covers no cycle; block and "
-           "model agree", strict=False, run=True)
-def test_top_defect_asperity():
-    s = setup(seed=61)
-    asperity(s, at=300, length=48)
-    sector(s, 0x31, 1008, first=True)
+def asperity_run(name, seed, tag, at, length, height=FULL_SCALE, snr=99):
+    s = setup(seed=seed, snr=snr)
+    asperity(s, at=at, length=length, height=height)
+    sector(s, tag, 1008, first=True)
     finish(s, beats(1008), 1)
-    records = tb_run.run(s, "defect_asperity", timeout=RUN_TIMEOUT)
+    records = tb_run.run(s, name, timeout=RUN_TIMEOUT)
     compare_with_model(records)
+    return records
+
+
+@needs_units
+def test_top_defect_asperity():
+    # Noise keeps the timing loop updating, so its codes would move during the
+    # hold if the hold did not stop them
+    records = asperity_run("defect_asperity", 61, 0x31, at=300, length=64, snr=24)
 
     found = spans(erased_fe_steps(records))
     assert len(found) == 1, f"spans {found}"
@@ -258,7 +269,31 @@ def test_top_defect_asperity():
     status = tb_run.status_records(records)[0]
     check_status_counts(records, status, 0)
     assert (status[2] >> 16) & 0xFF == 1
-    assert check_loops_held(records) > 0
+
+    holds = hold_intervals(records)
+    assert len(holds) == 1, f"holds {holds}"
+    first, last = holds[0]
+    assert check_loops_held(records) == last - first + 1
+    assert code_moves(records, first + HOLD_TO_CODES - 200, first + HOLD_TO_CODES - 1) > 0, \
+        "the AFE codes never move before the hold, so the check cannot tell a hold"
+
+
+@needs_units
+def test_top_defect_asperity_shortest_hold():
+    # A one-bit asperity decays by up to e^-3 before its only sample, so it is
+    # made high enough to clip the ADC there on every reader. That single
+    # event step holds the loops for the erase_post steps after it, which
+    # span five words.
+    records = asperity_run("defect_asperity_short", 68, 0x34, at=500, length=1,
+                           height=SINGLE_STEP_HEIGHT, snr=24)
+    holds = hold_intervals(records)
+    assert len(holds) == 1, f"holds {holds}"
+    first, last = holds[0]
+    assert last - first + 1 == DEFECT_ZONE["erase_post"] // 4 + 1, f"hold of cycles {holds[0]}"
+    assert check_loops_held(records) == last - first + 1
+    assert code_moves(records, first + HOLD_TO_CODES - 200, first + HOLD_TO_CODES - 1) > 0, \
+        "the AFE codes never move before the hold, so the check cannot tell a hold"
+    check_llrs_zero_on_span(records, 0, 0x34, 1008)
 
 
 @long_run

@@ -18,12 +18,15 @@ FLAGGED_TARGET = 0.95
 BER_RATIO_TARGET = 1.5
 LONGEST = 64
 SHORTEST = 8
-# A short asperity decays within a few bits, so it is caught by the ADC clip
-# or not at all at the defect tests' threshold of 3,600. At 3,000 random data
-# cross the threshold at about 5e-5 of the steps of a reader. A long one trips
-# the detectors only while it is large and decays over the rest of its length,
-# which a post-margin of the longest asperity erases.
-ZONE = dict(DEFECT_ZONE, ta_threshold=3000, erase_post=LONGEST)
+# A short asperity decays within a few bits, before the eight-sample sum gets
+# large, and the front end saturates at about 42 ADC codes, where data peaks
+# saturate it too. So the ADC level test catches it when the ADC does not clip.
+# Random data at the accuracy SNR peak at about 46 codes (4.5e-6 of the
+# samples in a clean run reach it), and the sum's threshold of 3,400 is crossed
+# at about 1e-5 of a reader's steps. A long asperity trips the detectors only
+# while it is large and decays over the rest of its length, which a post-margin
+# of the longest asperity erases.
+ZONE = dict(DEFECT_ZONE, ta_threshold=3400, ta_adc_threshold=46, erase_post=LONGEST)
 # Spans hide the events inside them, so the flags are timed in a run of the
 # same sectors with both margins zero, where every erased step is an event.
 FLAG_ZONE = dict(ZONE, erase_pre=0, erase_post=0)
@@ -172,6 +175,12 @@ def evaluate(events, flags, hit, clean):
         for index, values in sectors.items():
             check_llrs_zero_on_span(records, index, tag(index), DATA_LEN, llrs=values,
                                     writes=writes)
+    # False alarms: the spans the block counted in the clean sectors' records
+    clean_status = sector_status(clean, len(events))
+    false_spans = sum((record[2] >> 16) & 0xFF for record in clean_status)
+    false_sectors = sum(1 for record in clean_status if (record[2] >> 16) & 0xFF)
+    clean_erased = sum(len(erased_data_bits(clean_writes[index], DATA_LEN)) for index in clean_llrs)
+
     excluded = {index: erased_data_bits(hit_writes[index], DATA_LEN)
                 | erased_data_bits(clean_writes[index], DATA_LEN) for index in common}
     hit_errors, hit_bits = errors_outside(hit, {i: llrs[i] for i in common}, excluded)
@@ -180,15 +189,19 @@ def evaluate(events, flags, hit, clean):
             "flagged_all": sum(within), "latencies": latencies, "false_events": len(stray),
             "compared": len(common), "excluded": 1 - hit_bits / max(3 * DATA_LEN * len(common), 1),
             "ber": hit_errors / max(hit_bits, 1), "errors": hit_errors,
-            "clean_ber": clean_errors / max(clean_bits, 1), "clean_errors": clean_errors}
+            "clean_ber": clean_errors / max(clean_bits, 1), "clean_errors": clean_errors,
+            "false_spans": false_spans, "false_sectors": false_sectors,
+            "clean_erased": clean_erased / max(DATA_LEN * len(clean_llrs), 1),
+            "clean_synced": len(clean_llrs)}
 
 
 # Listed in the README's known issues, with the figures of make robustness
 @pytest.mark.xfail(
-    reason="known issue: 441 of 500 asperities (88.2 %) are flagged within 8 bits, because "
-    "short ones on one or two readers decay before the ADC clips and keep the sum of eight "
-    "under ta_threshold. The BER outside the spans meets its limit (2.96e-3 against 2.36e-3 "
-    "clean, 1.25 times)", run=True, strict=False)
+    reason="known issue: make robustness has not been run with the ADC level test. With the "
+    "front-end sample test that came before it, 494 of 500 asperities (98.8 %) were flagged "
+    "within 8 bits and the BER outside the spans was 0.79 times the clean figure, but the "
+    "clean sectors had 665 false spans that erased 18.7 % of their data bits", run=True,
+    strict=False)
 @pytest.mark.long
 @needs_units
 def test_top_robustness_target():
@@ -205,6 +218,10 @@ def test_top_robustness_target():
           f"clean {figures['clean_ber']:.2e} ({figures['clean_errors']} errors), "
           f"ratio {ratio:.2f}, over {figures['compared']} sectors with "
           f"{100 * figures['excluded']:.1f} % of the bits in spans")
+    print(f"robustness false alarms on {figures['events']} clean sectors: "
+          f"{figures['false_spans']} spans in {figures['false_sectors']} sectors, "
+          f"{100 * figures['clean_erased']:.2f} % of the data bits of "
+          f"{figures['clean_synced']} synced sectors erased")
     assert figures["flagged"] >= FLAGGED_TARGET * figures["counted"]
     assert figures["clean_errors"] > 0, "no errors on the clean sectors to compare with"
     assert ratio <= BER_RATIO_TARGET
