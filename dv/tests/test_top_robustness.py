@@ -195,13 +195,6 @@ def evaluate(events, flags, hit, clean):
             "clean_synced": len(clean_llrs)}
 
 
-# Listed in the README's known issues, with the figures of make robustness
-@pytest.mark.xfail(
-    reason="known issue: make robustness has not been run with the ADC level test. With the "
-    "front-end sample test that came before it, 494 of 500 asperities (98.8 %) were flagged "
-    "within 8 bits and the BER outside the spans was 0.79 times the clean figure, but the "
-    "clean sectors had 665 false spans that erased 18.7 % of their data bits", run=True,
-    strict=False)
 @pytest.mark.long
 @needs_units
 def test_top_robustness_target():
