@@ -735,6 +735,10 @@ command names it. Signed fields are two's complement.
      - 25:16
      - dropout_threshold
      -
+   * - 7
+     - 31:26
+     - ta_adc_threshold
+     - ADC level in codes that counts as clipped, 0 for off (see :doc:`defect`)
    * - 8
      - 7:0
      - dropout_len

@@ -170,6 +170,7 @@ module sbr_regs_prep
     zone.lol_threshold     = word_r[6][11:0];
     zone.lol_count         = word_r[6][23:16];
     zone.ta_threshold      = word_r[7][11:0];
+    zone.ta_adc_threshold  = word_r[7][31:26];
     zone.dropout_threshold = word_r[7][16+:FE_W];
     zone.dropout_len       = word_r[8][7:0];
     zone.erase_pre         = word_r[8][15:8];

@@ -70,3 +70,27 @@ def test_clear_with_events_pending(harness, tmp_path, pre, post):
     expected = compare(harness, tmp_path, 12, entries, zone)
     assert any(line[0] for line in expected[clear_at - 12:clear_at + 1]), \
         "the asperity was not flagged before the clear"
+
+
+@pytest.mark.parametrize("threshold", [1, 46, 63])
+def test_adc_level_edges(harness, tmp_path, threshold):
+    """An ADC sample flags the front-end step it becomes exactly when its
+    magnitude reaches ta_adc_threshold, on both signs and at both rails."""
+    rng = np.random.default_rng(13)
+    entries = stimulus.defect_run(rng, total=600, clip_rate=0)
+    for entry in entries:
+        entry["samples"] = [[0] * 4 for _ in range(3)]
+        entry["adc"] = [[0] * 4 for _ in range(3)]
+    planted = {400: threshold - 1, 801: threshold, 1202: 1 - threshold, 1603: -threshold,
+               2000: -64, 2201: 63}
+    for step, value in planted.items():
+        cycle, lane = divmod(step, 4)
+        entries[cycle]["adc"][step % 3][lane] = value
+    zone = dict(ZONE, ta_threshold=0, dropout_threshold=0, dropout_len=0, fail_len=0,
+                erase_pre=0, erase_post=0, ta_adc_threshold=threshold)
+    expected = compare(harness, tmp_path, 13, entries, zone)
+    flagged = {4 * (cycle - defect.ERASE_DELAY) + lane
+               for cycle, line in enumerate(expected) for lane in range(4) if line[1] >> lane & 1}
+    want = {step + 4 * defect.FE_LATENCY for step, value in planted.items()
+            if abs(value) >= threshold}
+    assert flagged == want
