@@ -7,8 +7,16 @@ package sbr_pkg;
   // the ports and the 11-bit ACS and reliability loops.
 `ifdef SBR_SMALL
   localparam int NUM_ENGINES = 2;
+`ifdef SBR_LAYOUT
+  // The engine's layout keeps one reliability update per state, so that the
+  // engine fits one layout run (about 40,000 cells). It is never simulated
+  // with the rest of the block.
+  localparam int PATH_DEPTH = 8;
+  localparam int REL_DEPTH = 2;
+`else
   localparam int PATH_DEPTH = 16;
   localparam int REL_DEPTH = 8;
+`endif
   localparam int FIR_TAPS = 3;
   localparam int WIN_CORE = 96;
   localparam int NUM_SEGMENTS = 8;
