@@ -1,0 +1,56 @@
+# Layout of single units on ASAP7: make pnr, or make pnr-unit UNIT=<module>
+
+PNR_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PNR_ROOT    := $(abspath $(PNR_SYN_DIR)/..)
+PNR_WORK    ?= $(PNR_ROOT)/build/pnr
+PNR_CORES   ?= 4
+PNR_TARGET  ?= finish
+
+# Units in order of importance. Every unit is laid out whole except the SOVA
+# engine, which is over the size limit even at the reduced size and is laid out
+# with the shorter path memory of SBR_LAYOUT.
+PNR_UNITS ?= sbr_sova_engine sbr_bmu_lane sbr_defect sbr_timing sbr_frontend_lane sbr_regs sbr_axi
+
+PNR_DEFINES_sbr_sova_engine := -D SBR_SMALL -D SBR_LAYOUT
+
+PNR_FILELIST_sbr_bmu_lane      := rtl/sbr_bmu.f
+PNR_FILELIST_sbr_frontend_lane := rtl/sbr_frontend.f
+pnr_filelist = $(PNR_ROOT)/$(or $(PNR_FILELIST_$(1)),rtl/$(1).f)
+
+pnr_sources = $(addprefix $(PNR_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
+  -e '/^[-+]/d' $(call pnr_filelist,$(1))))
+
+pnr_flow = $(MAKE) -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(PNR_SYN_DIR)/pnr_config.mk \
+  WORK_HOME=$(PNR_WORK)/$(1) \
+  UNIT=$(1) \
+  UNIT_SYN_DIR=$(PNR_SYN_DIR) \
+  UNIT_FILES="$(call pnr_sources,$(1))" \
+  UNIT_DEFINES="$(PNR_DEFINES_$(1))" \
+  NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-unit pnr-report
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(PNR_SYN_DIR)/pnr.mk pnr-unit UNIT=$$unit || true; \
+	done
+	@$(MAKE) --no-print-directory -f $(PNR_SYN_DIR)/pnr.mk pnr-report
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "set UNIT"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
+	@mkdir -p $(PNR_WORK)/$(UNIT)
+	@rm -f $(PNR_WORK)/$(UNIT)/run_time $(PNR_WORK)/$(UNIT)/signoff.log
+	@echo "laying out $(UNIT)"
+	@start=$$(date +%s); \
+	$(call pnr_flow,$(UNIT)) $(PNR_TARGET) > $(PNR_WORK)/$(UNIT)/flow.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/$(UNIT)/flow.log; exit 1; }; \
+	echo "seconds $$(( $$(date +%s) - start ))" > $(PNR_WORK)/$(UNIT)/run_time
+	@$(call pnr_flow,$(UNIT)) run RUN_SCRIPT=$(PNR_SYN_DIR)/pnr_signoff.tcl RUN_LOG_NAME_STEM=signoff \
+	  > $(PNR_WORK)/$(UNIT)/signoff.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/$(UNIT)/signoff.log; exit 1; }
+	@python3 $(PNR_SYN_DIR)/pnr_report.py $(PNR_WORK) $(UNIT)
+
+pnr-report:
+	@python3 $(PNR_SYN_DIR)/pnr_report.py $(PNR_WORK) $(PNR_UNITS)
