@@ -12,6 +12,9 @@ PYTEST    := $(PYTHON) -m pytest -q -p no:cacheprovider
 
 include syn/unit.mk
 -include syn/synth.mk
+# Layout of single units, outside CI
+include syn/pnr.mk
+
 
 .PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
         lint-slang-full lint-slang-small format-check test test-long tb-build latency throughput robustness accuracy \
