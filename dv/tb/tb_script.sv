@@ -268,6 +268,9 @@ module tb_script
   // Returns in the first cycle in which the datapath soft reset has ended,
   // seen at the falling edge so that the next access starts in that cycle
   task automatic wait_soft_reset(int limit);
+`ifdef SBR_GATE
+    fail("soft reset: the netlist has no drain signal to wait on");
+`else
     bit seen = 1'b0;
     for (int i = 0; i < limit; i++) begin
       @(negedge i_clk);
@@ -275,6 +278,7 @@ module tb_script
       else if (seen) return;
     end
     fail($sformatf("soft reset: no end of drain in %0d cycles", limit));
+`endif
   endtask
 
   // Waits for a number of LLR beats in all, or of one tag when tag >= 0

@@ -324,7 +324,10 @@ module tb_top;
       .i_rready    (rready)
   );
 
+  // A netlist keeps none of the internal signals that the trace reads
+`ifndef SBR_GATE
   tb_trace u_trace (.i_clk(clk));
+`endif
 
   tb_script u_script (.i_clk(clk));
 
