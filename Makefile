@@ -12,9 +12,9 @@ PYTEST    := $(PYTHON) -m pytest -q -p no:cacheprovider
 
 include syn/unit.mk
 -include syn/synth.mk
-# Layout of single units, outside CI
+# Layout and gate-level runs, outside CI
 include syn/pnr.mk
-
+include syn/gate.mk
 
 .PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
         lint-slang-full lint-slang-small format-check test test-long tb-build latency throughput robustness accuracy \

@@ -1,0 +1,57 @@
+"""One-track sectors on the synthesized reduced top in the top-level testbench."""
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path[:0] = [str(ROOT / "dv" / "tests"), str(ROOT / "dv" / "tb")]
+
+import conftest  # noqa: E402
+import tb_run  # noqa: E402
+import test_top_onetrack as onetrack  # noqa: E402
+
+NETLIST = Path(os.environ.get("SBR_GATE_NETLIST", ""))
+CELLS = Path(os.environ.get("SBR_GATE_CELLS", ""))
+FLOW_HOME = Path(os.environ.get("FLOW_HOME", ""))
+PACKAGES = ["rtl/sbr_pkg.sv", "rtl/sbr_capture_pkg.sv", "rtl/sbr_bmu_pkg.sv",
+            "rtl/sbr_equalizer_pkg.sv", "rtl/sbr_llr_pkg.sv", "rtl/sbr_sova_pkg.sv"]
+
+
+def gate_binary():
+    # The flops of the platform's Verilator models replace its UDP flops, and
+    # the project's own models stand in for the clock gate and RAM macros.
+    for path, what in ((NETLIST, "SBR_GATE_NETLIST"), (CELLS, "SBR_GATE_CELLS")):
+        assert path.is_file(), f"{what} does not name a file: '{path}'"
+    dff = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell" / "dff.v"
+    assert dff.is_file(), f"no Verilator flop models at {dff}"
+    sources = PACKAGES + [str(CELLS), str(dff), "dv/macros/macros.f", str(NETLIST), "dv/tb/tb.f"]
+    return conftest.verilator_build("gate/vtb", sources, "tb_top",
+                                    defines=("SBR_SMALL", "SBR_GATE"),
+                                    flags=("-Wno-SPECIFYIGN",))
+
+
+@pytest.fixture
+def gate_top(monkeypatch):
+    assert tb_run.SMALL, "the netlist is of the reduced top, so SBR_TB_SMALL=1 must be set"
+    binary = gate_binary()
+    monkeypatch.setattr(tb_run, "build", lambda defines=(): binary)
+    return binary
+
+
+def test_gate_onetrack_bitexact(gate_top):
+    # The script of test_top_onetrack_noisy_bitexact at 24 dB
+    snr = 24
+    s = onetrack.setup(data_len=512, snr=snr, seed=100 + snr)
+    onetrack.sector(s, 0x20 + snr, 512, first=True)
+    onetrack.sector(s, 0x40 + snr, 512)
+    s.idle(3000)
+    tb_run.read_status(s, 2)
+    records = tb_run.run(s, "gate_onetrack_snr24", timeout=7200, trace=False)
+    onetrack.compare_with_model(records)
+
+    synced = [r for r in tb_run.status_records(records) if not r[0] & onetrack.SYNC_FAIL]
+    assert len(synced) == 2
+    assert len(records.llr()) >= 2 * 512 // 16
