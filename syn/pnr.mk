@@ -13,6 +13,10 @@ PNR_UNITS ?= sbr_sova_engine sbr_bmu_lane sbr_defect sbr_timing sbr_frontend_lan
 
 PNR_DEFINES_sbr_sova_engine := -D SBR_SMALL -D SBR_LAYOUT
 
+# The defect unit has about 3,700 port bits for 12,000 cells, and at the
+# default utilization its die edge is too short for the pins.
+PNR_UTILIZATION_sbr_defect := 20
+
 PNR_FILELIST_sbr_bmu_lane      := rtl/sbr_bmu.f
 PNR_FILELIST_sbr_frontend_lane := rtl/sbr_frontend.f
 pnr_filelist = $(PNR_ROOT)/$(or $(PNR_FILELIST_$(1)),rtl/$(1).f)
@@ -27,7 +31,8 @@ pnr_flow = $(MAKE) -C $(FLOW_HOME) \
   UNIT_SYN_DIR=$(PNR_SYN_DIR) \
   UNIT_FILES="$(call pnr_sources,$(1))" \
   UNIT_DEFINES="$(PNR_DEFINES_$(1))" \
-  NUM_CORES=$(PNR_CORES)
+  NUM_CORES=$(PNR_CORES) \
+  $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)))
 
 .PHONY: pnr pnr-unit pnr-report
 pnr:
