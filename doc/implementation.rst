@@ -358,4 +358,158 @@ Not run
   unit with a zone or status port needs a new run for the top-level timing.
 
 No layout has been run on the full-size design. Wires, the clock tree and
-the reset tree are therefore not in these figures.
+the reset tree are therefore not in these figures. The layout of single
+units is described below.
+
+Layout
+------
+
+We lay out single units with the stock OpenROAD flow on ASAP7 (``make
+pnr``), from placement to detailed routing and extraction. One layout of
+about 30,000 cells routes in an hour on our machines, and 60,000 cells need
+18 GB, so the block is never laid out whole. A unit is laid out whole when it
+is under about 40,000 cells. The SOVA engine is over that even at the
+reduced size of ``SBR_SMALL``, where it still has 112 reliability updates of
+about 1,270 cells each, so it is laid out with ``SBR_LAYOUT`` defined on top
+of ``SBR_SMALL``. That sets ``PATH_DEPTH`` to 8 and ``REL_DEPTH`` to 2, which
+leaves one reliability update per state and a shorter frozen-column ring in
+the same RTL, 41,890 cells after synthesis. The
+two-stage ACS with its 11-bit metric loop, the reliability update and the
+best-state tree are those of the full-size engine, so its critical paths are
+all there, and the ring still sits in register-file macros. ``SBR_LAYOUT`` is
+for this layout only and is never simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Unit
+     - Size
+     - Note
+   * - ``sbr_sova_engine``
+     - ``SBR_SMALL`` and ``SBR_LAYOUT``
+     - One reliability update per state, 8 ``fakeregfile_32x46`` macros
+   * - ``sbr_bmu_lane``
+     - full size
+     - One whole lane of the ten
+   * - ``sbr_defect``
+     - full size
+     - Whole, at 20 % utilization because its 3,694 port bits need the die edge
+   * - ``sbr_timing``, ``sbr_frontend_lane``, ``sbr_regs``, ``sbr_axi``
+     - full size
+     - Whole
+
+The equalizer, sample buffer, scheduler, LLR unit, sync unit and the top are
+over the limit at full size and are not laid out. Their reduced sizes have
+not been synthesized.
+
+Running the layout
+------------------
+
+``make pnr`` needs ``FLOW_HOME`` and lays out the units of ``PNR_UNITS`` in
+``syn/pnr.mk`` one after another, in the order of the table, and then prints
+the sign-off table of ``make pnr-report``. A unit alone is run with ``make
+pnr-unit UNIT=<module>``. Only one layout should run at a time on a shared
+machine, because of its memory. Each unit works in ``build/pnr/<module>/``,
+with four threads (``PNR_CORES``). Every unit reads the same flow
+configuration (``syn/pnr_config.mk``) and the same constraints
+(``syn/pnr.sdc``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``syn/pnr.mk``
+     - Unit list, sizes and file lists, the targets
+   * - ``syn/pnr_config.mk``
+     - Flow configuration, on top of that of ``make synth-unit``
+   * - ``syn/pnr.sdc``
+     - Clock, port delays and uncertainty
+   * - ``syn/pnr_floorplan_pre.tcl``, ``syn/pnr_floorplan_post.tcl``
+     - The reset's exception during the floorplan
+   * - ``syn/pnr_signoff.tcl``
+     - Timing of the routed unit with extracted parasitics, cell and net counts
+   * - ``syn/pnr_report.py``
+     - Sign-off table, fails on any violation or missing figure
+
+The clock is 1,876 ps with 20 ps of uncertainty. Every input and output,
+the reset included, has a maximum delay of a quarter of the period (469 ps)
+and a minimum delay of 20 ps. These delays refer to a virtual clock
+(``io_clock``) with a latency of 300 ps, which stands for the clock tree in
+front of a neighboring unit's flip-flops. Against the ideal clock, every input
+flip-flop of the engine failed hold by its whole insertion delay after clock
+tree synthesis (-329 ps), which was more than the hold repair could buffer.
+The 300 ps is an assumption that the block-level layout has to confirm.
+
+The flow's floorplan repairs setup before anything is placed, when the reset
+is still one unbuffered net to every flip-flop. The reset is therefore given a
+false path for that step only, and the exception is removed before the
+floorplan writes its constraints. From placement on, the reset tree is built
+and timed like any other input.
+
+After the flow, ``syn/pnr_signoff.tcl`` loads the final database with the
+parasitics that OpenRCX extracted, propagates the clocks and reports the
+worst setup and hold slack at the slow corner (``WC``) and the fast corner
+(``BC``). It also counts the signal nets with two or more pins and those of
+them that carry a routed wire. The report reads these figures and the
+router's final violation list (``5_route_drc.rpt``), and a unit passes only
+with every net routed, no DRC violation, and no negative setup or hold slack
+at either corner. A missing file or figure is a failure.
+
+Layout results
+--------------
+
+The runs below were made on the shared machine at a load of 30 to 60, so
+their times are long. No unit has passed sign-off yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Result
+   * - ``sbr_sova_engine``
+     - 42,999 standard cells and 8 macros placed at 45 % utilization. After
+       detailed placement the worst setup slack at the slow corner was
+       +36.0 ps, from ``u_acs.o_ctx`` to a frozen-ring macro (``make pnr-unit
+       UNIT=sbr_sova_engine``, flow metrics). Clock tree synthesis then
+       stopped on hold at the inputs, with port delays still against the
+       ideal clock. It has not been rerun with the virtual I/O clock.
+
+Gate-level netlist
+------------------
+
+``make gate`` runs the synthesized reduced top (``SBR_SMALL``), which the
+flow's Yosys maps to ASAP7 cells with every module kept, so that a module
+repeated many times is mapped only once. The netlist goes to ``build/gate/``
+and is never committed. Two runs use it.
+
+``make gate-reset`` simulates the netlist in Icarus on the platform's cell
+models, whose flip-flops and clock-gate latches are UDPs and start at X. The
+RAM macros use the project's models in ``dv/macros/``. The testbench
+(``dv/gate/tb_gate_reset.sv``) holds every input at zero, asserts the reset
+for 16 cycles and then checks for 200 cycles that every control output is
+known: the APB ready and error, the LLR stream's valid, the a-priori stream's
+ready, the five AXI valids and readies, the interrupt and the AFE phase and
+frequency codes. It also reports in how many cycles a data output still holds
+an X, which is allowed.
+
+``make gate-test`` builds the top-level testbench in Verilator with the
+netlist in place of the RTL (``dv/gate/test_gate.py``). Verilator takes no
+UDPs, so the platform's own Verilator flip-flop models (``dff.v``) are used,
+with the combinational cell models stripped of their UDP tables and the
+clock gate and RAM models of ``dv/macros/``. ``SBR_GATE`` leaves out the
+testbench's trace of internal signals. The test runs the script of
+``test_top_onetrack_noisy_bitexact`` at 24 dB, two 512-bit one-track sectors,
+and compares every LLR beat, AFE code and status word with the model.
+
+Neither run has been made, because the netlist of the reduced top has not
+been made yet. Its synthesis (``make gate-netlist``) was killed with signal
+9 after 70 minutes in Yosys's coarse and fine passes, before it wrote a
+netlist. It had used 750 s of CPU and 3.9 GB at its peak, on a machine at a
+load of about 50 with little free memory. The Icarus
+setup with the platform's cell models and the macro models was tried on the
+engine's layout netlist with a small testbench of the same kind, and the
+engine's output valid was known in every one of 200 cycles after reset.
