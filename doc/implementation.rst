@@ -477,6 +477,13 @@ their times are long. No unit has passed sign-off yet.
        UNIT=sbr_sova_engine``, flow metrics). Clock tree synthesis then
        stopped on hold at the inputs, with port delays still against the
        ideal clock. It has not been rerun with the virtual I/O clock.
+   * - ``sbr_defect``
+     - 12,085 cells after synthesis, 15,081 after clock tree synthesis with
+       2,065 hold buffers. After clock tree synthesis the worst setup slack
+       was +184.8 ps at the slow corner and the worst hold slack +0.01 ps at
+       the fast corner, from ``i_clear`` (``make pnr-unit UNIT=sbr_defect``,
+       flow reports). Global routing was still in its pin access when the run
+       was stopped, so the unit has no routed figures.
 
 Gate-level netlist
 ------------------
