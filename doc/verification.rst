@@ -161,6 +161,43 @@ register tests, and one or two short tests of each other file. Tests that do not
 suite, marked expected-to-fail with their reason, and the README lists them
 among the known issues.
 
+Corner cases
+------------
+
+The requirements name five corner cases. Each has its own top-level test,
+which must match the model bit for bit. These tests run many cycles, so they
+are in the long tier (``make test-long``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Corner case
+     - Test
+   * - An asperity over the sync mark
+     - ``test_top_defect.py::test_top_defect_asperity_on_sync_mark``
+   * - A reader failing mid-sector
+     - ``test_top_defect.py::test_top_defect_reader_failure`` (``dead`` and
+       ``stuck``)
+   * - A-priori LLRs saturated with the wrong sign
+     - ``test_top_iteration.py::test_top_iteration_wrong_apriori_clipped``
+       (``onetrack`` and ``twotrack``)
+   * - A mode change between back-to-back sectors while the buffer is
+       occupied
+     - ``test_top_twotrack.py::test_top_twotrack_mode_change`` and
+       ``test_top_threetrack.py::test_top_threetrack_mode_change``
+   * - Known-neighbor data arriving late, which must stall rather than be
+       used stale
+     - ``test_top_threetrack.py::test_top_threetrack_neighbor_late`` and
+       ``test_top_onetrack_control.py::test_top_onetrack_neighbor_timing``
+       (``2500-False``)
+
+Note that the asperity test lets the block miss the mark, because the
+asperity covers all 16 bits of it. It requires the asperity to be flagged
+within 8 bits and, when the mark is found, the LLRs over the span to be zero.
+Both late-K tests require that no LLR beat leaves before the AXI beat that
+carries K under its last step.
+
 Throughput
 ----------
 
