@@ -33,7 +33,7 @@ README.
        w - 1, hold their contexts too long and need 25 contexts.
      - Offset of 48 steps. Upper window w lies inside lower windows w and
        w + 1.
-     - ``test_scheduler.py`` (three-track tiling and issue), ``test_llr_model.py::test_window_tiling``, ``test_top_threetrack.py`` (every three-track sector, bit-exact with the model). Three-track latency and context occupancy: not yet measured
+     - ``test_scheduler.py`` (three-track tiling and issue), ``test_llr_model.py::test_window_tiling``, ``test_top_threetrack.py`` (every three-track sector, bit-exact with the model), ``test_top_occupancy.py::test_top_occupancy_threetrack`` (three back-to-back 4 KB sectors, long tier, run alone with pytest: latency 1,321, 1,323 and 1,293 cycles against 2,000, 18.61 of 20 contexts busy over the middle sector, no overflow, bit-exact with the model)
    * - R3
      - serious
      - Windows at the sector edges wait for bits that never come (K before the
@@ -110,7 +110,7 @@ README.
      - A two-track sector with an iteration followed by two three-track sectors
        needs 27 contexts.
      - The limit is specified and reported as an overflow.
-     - not yet covered
+     - ``test_top_context_limit.py::test_top_context_limit_overflow``, a known failure: the second three-track sector reports no overflow. Every sector completes, the iteration runs in the contexts the first passes leave, and the earlier sectors are bit-exact with the model. The limit is not yet stated in the specification
    * - R15
      - minor
      - A reduced layout of fewer engines can't get under 40,000 cells.

@@ -144,6 +144,20 @@ watch every port. A cycle watchdog fails a run that hangs.
        testbench's own count, on sectors with defects, sync misses, neighbor
        errors and re-acquisitions, and the error counters' saturation and
        clear rules.
+   * - ``test_top_occupancy.py``
+     - Three back-to-back three-track sectors with the engine trace on: the
+       latency target on every sector, no overflow and, on 4 KB sectors, at
+       most 19 of the 20 contexts busy on average over the middle sector's
+       data.
+   * - ``test_top_context_limit.py``
+     - A 4 KB two-track sector with an iteration followed by two 4 KB
+       three-track sectors, with the decoder at the contract's bounds. The
+       earlier sectors and the iteration must be bit-exact and the second
+       three-track sector must report an overflow (known failure, the block
+       completes it without one).
+   * - ``test_top_resync.py``
+     - A held sector whose mark is found only after one preamble
+       re-acquisition, retried at another LLR scale, both passes bit-exact.
    * - ``test_top_robustness.py``
      - The robustness target (``make robustness``).
    * - ``test_top_latency.py``
@@ -184,8 +198,10 @@ are in the long tier (``make test-long``).
        (``onetrack`` and ``twotrack``)
    * - A mode change between back-to-back sectors while the buffer is
        occupied
-     - ``test_top_twotrack.py::test_top_twotrack_mode_change`` and
-       ``test_top_threetrack.py::test_top_threetrack_mode_change``
+     - ``test_top_twotrack.py::test_top_twotrack_mode_change``,
+       ``test_top_threetrack.py::test_top_threetrack_mode_change``, and at
+       the context limit
+       ``test_top_context_limit.py::test_top_context_limit_overflow``
    * - Known-neighbor data arriving late, which must stall rather than be
        used stale
      - ``test_top_threetrack.py::test_top_threetrack_neighbor_late`` and
