@@ -128,6 +128,9 @@ watch every port. A cycle watchdog fails a run that hangs.
        sync mark, a drop-out at the start of data, overlapping spans, a reader
        failing mid-sector (dead and stuck) with the switch to the two-reader
        seeds until firmware clears it.
+   * - ``test_top_defect_sync.py``
+     - An asperity on one reader over the sync mark, with the mark found on
+       the other tracks and the span reaching into the data.
    * - ``test_top_retry.py``
      - Retry of held one-, two- and three-track sectors under the zone's retry
        policy (three-track pass, other LLR scale, a-priori from the decoder,
@@ -189,7 +192,8 @@ are in the long tier (``make test-long``).
    * - Corner case
      - Test
    * - An asperity over the sync mark
-     - ``test_top_defect.py::test_top_defect_asperity_on_sync_mark``
+     - ``test_top_defect.py::test_top_defect_asperity_on_sync_mark`` and
+       ``test_top_defect_sync.py::test_top_defect_asperity_on_mark_one_reader``
    * - A reader failing mid-sector
      - ``test_top_defect.py::test_top_defect_reader_failure`` (``dead`` and
        ``stuck``)
@@ -208,9 +212,13 @@ are in the long tier (``make test-long``).
        ``test_top_onetrack_control.py::test_top_onetrack_neighbor_timing``
        (``2500-False``)
 
-Note that the asperity test lets the block miss the mark, because the
-asperity covers all 16 bits of it. It requires the asperity to be flagged
-within 8 bits and, when the mark is found, the LLRs over the span to be zero.
+The first asperity test puts a full-scale asperity on every reader over all
+16 bits of the mark. It requires the asperity to be flagged within 8 bits
+and, if the mark is found, the LLRs over the span to be zero. With its seed
+the block and the model both miss the mark, so the second test covers a
+found mark: the asperity is on reader 0 only, from 12 bits before the data,
+and the sector must sync with T0 in ``sync_miss`` and zero LLRs on every
+track over the span.
 Both late-K tests require that no LLR beat leaves before the AXI beat that
 carries K under its last step.
 
