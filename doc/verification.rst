@@ -219,8 +219,13 @@ the block and the model both miss the mark, so the second test covers a
 found mark: the asperity is on reader 0 only, from 12 bits before the data,
 and the sector must sync with T0 in ``sync_miss`` and zero LLRs on every
 track over the span.
+
 Both late-K tests require that no LLR beat leaves before the AXI beat that
 carries K under its last step.
+
+Every test in the table was run at full size on the current RTL and passes,
+except the context-limit case, which is a known failure because the block
+completes the second three-track sector without an overflow.
 
 Throughput
 ----------
