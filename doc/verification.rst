@@ -130,6 +130,9 @@ watch every port. A cycle watchdog fails a run that hangs.
        sync mark, a drop-out at the start of data, overlapping spans, a reader
        failing mid-sector (dead and stuck) with the switch to the two-reader
        seeds until firmware clears it.
+   * - ``test_top_defect_sync.py``
+     - An asperity on one reader over the sync mark, with the mark found on
+       the other tracks and the span reaching into the data.
    * - ``test_top_retry.py``
      - Retry of held one-, two- and three-track sectors under the zone's retry
        policy (three-track pass, other LLR scale, a-priori from the decoder,
@@ -146,6 +149,20 @@ watch every port. A cycle watchdog fails a run that hangs.
        testbench's own count, on sectors with defects, sync misses, neighbor
        errors and re-acquisitions, and the error counters' saturation and
        clear rules.
+   * - ``test_top_occupancy.py``
+     - Three back-to-back three-track sectors with the engine trace on: the
+       latency target on every sector, no overflow and, on 4 KB sectors, at
+       most 19 of the 20 contexts busy on average over the middle sector's
+       data.
+   * - ``test_top_context_limit.py``
+     - A 4 KB two-track sector with an iteration followed by two 4 KB
+       three-track sectors, with the decoder at the contract's bounds. The
+       earlier sectors and the iteration must be bit-exact and the second
+       three-track sector must report an overflow (known failure, the block
+       completes it without one).
+   * - ``test_top_resync.py``
+     - A held sector whose mark is found only after one preamble
+       re-acquisition, retried at another LLR scale, both passes bit-exact.
    * - ``test_top_robustness.py``
      - The robustness target (``make robustness``).
    * - ``test_top_latency.py``
@@ -304,6 +321,55 @@ plain build (7.27 s against 5.00 s over six runs). The top-level simulations
 were not timed against a plain build. The whole ``make coverage`` run took
 4,408 s on the loaded machine, with the top-level build already started
 24 minutes earlier, so it is no measure of the time on a free machine.
+
+Corner cases
+------------
+
+The requirements name five corner cases. Each has its own top-level test,
+which must match the model bit for bit. These tests run many cycles, so they
+are in the long tier (``make test-long``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Corner case
+     - Test
+   * - An asperity over the sync mark
+     - ``test_top_defect.py::test_top_defect_asperity_on_sync_mark`` and
+       ``test_top_defect_sync.py::test_top_defect_asperity_on_mark_one_reader``
+   * - A reader failing mid-sector
+     - ``test_top_defect.py::test_top_defect_reader_failure`` (``dead`` and
+       ``stuck``)
+   * - A-priori LLRs saturated with the wrong sign
+     - ``test_top_iteration.py::test_top_iteration_wrong_apriori_clipped``
+       (``onetrack`` and ``twotrack``)
+   * - A mode change between back-to-back sectors while the buffer is
+       occupied
+     - ``test_top_twotrack.py::test_top_twotrack_mode_change``,
+       ``test_top_threetrack.py::test_top_threetrack_mode_change``, and at
+       the context limit
+       ``test_top_context_limit.py::test_top_context_limit_overflow``
+   * - Known-neighbor data arriving late, which must stall rather than be
+       used stale
+     - ``test_top_threetrack.py::test_top_threetrack_neighbor_late`` and
+       ``test_top_onetrack_control.py::test_top_onetrack_neighbor_timing``
+       (``2500-False``)
+
+The first asperity test puts a full-scale asperity on every reader over all
+16 bits of the mark. It requires the asperity to be flagged within 8 bits
+and, if the mark is found, the LLRs over the span to be zero. With its seed
+the block and the model both miss the mark, so the second test covers a
+found mark: the asperity is on reader 0 only, from 12 bits before the data,
+and the sector must sync with T0 in ``sync_miss`` and zero LLRs on every
+track over the span.
+
+Both late-K tests require that no LLR beat leaves before the AXI beat that
+carries K under its last step.
+
+Every test in the table was run at full size on the current RTL and passes,
+except the context-limit case, which is a known failure because the block
+completes the second three-track sector without an overflow.
 
 Throughput
 ----------
