@@ -168,32 +168,26 @@ The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
      - +300 ppm, 2 runs
      - −300 ppm, 2 runs
    * - Cycles from the first update to 63 % of the offset's code
-     - 342 and 393
-     - slipped
+     - 396 and 341
+     - 478 and 445
    * - Cycles from the first update to 90 % of the offset's code
-     - 833 and 843
-     - slipped
+     - 842 and 835
+     - 931 and 1,093
    * - Standard deviation of the code over the last 1,024 cycles
      - 7.1 and 8.4 codes
-     - slipped
+     - 6.8 and 8.7 codes
    * - Largest distance from the offset's code, last 1,024 cycles
-     - 19 codes
-     - slipped
+     - 19 and 20 codes
+     - 21 and 26 codes
    * - Mean of the code over the last 512 cycles
-     - −80.8 and −77.3 (offset's code −78.6)
-     - 98.9 and 194.3 (offset's code 78.6)
+     - −80.7 and −77.6 (offset's code −78.6)
+     - 72.9 and 77.3 (offset's code 78.6)
+   * - Largest phase error from the mark to the end of the sector
+     - 0.20 bit in both
+     - 0.18 and 0.20 bit
 
 The measured time constant is a little below 512 cycles because the two poles
-of the loop are not far apart. At −300 ppm both runs failed. While the
-frequency path takes up the offset the phase error comes near 0.35 bit, and
-the sector's steps end up one bit off the written bits, whether by a slip at
-the mark or early in the data (in the run we looked at, T0's decisions match
-the media best one bit later over the whole sector). K then no longer lines up
-with T0, T0's slicer makes about 15 % errors (1,255 of 8,192 against 7 at
-+300 ppm), and the biased detector holds the phase 0.2 bit late. At +300 ppm the peak stayed at 0.2 bit. The −300 ppm cases of the
-test are marked as a known failure. The top-level run at −300 ppm keeps lock
-on its own media and start phase, so a first sector at this offset keeps lock
-or not by its luck with the phase.
+of the loop are not far apart.
 
 Pipeline and latency
 --------------------

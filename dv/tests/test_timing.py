@@ -250,14 +250,16 @@ def closed_loop_sector(mode, data_len, seed, with_k, ppm=0.0, preamble=256, lead
     replay = ClosedReplay(Head(bits), (lead, lead + sector.shape[1]), ppm,
                           np.zeros((total, 16), dtype=np.int64), [command], fetches,
                           sample_path._enable(total, [(50, 1)]), complete, FULL)
-    sectors = sample_path._sectors([command])
     seq = [dict(pop=0, active=0, mode=0, slot=0, preamble=0, data=0, sync_pulse=0, end_pulse=0,
                 nbr_use=0, seed_set=0, step=0, command=-1) for _ in range(total)]
     quiet = [(0, 0, 0, 0, 0, 0)] * total
     change = 0
     for _ in range(sample_path.MAX_ROUNDS):
         replay.run(seq, quiet, change)
-        lines = sync.run_sync(replay.eq_cycles, sectors, FULL)
+        # The search leaves its detection and mark in the sectors it is given,
+        # so every round takes new ones. Kept from the first round, the mark of
+        # a sector sampled before any zero-phase start stayed for good.
+        lines = sync.run_sync(replay.eq_cycles, sample_path._sectors([command]), FULL)
         new_seq = [{key: entry[key] for key in seq[0]} for entry in lines["seq"]]
         change = sample_path._first_change(seq, new_seq)
         if change is None:
@@ -283,17 +285,8 @@ def test_closed_loop_4k_without_k(mode, seed):
     assert np.abs(freq).max() < 32, f"frequency code reached {np.abs(freq).max()}"
 
 
-# Listed in the README's known issues
-late_phase = pytest.mark.xfail(
-    reason="known issue: at -300 ppm the phase error of a first sector comes near 0.35 bit "
-    "while the frequency is taken up, the sector's steps end up a bit off the media, K "
-    "misaligns and the loop slips; +300 ppm stays within 0.2 bit",
-    run=True, strict=False)
-
-
 @pytest.mark.long
-@pytest.mark.parametrize("ppm,seed", [(300, 1), pytest.param(-300, 1, marks=late_phase),
-                                      (300, 2), pytest.param(-300, 2, marks=late_phase)])
+@pytest.mark.parametrize("ppm,seed", [(300, 1), (-300, 1), (300, 2), (-300, 2)])
 def test_closed_loop_frequency_settling(ppm, seed):
     """A first one-track sector of 8,192 bits read with K takes up the offset.
     The figure is the mean code over the last 512 cycles, within 10 % of the
