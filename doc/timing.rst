@@ -124,10 +124,12 @@ ki + 4. That cuts the loop bandwidth by four and keeps its damping, and every
 other word keeps the zone's shifts. The closed-loop test of the model
 (``test_closed_loop_4k_without_k`` in ``dv/tests/test_timing.py``, run by
 ``make test-long``) reads six noiseless 4 KB sectors without K in the three
-modes, and every one keeps the phase within 0.25 bit and the frequency code
-within 32 codes of zero.
+modes. Four of them keep the phase within 0.25 bit and the frequency code
+within 32 codes of zero. The other two (one-track and two-track, seed 2) drift
+until the phase error reaches half a bit and the loop slips, so they are marked
+as known failures.
 
-This makes a sector without K survive, but it does not make it as good as one
+This makes most sectors without K survive, but it does not make them as good as one
 with K. Decision errors still bias the detector a little, and in other
 closed-loop runs of the model one 4 KB sector in six still drifted off slowly.
 The price of the lower gains is a slower frequency path, so a sector read
