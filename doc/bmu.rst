@@ -193,8 +193,8 @@ the weighted distance and no branch needs a multiplier of its own. The scale
 at setup from its variance ``V``, which is ``var_sync[t]`` for a
 ``PASS_FIRST`` window and ``var_end[t]`` for any later pass. ``V`` is the
 noise variance in units of 2^-16 of a squared level (64 times the variance in
-squared sample LSBs). Let ``Vc = max(V, 512)``, ``n`` the position of the
-leading one of ``Vc`` and ``k = floor(n/2)`` (4 to 7). The index
+squared sample LSBs). Let ``Vc = max(V, 2048)``, ``n`` the position of the
+leading one of ``Vc`` and ``k = floor(n/2)`` (5 to 7). The index
 ``j = floor(Vc / 2^(2k-5))`` then lies in 32 to 127, and
 
 .. math::
@@ -206,10 +206,21 @@ leading one of ``Vc`` and ``k = floor(n/2)`` (4 to 7). The index
 close to ``sqrt(8192 / V)``, so a difference scaled by ``S / 512``, squared
 and divided by 64 gives ``32 e^2 / V`` for a residual error ``e`` in tap
 units, or 4 metric units per nat. For example ``V = 6000`` gives ``n = 12``, ``k = 6``,
-``j = 46``, ``R(46) = 4805`` and ``S = 300``. ``S`` is 1020 for ``V`` of 512
-or less and falls to 91 for ``V = 65535``. The floor at 512 (a noise standard
-deviation of 0.088 of a level) only compresses the metric scale of very clean
-sectors.
+``j = 46``, ``R(46) = 4805`` and ``S = 300``. ``S`` is 510 for ``V`` of 2048
+or less and falls to 91 for ``V = 65535``.
+
+The floor at 2048 (a standard deviation of 0.18 of a level) is there for the
+first pass of clean sectors. Its ``var_sync`` comes from the words before the
+mark, and on a clean preamble the equalizer's error is far smaller than on
+data, where the FIR's misfit to the target remains. The first sector after a
+reset has nothing else in its ``V``. In a noiseless one-track sector of the
+top-level testbench, for example, ``var_sync`` was 215 while the data words
+gave about 4,600. With the former floor of 512 the scale sat at 1020, the
+channel terms of the right path reached ``C_MAX_1T`` at the largest
+residuals of the misfit, and three bits of 8,192 were wrong, while the same
+samples with the data's variance gave none. The floor lies below the variance
+of every point of the accuracy sweep near BER 1e-3 (at least 4,816), so it
+changes the metric scale only of sectors cleaner than those.
 
 Scaled tables
 ^^^^^^^^^^^^^

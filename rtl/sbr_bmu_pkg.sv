@@ -17,8 +17,11 @@ package sbr_bmu_pkg;
   localparam int SQ_SHIFT = 2 * MAG_W - CHAN_W;
   localparam int APR_CLIP_W = APR_W + 1;
 
-  // Scale lookup, R(j) = round(2^15 / sqrt(j + 1/2)) for j = 32 to 127
-  localparam int VAR_FLOOR = 512;
+  // Scale lookup, R(j) = round(2^15 / sqrt(j + 1/2)) for j = 32 to 127. The
+  // first pass weighs with the variance latched at sync, which on a clean
+  // sector holds only preamble words and misses the equalizer's misfit on
+  // data, so the floor stays above that misfit's share (a deviation of 0.18).
+  localparam int VAR_FLOOR = 2048;
   localparam int SCALE_INDEX_W = 7;
   localparam int SCALE_INDEX_LOW = 32;
   localparam int SCALE_ENTRY_W = 13;

@@ -36,8 +36,11 @@ def level(bit):
     return 1 if bit else -1
 
 
+VAR_FLOOR = 2048
+
+
 def scale(variance):
-    value = max(variance, 512)
+    value = max(variance, VAR_FLOOR)
     half = (value.bit_length() - 1) // 2
     index = value >> (2 * half - 5)
     entry = math.floor(2 ** 15 / math.sqrt(index + 0.5) + 0.5)
@@ -68,8 +71,8 @@ class Sector:
     def __init__(self, rng, slot, data_len, tap_span=70):
         self.slot = slot
         self.data_len = data_len
-        self.var_sync = [rng.choice([0, 1, 300, 511, 512, 4000, 40000, 65535, rng.randrange(65536)])
-                         for _ in range(3)]
+        choices = [0, 1, 300, 512, 2047, 2048, 4000, 40000, 65535]
+        self.var_sync = [rng.choice(choices + [rng.randrange(65536)]) for _ in range(3)]
         self.var_end = [rng.choice([700, 2500, rng.randrange(65536)]) for _ in range(3)]
         self.own = [[rng.randint(-tap_span, tap_span) for _ in range(4)] for _ in range(3)]
         self.iti = [[rng.randint(-tap_span, tap_span) for _ in range(3)] for _ in range(3)]

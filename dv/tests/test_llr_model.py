@@ -83,7 +83,7 @@ def test_scale_table():
     # Worked values of the scale section in doc/bmu.rst
     assert bmu.ROOT_TABLE[0] == 5748 and bmu.ROOT_TABLE[-1] == 2902
     assert bmu.ROOT_TABLE[46 - 32] == 4805 and bmu.scale(6000) == 300
-    assert bmu.scale(0) == bmu.scale(512) == 1020 and bmu.scale(65535) == 91
+    assert bmu.scale(0) == bmu.scale(2048) == 510 and bmu.scale(65535) == 91
     for index in range(32, 128):
         assert bmu.ROOT_TABLE[index - 32] == int(2 ** 15 / np.sqrt(index + 0.5) + 0.5)
 

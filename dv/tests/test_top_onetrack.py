@@ -270,17 +270,8 @@ SETTLED_CYCLES = 512
 SETTLED_ERROR = 0.1
 
 
-# Known failure: the noiseless sector at +300 ppm has 3 bit errors (data bits
-# 751, 787 and 6,694) with K in use, in block and model alike. It passed before
-# the loop-hold changes and the testbench's K beat rate moved the media, and
-# which of the two caused it is not known yet.
-FREQUENCY_OFFSET_ISSUE = pytest.mark.xfail(
-    reason="3 bit errors at +300 ppm in block and model alike (loop acquisition)",
-    strict=False, run=True)
-
-
 @needs_units
-@pytest.mark.parametrize("ppm", [-300, pytest.param(300, marks=FREQUENCY_OFFSET_ISSUE)])
+@pytest.mark.parametrize("ppm", [-300, 300])
 def test_top_onetrack_frequency_offset(ppm):
     # The frequency path's time constant is 512 cycles with kp 1 and ki 2
     length = 8192

@@ -6,7 +6,8 @@ import numpy as np
 
 from .params import FULL
 
-SCALE_FLOOR = 512
+# Kept above the share of the equalizer's misfit that clean preamble words miss
+SCALE_FLOOR = 2048
 SQUARE_MAX = 255
 PRODUCT_SHIFT = 9
 SQUARE_SHIFT = 6
