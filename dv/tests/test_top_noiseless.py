@@ -1,0 +1,78 @@
+"""Noiseless sectors on a matching target, every mode, read without a bit error."""
+
+import pytest
+
+from test_top_onetrack import NBR_IN_TIME, compare_with_model, needs_model, needs_units, tb_run
+from test_top_threetrack import (THREE_TRACKS, back_to_back, beats, check_status, check_tracks,
+                                 finish, setup)
+
+MODES = (0, 1, 2)
+OFFSETS = (0, 300, -300)
+RUN_TIMEOUT = 3600
+
+# K late: the memory answers this many cycles after the request, so every
+# fetch of a run ends after its sector's sync mark and the sample path runs
+# without K, while detection waits for K.
+LATE_LATENCY = 2500
+
+# Lengths of each run's back-to-back sectors in bits. A 4 KB sector would
+# space its successor far enough for that K to come in time, so the late runs
+# keep to 4,096 bits.
+SHORT_LENGTHS = (256, 528, 1008)
+EARLY_LENGTHS = (36864, 528, 4096, 1008)
+LATE_LENGTHS = (4096, 512, 2048, 1008)
+
+# Listed in the README's known issues. The first pass of the upper pair weighs
+# T2 by its variance at sync, which the preamble keeps well below T2's error on
+# data (T3's ITI is left in there), and the pair then takes a joint T1 and T2
+# error event, in block and model alike.
+UPPER_PAIR_WEIGHTS = pytest.mark.xfail(
+    reason="known issue: T1 bit errors in a noiseless three-track sector, from the first "
+    "pass's T2 weight taken at sync", strict=True, run=True)
+
+long_run = pytest.mark.long
+if tb_run.stub_mode():
+    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
+
+
+def run_noiseless(mode, ppm, lengths, k_late, seed, name):
+    s = setup(data_len=lengths[0], seed=seed, modes=(mode,))
+    s.set("offset_ppm", ppm)
+    if k_late:
+        s.set("axi_lat_min", LATE_LATENCY).set("axi_lat_max", LATE_LATENCY + 3)
+    first_tag = 0x10 * (mode + 1)
+    sectors = [(first_tag + index, length, mode) for index, length in enumerate(lengths)]
+    back_to_back(s, sectors)
+    limit = 200000 if k_late else 60000
+    finish(s, sum(beats(length, mode) for length in lengths), len(lengths), limit=limit)
+    records = tb_run.run(s, name, timeout=RUN_TIMEOUT)
+
+    status = tb_run.status_records(records)
+    assert len(status) == len(lengths)
+    for index, (tag, length, _) in enumerate(sectors):
+        check_status(status[index], tag, length, noiseless=True)
+        assert bool(status[index][0] & NBR_IN_TIME) == (not k_late), \
+            f"sector {index}: K {'in time' if k_late else 'late'}, status {status[index][0]:08x}"
+        check_tracks(records, index, tag, length, mode)
+    compare_with_model(records)
+
+
+@needs_units
+@needs_model
+@pytest.mark.parametrize("mode", [0, 1, pytest.param(THREE_TRACKS, marks=UPPER_PAIR_WEIGHTS)])
+def test_top_noiseless_short(mode):
+    ppm = OFFSETS[mode]
+    run_noiseless(mode, ppm, SHORT_LENGTHS, False, 800 + mode, f"noiseless_short_m{mode}")
+
+
+@long_run
+@needs_units
+@needs_model
+@pytest.mark.parametrize("k_late", [False, True], ids=["k_early", "k_late"])
+@pytest.mark.parametrize("ppm", OFFSETS)
+@pytest.mark.parametrize("mode", MODES)
+def test_top_noiseless_sweep(mode, ppm, k_late):
+    lengths = LATE_LENGTHS if k_late else EARLY_LENGTHS
+    seed = 810 + 10 * mode + OFFSETS.index(ppm) * 2 + int(k_late)
+    name = f"noiseless_m{mode}_{ppm:+d}_{'late' if k_late else 'early'}"
+    run_noiseless(mode, ppm, lengths, k_late, seed, name)
