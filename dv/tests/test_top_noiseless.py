@@ -47,12 +47,13 @@ def run_noiseless(mode, ppm, lengths, k_late, seed, name):
     finish(s, sum(beats(length, mode) for length in lengths), len(lengths), limit=limit)
     records = tb_run.run(s, name, timeout=RUN_TIMEOUT)
 
-    status = tb_run.status_records(records)
-    assert len(status) == len(lengths)
+    # With K late a short sector can complete ahead of a longer one before it
+    status = {record[0] & 0xFF: record for record in tb_run.status_records(records)}
+    assert sorted(status) == [tag for tag, _, _ in sectors]
     for index, (tag, length, _) in enumerate(sectors):
-        check_status(status[index], tag, length, noiseless=True)
-        assert bool(status[index][0] & NBR_IN_TIME) == (not k_late), \
-            f"sector {index}: K {'in time' if k_late else 'late'}, status {status[index][0]:08x}"
+        check_status(status[tag], tag, length, noiseless=True)
+        assert bool(status[tag][0] & NBR_IN_TIME) == (not k_late), \
+            f"sector {index}: K {'late' if k_late else 'in time'}, status {status[tag][0]:08x}"
         check_tracks(records, index, tag, length, mode)
     compare_with_model(records)
 
@@ -65,12 +66,23 @@ def test_top_noiseless_short(mode):
     run_noiseless(mode, ppm, SHORT_LENGTHS, False, 800 + mode, f"noiseless_short_m{mode}")
 
 
+# Runs whose model run, on a recording of the same stimulus, has T1 errors
+UPPER_PAIR_RUNS = {(THREE_TRACKS, 0, False)}
+
+
+def sweep_params():
+    for mode in MODES:
+        for ppm in OFFSETS:
+            for k_late in (False, True):
+                marks = [UPPER_PAIR_WEIGHTS] if (mode, ppm, k_late) in UPPER_PAIR_RUNS else []
+                name = f"{mode}-{ppm:+d}-{'k_late' if k_late else 'k_early'}"
+                yield pytest.param(mode, ppm, k_late, marks=marks, id=name)
+
+
 @long_run
 @needs_units
 @needs_model
-@pytest.mark.parametrize("k_late", [False, True], ids=["k_early", "k_late"])
-@pytest.mark.parametrize("ppm", OFFSETS)
-@pytest.mark.parametrize("mode", MODES)
+@pytest.mark.parametrize("mode,ppm,k_late", list(sweep_params()))
 def test_top_noiseless_sweep(mode, ppm, k_late):
     lengths = LATE_LENGTHS if k_late else EARLY_LENGTHS
     seed = 810 + 10 * mode + OFFSETS.index(ppm) * 2 + int(k_late)
