@@ -260,7 +260,9 @@ level, the unit the branch-metric weights expect. It saturates at a variance of
 one squared level. V is updated on words that are valid, in an active sector,
 not held, and whose track is detected. For T0, K must also be in use, except on
 substituted words, which always update. The clean preamble therefore gives the
-variance latched at sync.
+variance latched at sync. On a clean sector that variance is far below the
+error on data, which the branch metrics' variance floor allows for (see
+:doc:`bmu`).
 
 The MSE accumulator M has the same form with a fixed shift of 10, and
 ``o_mse[t]`` = min(M >> 9, 65535), in the same unit. M is cleared in
