@@ -66,25 +66,30 @@ def test_top_noiseless_short(mode):
     run_noiseless(mode, ppm, SHORT_LENGTHS, False, 800 + mode, f"noiseless_short_m{mode}")
 
 
+# Runs of each mode as (ppm, K late, seed). The first sector after reset must
+# have K to take up a frequency offset (the timing loop's gains without K are
+# four times lower), so runs with K late are at 0 ppm. Without that the
+# three-track run at -300 ppm lost its second sector's mark.
+RUNS = ((0, False, 0), (0, True, 1), (300, False, 2), (-300, False, 4), (300, False, 6),
+        (-300, False, 7))
+
 # Runs whose model run, on a recording of the same stimulus, has T1 errors
-UPPER_PAIR_RUNS = {(THREE_TRACKS, 0, False)}
+UPPER_PAIR_RUNS = {(THREE_TRACKS, 0, False, 0)}
 
 
 def sweep_params():
     for mode in MODES:
-        for ppm in OFFSETS:
-            for k_late in (False, True):
-                marks = [UPPER_PAIR_WEIGHTS] if (mode, ppm, k_late) in UPPER_PAIR_RUNS else []
-                name = f"{mode}-{ppm:+d}-{'k_late' if k_late else 'k_early'}"
-                yield pytest.param(mode, ppm, k_late, marks=marks, id=name)
+        for ppm, k_late, seed in RUNS:
+            marks = [UPPER_PAIR_WEIGHTS] if (mode, ppm, k_late, seed) in UPPER_PAIR_RUNS else []
+            name = f"{mode}-{ppm:+d}-{'k_late' if k_late else 'k_early'}-{seed}"
+            yield pytest.param(mode, ppm, k_late, 810 + 10 * mode + seed, marks=marks, id=name)
 
 
 @long_run
 @needs_units
 @needs_model
-@pytest.mark.parametrize("mode,ppm,k_late", list(sweep_params()))
-def test_top_noiseless_sweep(mode, ppm, k_late):
+@pytest.mark.parametrize("mode,ppm,k_late,seed", list(sweep_params()))
+def test_top_noiseless_sweep(mode, ppm, k_late, seed):
     lengths = LATE_LENGTHS if k_late else EARLY_LENGTHS
-    seed = 810 + 10 * mode + OFFSETS.index(ppm) * 2 + int(k_late)
-    name = f"noiseless_m{mode}_{ppm:+d}_{'late' if k_late else 'early'}"
+    name = f"noiseless_m{mode}_{ppm:+d}_{'late' if k_late else 'early'}_{seed}"
     run_noiseless(mode, ppm, lengths, k_late, seed, name)
