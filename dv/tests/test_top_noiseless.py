@@ -74,7 +74,7 @@ RUNS = ((0, False, 0), (0, True, 1), (300, False, 2), (-300, False, 4), (300, Fa
         (-300, False, 7))
 
 # Runs whose model run, on a recording of the same stimulus, has T1 errors
-UPPER_PAIR_RUNS = {(THREE_TRACKS, 0, False, 0)}
+UPPER_PAIR_RUNS = {(THREE_TRACKS, 0, False, 0), (THREE_TRACKS, 0, True, 1)}
 
 
 def sweep_params():
