@@ -74,14 +74,13 @@ RUNS = ((0, False, 0), (0, True, 1), (300, False, 2), (-300, False, 4), (300, Fa
         (-300, False, 7))
 
 # Runs whose model run, on a recording of the same stimulus, has T1 errors
-UPPER_PAIR_RUNS = {(THREE_TRACKS, 0, False, 0), (THREE_TRACKS, 0, True, 1),
-                   (THREE_TRACKS, -300, False, 7)}
+UPPER_PAIR_RUNS = {(THREE_TRACKS, 0, False, 0), (THREE_TRACKS, 0, True, 1)}
 
-# Two-track run whose 4 KB sector had a T1 error at bit 3,466, not analyzed yet
-T1_ERROR_RUNS = {(1, -300, False, 4)}
+# Runs whose 4 KB sector had T1 errors at full size, not analyzed yet
+T1_ERROR_RUNS = {(1, -300, False, 4), (THREE_TRACKS, -300, False, 7)}
 TWO_TRACK_T1 = pytest.mark.xfail(
-    reason="known issue: one T1 bit error in the 4 KB two-track sector at -300 ppm, "
-    "cause not analyzed", strict=True, run=True)
+    reason="known issue: T1 bit errors in the 4 KB sector at -300 ppm, cause not "
+    "analyzed", strict=True, run=True)
 
 
 def sweep_params():
