@@ -3,8 +3,8 @@ which together need more engine contexts than the block has."""
 
 import pytest
 
-from test_top_onetrack import BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr, needs_model, \
-    needs_units, tb_run
+from test_top_onetrack import BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr, \
+    tb_run
 from test_top_retry import compare
 from test_top_threetrack import track_packets
 from test_top_throughput import busy_contexts
@@ -82,8 +82,6 @@ def saturated_cycles(spans, first, last):
 
 
 @long_run
-@needs_units
-@needs_model
 @pytest.mark.xfail(
     reason="known issue: no overflow; the second three-track sector completes without "
     "abort and EV_OVERFLOW stays 0, because the first passes take the contexts they need "

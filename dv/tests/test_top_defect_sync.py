@@ -4,7 +4,7 @@ import pytest
 
 from test_top_defect import (FLAG_LIMIT_BITS, asperity, check_llrs_zero_on_span,
                              check_status_counts, flag_latencies, onset, setup)
-from test_top_onetrack import compare_with_model, needs_model, needs_units, tb_run
+from test_top_onetrack import compare_with_model, tb_run
 from test_top_threetrack import sector
 
 SYNC_FAIL = 1 << 16
@@ -18,8 +18,6 @@ if tb_run.stub_mode():
 
 
 @long_run
-@needs_units
-@needs_model
 def test_top_defect_asperity_on_mark_one_reader():
     # Reader 0 saturates over the mark's last 12 bits and the first 20 data
     # bits. The other tracks still find the mark, so the sector syncs with T0

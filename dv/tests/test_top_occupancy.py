@@ -3,7 +3,7 @@
 import pytest
 
 from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, compare_with_model,
-                               nbr_addr, needs_model, needs_units, tb_run)
+                               nbr_addr, tb_run)
 from test_top_latency import LATENCY_LIMIT, last_data_sample
 from test_top_threetrack import THREE_TRACKS, ZONES, check_status, track_packets
 from test_top_throughput import busy_contexts, occupancy
@@ -59,8 +59,6 @@ def data_cycles(records, index, data_len):
     return first, last_data_sample(records, media["data_start"] + data_len - 1)
 
 
-@needs_units
-@needs_model
 @pytest.mark.parametrize("data_len", [4032, pytest.param(36864, marks=long_run)])
 def test_top_occupancy_threetrack(data_len):
     # Upper windows lie 48 steps behind the lower ones, so each needs only

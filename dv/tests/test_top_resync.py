@@ -2,7 +2,7 @@
 
 import pytest
 
-from test_top_onetrack import (HOLD, NBR_ENABLE, lay_sector, long_run, needs_model, needs_units,
+from test_top_onetrack import (HOLD, NBR_ENABLE, lay_sector, long_run,
                                tb_run)
 from test_top_retry import PASS_FIRST, PASS_RETRY, compare, passes, retry, wait_record
 from tb_run import Format, Script
@@ -37,8 +37,6 @@ def pass_llrs(records, tag, track, data_len, pass_, iteration):
     return tb_run.check_packets(records.llr(), tag, 0, track, data_len, pass_, iteration)
 
 
-@needs_units
-@needs_model
 @pytest.mark.parametrize("mode", [ONE_TRACK, pytest.param(TWO_TRACKS, marks=long_run)],
                          ids=["onetrack", "twotrack"])
 def test_top_resync_retry(mode):
