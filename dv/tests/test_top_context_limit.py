@@ -32,8 +32,6 @@ APR_MAGNITUDE = 20
 TWO_TRACK_MASK = 0b011
 
 long_run = pytest.mark.long
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def context_limit_script(sectors, seed=81):

@@ -13,8 +13,6 @@ ASPERITY_AT = -12
 ASPERITY_LEN = 32
 
 long_run = pytest.mark.long
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 @long_run

@@ -31,8 +31,6 @@ UPPER_PAIR_WEIGHTS = pytest.mark.xfail(
     "pass's T2 weight taken at sync", strict=True, run=True)
 
 long_run = pytest.mark.long
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def run_noiseless(mode, ppm, lengths, k_late, seed, name):

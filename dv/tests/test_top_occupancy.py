@@ -20,8 +20,6 @@ OVERFLOW_COUNT = ERR_COUNT[3]
 BUSY_LIMIT = CONTEXTS - 1
 
 long_run = pytest.mark.long
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def stream_script(tags, data_len, seed):

@@ -20,8 +20,6 @@ RETRY_SCALE = 12
 ZONE_FORMAT = Format(sync_window=16)
 MEDIA_PREAMBLE = 384
 
-if tb_run.stub_mode():
-    pytest.skip("end-to-end tests need the whole datapath", allow_module_level=True)
 
 
 def resync_script(mode, data_len, seed):
