@@ -177,8 +177,13 @@ against the two budgets.
 Results
 -------
 
-The figures below are of the current RTL, and the report checked each of them
-against the digests of the checkout. The LLR unit and the sample buffer were
+The figures below are of this release's RTL before its last changes (the
+sequencer split, the LLR unit's side-queue macros, the sample buffer's
+response pick, the zone-table field of the ADC level test, the layout size
+set and the BMU's variance floor), and the report checked each of them
+against the digests of that checkout. A ``make synth`` run of the final RTL
+was started and had not finished when the release was cut, so by the digest
+check no figure here is current. The LLR unit and the sample buffer were
 taken with ``make synth-adopt-<module>`` from a run of the same RTL that was
 started with the earlier ``syn/synth.mk``, which ran three units at a time,
 and the other units were run with the current one. Cells are standard cells
@@ -298,13 +303,18 @@ through the top.
      - 0
      - 143
 
-The run did not finish ``sbr_equalizer`` and ``sbr_sova_engine`` by the time
-these figures were taken. Two hours after they were started, both were still
-in ABC's mapping on the loaded machine. The engine's flat mapping is one ABC
-run, which had used 34 minutes of CPU time in its two hours, and the equalizer
-maps its three kept tracks one after another and was on the last, after 45 to
-60 minutes a track at that load. These units therefore have no row here,
-because their only figures are of older RTL, and the block total is not given.
+The engine of the same RTL finished in the earlier run after 8,293 s, with
+331,881 cells and 8 macros, +347.2 ps of setup slack and +15.6 ps of hold
+slack, and 2,233 s of its run went to one flat ABC mapping. The equalizer's
+mapping finished after 2 h 21 min, most of it in ABC, and its timing had not
+finished when these figures were taken, so it has no row and the block total
+is not given here. The top was timed through the ten models that existed.
+
+After the side queues moved into register-file macros, ``make synth-unit``
+gives the LLR unit 174,163 cells and 54 macros at +213.7 ps (281,389 cells
+and +252.6 ps before), and the sample buffer with its response pick 205,000
+cells and 280 macros at +598.6 ps. These are of a different set-up from the
+table above and are not compared with it.
 
 Four units fail hold at the fast corner by 7.9 to 8.0 ps. In the LLR unit,
 the sync unit and the AXI manager an input port (``i_engine_out``,
