@@ -34,7 +34,7 @@ $(GATE_NETLIST): $(gate_sources) $(GATE_SYN_DIR)/pnr_config.mk
 	@mkdir -p $(GATE_WORK)
 	@echo "synthesizing the reduced top"
 	@start=$$(date +%s); \
-	$(gate_flow) do-yosys-canonicalize do-yosys > $(GATE_WORK)/yosys.log 2>&1 \
+	$(gate_flow) -j1 do-yosys-canonicalize do-yosys > $(GATE_WORK)/yosys.log 2>&1 \
 	  || { tail -20 $(GATE_WORK)/yosys.log; exit 1; }; \
 	echo "seconds $$(( $$(date +%s) - start ))" > $(GATE_WORK)/synth_time
 	@grep -A3 -m1 'Chip area' $(GATE_WORK)/reports/asap7/sbr_top/base/synth_stat.txt || true

@@ -116,6 +116,9 @@ synth-sbr_%:
 	  $(MAKE) --no-print-directory -f $(SYNTH_SYN_DIR)/synth.mk synth-timing-sbr_$* || exit 1; \
 	fi
 
+# The flow's two synthesis goals have no order between them, so under our
+# job server they ran side by side and the second read a file the first had
+# not written yet. The flow therefore runs with -j1.
 synth-netlist-sbr_%:
 	@$(synth_need_flow)
 	@mkdir -p $(SYNTH_WORK)/sbr_$*
@@ -132,7 +135,7 @@ synth-netlist-sbr_%:
 	rm -f $(call synth_stamp,sbr_$*); \
 	echo "synthesizing sbr_$* ($$digest)"; \
 	start=$$(date +%s); \
-	$(call synth_flow,sbr_$*) do-yosys-canonicalize do-yosys > $(SYNTH_WORK)/sbr_$*/yosys.log 2>&1 \
+	$(call synth_flow,sbr_$*) -j1 do-yosys-canonicalize do-yosys > $(SYNTH_WORK)/sbr_$*/yosys.log 2>&1 \
 	  || { tail -20 $(SYNTH_WORK)/sbr_$*/yosys.log; exit 1; }; \
 	after=$$($(call synth_digest,sbr_$*,$(SYNTH_ROOT))) || exit 1; \
 	test "$$after" = "$$digest" || { echo "sbr_$* RTL changed during its synthesis"; exit 1; }; \
