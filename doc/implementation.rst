@@ -177,26 +177,20 @@ against the two budgets.
 Results
 -------
 
-The figures below are of this release's RTL before its last changes (the
-sequencer split, the LLR unit's side-queue macros, the sample buffer's
-response pick, the zone-table field of the ADC level test, the layout size
-set and the BMU's variance floor), and the report checked each of them
-against the digests of that checkout. A ``make synth`` run of the final RTL
-was started and had not finished when the release was cut, so by the digest
-check no figure here is current. The LLR unit and the sample buffer were
-taken with ``make synth-adopt-<module>`` from a run of the same RTL that was
-started with the earlier ``syn/synth.mk``, which ran three units at a time,
-and the other units were run with the current one. Cells are standard cells
-and exclude the RAM macros, which are counted apart. Setup slack is the worst
-at the slow corner and hold slack the worst at the fast corner, both before
-placement. The run time is synthesis and timing of the unit on the shared
-machine, which was at a load of 35 to 60 during the run, so that a job had
-about a quarter of a core. The instance counts are those the report counted
+The figures below are from one ``make synth`` run on this release's RTL,
+three units at a time on an 8-core machine that CI and simulations shared.
+The report checked each unit against the digest of its RTL. The run took
+2,970 s of wall time, and 69 s more to redo the front end and the top after
+the flow's two synthesis goals had run side by side (now fixed with
+``-j1``). Cells are standard cells and exclude the RAM macros, which are
+counted apart. Setup slack is the worst at the slow corner and hold slack the
+worst at the fast corner, both before placement. The run time is synthesis
+and timing of the unit. The instance counts are those the report counted
 through the top.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 12 9 13 13 10 9
+   :widths: 22 10 12 9 13 13 10
 
    * - Unit
      - Instances
@@ -204,228 +198,203 @@ through the top.
      - Macros
      - Setup WNS (ps)
      - Hold WNS (ps)
-     - Failing endpoints
      - Run time (s)
-   * - ``sbr_regs``
-     - 1
-     - 27,103
+   * - ``sbr_sova_engine``
+     - 10
+     - 331,881
      - 8
-     - +660.6
-     - -8.0
-     - 0
-     - 696
-   * - ``sbr_axi``
+     - +347.2
+     - +15.6
+     - 2,621
+   * - ``sbr_equalizer``
      - 1
-     - 36,770
-     - 40
-     - +635.3
-     - -7.9
+     - 365,570
      - 0
-     - 1,068
-   * - ``sbr_frontend_lane``
-     - 3
-     - 23,541
-     - 0
-     - +83.8
+     - +186.0
      - +1.1
-     - 0
-     - 1,697
-   * - ``sbr_frontend``
+     - 2,856
+   * - ``sbr_llr``
      - 1
-     - 149
-     - 0
-     - +83.8
-     - +1.1
-     - 0
-     - 139
-   * - ``sbr_timing``
-     - 1
-     - 17,996
-     - 0
-     - +543.8
-     - +1.1
-     - 0
-     - 985
-   * - ``sbr_sync``
-     - 1
-     - 83,791
-     - 0
-     - +420.3
-     - -7.9
-     - 0
-     - 690
-   * - ``sbr_defect``
-     - 1
-     - 14,502
-     - 0
-     - +518.0
-     - +1.1
-     - 0
-     - 511
+     - 177,646
+     - 54
+     - +235.2
+     - -50.0
+     - 1,245
    * - ``sbr_sample_buffer``
      - 1
-     - 194,110
+     - 219,756
      - 280
-     - +734.5
-     - +6.1
-     - 0
-     - 3,929
+     - +743.7
+     - +8.3
+     - 412
    * - ``sbr_scheduler``
      - 1
      - 72,067
      - 144
      - +109.3
      - +3.0
-     - 0
-     - 1,288
-   * - ``sbr_llr``
-     - 1
-     - 282,736
-     - 44
-     - +232.5
-     - -7.9
-     - 0
-     - 3,247
+     - 304
    * - ``sbr_bmu_lane``
      - 10
-     - 44,270
+     - 44,167
      - 0
      - +585.0
      - +4.7
+     - 270
+   * - ``sbr_sync``
+     - 1
+     - 85,237
      - 0
-     - 2,758
+     - +461.9
+     - -7.9
+     - 434
+   * - ``sbr_axi``
+     - 1
+     - 36,770
+     - 40
+     - +635.3
+     - -7.9
+     - 195
+   * - ``sbr_regs``
+     - 1
+     - 27,123
+     - 8
+     - +661.7
+     - -8.0
+     - 143
+   * - ``sbr_frontend_lane``
+     - 3
+     - 23,541
+     - 0
+     - +83.8
+     - +1.1
+     - 154
+   * - ``sbr_timing``
+     - 1
+     - 17,996
+     - 0
+     - +543.8
+     - +1.1
+     - 127
+   * - ``sbr_defect``
+     - 1
+     - 15,287
+     - 0
+     - +510.5
+     - +1.1
+     - 99
+   * - ``sbr_frontend``
+     - 1
+     - 149
+     - 0
+     - +83.8
+     - +1.1
+     - 29
    * - ``sbr_top``
      - 1
      - 0
      - 0
-     - +229.8
+     - +227.1
      - -8.0
-     - 0
-     - 143
+     - 34
 
-The engine of the same RTL finished in the earlier run after 8,293 s, with
-331,881 cells and 8 macros, +347.2 ps of setup slack and +15.6 ps of hold
-slack, and 2,233 s of its run went to one flat ABC mapping. The equalizer's
-mapping finished after 2 h 21 min, most of it in ABC, and its timing had not
-finished when these figures were taken, so it has no row and the block total
-is not given here. The top was timed through the ten models that existed.
+The block is 4,848,704 standard cells and 606 macros, 735,748 um2 in all.
+No unit has a failing setup endpoint.
 
-After the side queues moved into register-file macros, ``make synth-unit``
-gives the LLR unit 174,163 cells and 54 macros at +213.7 ps (281,389 cells
-and +252.6 ps before), and the sample buffer with its response pick 205,000
-cells and 280 macros at +598.6 ps. These are of a different set-up from the
-table above and are not compared with it.
-
-Four units fail hold at the fast corner by 7.9 to 8.0 ps. In the LLR unit,
-the sync unit and the AXI manager an input port (``i_engine_out``,
-``i_eq_sample``, ``i_axi_rdata``) reaches a flip-flop with no cell between.
-In the register block ``i_paddr`` reaches the chip enable of a zone-table RAM
-macro through two cells, against the macro's 50 ps hold time. The minimum
-input delay is zero and the clock is ideal before placement, and hold buffers
-are added in layout.
+Five units fail hold at the fast corner. In the LLR unit the worst is
+-50.0 ps. In the sync unit, the AXI manager, the register block and the top it
+is -7.9 to -8.0 ps, where an input port reaches a flip-flop with no cell
+between or, in the register block, ``i_paddr`` reaches the chip enable of a
+zone-table RAM macro through two cells, against the macro's hold time. The
+minimum input delay is zero and the clock is ideal before placement, and hold
+buffers are added in layout.
 
 Top level
 ---------
 
-The top has no cells of its own. It was timed through the models of the ten
-units above, with the ten engines and the equalizer left as black boxes
-because their models did not exist yet, so no path into or out of them is
-timed. Every path between the modelled units meets timing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 40 20
-
-   * - Startpoint
-     - Endpoint
-     - Slack (ps)
-   * - ``u_sync/o_seq[21]``
-     - ``u_frontend/i_seq[21]``
-     - +229.8
-   * - ``u_bmu.g_lane[9].u_lane/o_apr_rd_valid[0]``
-     - ``u_llr/i_apr_rd_valid[18]``
-     - +324.7
-   * - ``u_sync/o_zone[3324]``
-     - ``u_frontend/i_zone[3324]``
-     - +359.9
-
-The worst path runs from the sync unit's sequencer flags into the front end's
-AGC gating, the path that failed by 122.1 ps before the flag came from a
-flop. The top's hold slack of -8.0 ps is the register block's path from
-``i_apb_paddr`` into its zone-table RAM enable.
+The top has no cells of its own. It is timed through the models of all twelve
+units, the ten engines and the equalizer included, and every path between
+them meets timing. The worst path (+227.1 ps) runs from the sync unit's
+sequencer flags (``u_sync/o_seq[21]``) into the front end's AGC gating, the
+path that failed by 122.1 ps before the flag came from a flop. Next come the
+BMU lanes' a-priori read requests into the LLR unit's grant (+301.9 ps and
+up).
 
 Worst paths
 -----------
 
 The worst setup path of each unit at the slow corner, with its depth in
-cells. Every unit in the table meets timing.
+cells. Every unit meets timing.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 12 8 60
+   :widths: 20 12 8 30 30
 
    * - Unit
      - Slack (ps)
      - Depth
-     - Path
-   * - ``sbr_frontend``
-     - +83.8
-     - 0
-     - ``i_zone[3324]`` to ``g_reader[0].u_lane/i_agc_shift[1]``
-   * - ``sbr_frontend_lane``
-     - +83.8
-     - 34
-     - ``i_agc_shift[1]`` to ``gain_acc_r[22]``
+     - Startpoint
+     - Endpoint
+   * - ``sbr_sova_engine``
+     - +347.2
+     - 31
+     - ``u_acs.o_ctx``
+     - ``u_path.u_frozen ... u_ram/wdata_in[26]``
+   * - ``sbr_equalizer``
+     - +186.0
+     - 30
+     - ``i_zone[3294]``
+     - ``g_track[2].u_track/o_var_acc[30]``
+   * - ``sbr_llr``
+     - +235.2
+     - 21
+     - ``i_apr_rd_word[84]``
+     - ``o_apr_rd_ready[7]``
+   * - ``sbr_sample_buffer``
+     - +743.7
+     - 7
+     - ``u_banks/bank_we_r[2]``
+     - ``u_banks/resp_bank_r[2]``
    * - ``sbr_scheduler``
      - +109.3
      - 36
-     - ``g_slot[3].g_kind[1].u_tiler/o_issued[5]`` to ``u_issue/ready_r[7]``
-   * - ``sbr_top``
-     - +229.8
-     - 0
-     - ``u_sync/o_seq[21]`` to ``u_frontend/i_seq[21]``
-   * - ``sbr_llr``
-     - +232.5
-     - 20
-     - ``i_apr_rd_word[193]`` to ``o_apr_rd_ready[19]``
-   * - ``sbr_sync``
-     - +420.3
-     - 24
-     - ``i_eq_sample[0]`` to ``u_soft/product_r[245]``
-   * - ``sbr_defect``
-     - +518.0
-     - 30
-     - ``pre_margin_r[2]`` to ``u_erase_span/remaining_r[0]``
-   * - ``sbr_timing``
-     - +543.8
-     - 22
-     - ``i_zone[3110]`` to ``ideal_table_r[9][9]``
+     - ``g_slot[3].g_kind[1].u_tiler/o_issued[5]``
+     - ``u_issue/ready_r[7]``
    * - ``sbr_bmu_lane``
      - +585.0
      - 13
-     - ``i_sector_cfg[669]`` to ``o_nbr_rd_valid[0]``
+     - ``i_sector_cfg[669]``
+     - ``o_nbr_rd_valid[0]``
+   * - ``sbr_sync``
+     - +461.9
+     - 22
+     - ``i_eq_sample[1]``
+     - ``u_soft/product_r[244]``
    * - ``sbr_axi``
      - +635.3
      - 21
-     - ``i_stream_start`` to ``u_buffer/read_b_r[75]``
+     - ``i_stream_start``
+     - ``u_buffer/read_b_r[75]``
    * - ``sbr_regs``
-     - +660.6
+     - +661.7
      - 7
-     - ``i_penable`` to ``u_prep/u_zone_ram/g_macro.g_row[0].g_col[0].g_256x32.u_ram/addr_in[0]``
-   * - ``sbr_sample_buffer``
-     - +734.5
-     - 16
-     - ``u_write/o_word_slot[0]`` to ``o_overflow``
-
-The scheduler's worst path now runs from an upper window generator's count
-through the issue stage's dependency check into its ready register. Before
-the fix described under Hierarchy, a run of the same flow failed by 2.7 ps
-at one endpoint (72,607 cells), from a generator's core start through the
-pick into another generator's count successor. The LLR unit's path from the
-a-priori read word to its ready meets the port budgets with +232.5 ps, where
-it failed by 76.8 ps before the ring's one-hot round-robin grant. The front
-end lane's worst path, from the AGC shift input into the gain accumulator,
-has 83.8 ps left.
+     - ``i_penable``
+     - ``u_prep/u_zone_ram ... u_ram/addr_in[0]``
+   * - ``sbr_frontend_lane``
+     - +83.8
+     - 34
+     - ``i_agc_shift[1]``
+     - ``gain_acc_r[22]``
+   * - ``sbr_timing``
+     - +543.8
+     - 22
+     - ``i_zone[3110]``
+     - ``ideal_table_r[9][9]``
+   * - ``sbr_defect``
+     - +510.5
+     - 31
+     - ``pre_margin_r[2]``
+     - ``u_erase_span/remaining_r[0]``
 
 Engine cells
 ------------
@@ -433,7 +402,7 @@ Engine cells
 Most of the engine is its reliability update. One ``sbr_sova_rel_update``
 mapped alone (``make -f syn/synth.mk synth-netlist-sbr_sova_rel_update``) is
 1,209 cells, so the 240 copies in the full-size engine account for about
-290,000 of its 331,889 cells (``make synth-unit``). The other 42,000 or so
+290,000 of its 331,881 cells (``make synth``). The other 42,000 or so
 are the register-exchange path memory and pipeline flip-flops, the two-stage
 ACS, the context selects and the best-state search, while the frozen columns
 are held in eight ``fakeregfile_32x46`` macros.
@@ -441,20 +410,14 @@ are held in eight ``fakeregfile_32x46`` macros.
 Reruns
 ------
 
-A later change reruns only the units whose digest it changes. The LLR unit,
-the sample buffer and the sync unit are being reduced and split, which will
-leave stale ``sbr_llr``, ``sbr_sample_buffer`` and ``sbr_sync``, and also
-``sbr_scheduler``, which reads ``rtl/sbr_sample_buffer_fifo.sv``, and
-``sbr_top``, which reads every file. A change to ``rtl/sbr_pkg.sv`` makes every
-unit stale. In a checkout with such changes, the command below takes every
-unit that is still current from this run's work folder and synthesizes the
-rest, the engine and the equalizer included where they are missing. Once the
-earlier run has finished the engine and the equalizer, they can be taken from
-it with ``make synth-adopt-<module>`` first, because their RTL has not changed.
+A later change reruns only the units whose digest it changes. A change to
+``rtl/sbr_pkg.sv`` makes every unit stale, and ``sbr_top`` reads every file.
+The command below takes every unit that is still current from the work folder
+of another run and synthesizes the rest.
 
 .. code-block:: sh
 
-   make synth SYNTH_FROM=<work folder of this run>
+   make synth SYNTH_FROM=<work folder of another run>
 
 No layout has been run on the full-size design. Wires, the clock tree and
 the reset tree are therefore not in these figures. The layout of single
