@@ -183,10 +183,11 @@ The noisy tests are judged on bit-exactness with the model on every sector
 lose its mark in block and model alike. Error-free detection is checked on the
 noiseless sectors and at 24 dB. Runs of many cycles carry the ``long`` mark
 and run with ``make test-long`` instead of ``make test``. The per-landing tier
-keeps the one-track tests of ``test_top_onetrack.py``, the media and
-register tests, and one or two short tests of each other file. Tests that do not pass yet stay in the
-suite, marked expected-to-fail with their reason, and the README lists them
-among the known issues.
+keeps the one-track tests of ``test_top_onetrack.py``, the one-track resets
+in mid-traffic, the media and register tests, and one or two short tests of
+each other file. Tests that do not pass yet stay in the suite, marked
+expected-to-fail with their reason, and the README lists them among the known
+issues.
 
 Coverage
 --------
@@ -275,10 +276,10 @@ missed.
 Results
 ~~~~~~~
 
-One ``make coverage`` run on this release's RTL, with two pytest workers and
-two compile jobs a build (three for the top-level build) on an 8-core machine shared with other builds (load
-average about 45), gave the figures below. The tier passed (245 tests, 2 known
-failures) in 204 simulation runs.
+One run of ``.ci/run`` on this release's RTL, on an 8-core machine with a
+full-size synthesis running beside it, gave the figures below for
+``make coverage``. The tier passed (259 tests and 1 known failure) in 217
+simulation runs, and the coverage step took 629 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -287,11 +288,11 @@ failures) in 204 simulation runs.
    * - Figure
      - Result
    * - Line points in ``rtl/``
-     - 97.1 % (906 of 933), target 90 %
+     - 97.1 % (918 of 945), target 90 %
    * - Branch points in ``rtl/``
-     - 99.0 % (1,301 of 1,314), target 90 %
+     - 99.1 % (1,318 of 1,330), target 90 %
    * - Cover points
-     - 31 of 37 hit, so the target fails
+     - 37 of 37 hit
 
 The lowest files are ``sbr_llr_apr.sv`` (86.5 % of line points) and
 ``sbr_frontend_lane.sv`` (88.0 %). In both the unhit points are arms of
@@ -301,34 +302,17 @@ them. Note that every arm of ``track_count`` reads 0 although one-, two- and
 three-track sectors passed through the unit, so Verilator may not count
 function lines reached from a continuous assignment.
 
-The six missed cover points are these:
-
-* ``c_hard_reset_mid_traffic`` and ``c_soft_reset_mid_traffic``. The tier's
-  reset tests (``test_top_regs_hw_reset_mid_traffic``,
-  ``test_top_regs_soft_reset``) reset the block with no sector, context, LLR
-  beat, capture or fetch in flight. The tests that reset during a sector
-  (``test_top_onetrack_hw_reset_mid_traffic`` and
-  ``test_top_onetrack_soft_reset_mid_traffic``) carry the ``long`` mark and
-  were not run with coverage at full size. Run with coverage on the reduced
-  build (``SBR_TB_SMALL=1``), each of the two hit its point once and neither
-  tier test hit either.
-* ``c_capture_error_response``, ``c_capture_overrun``,
-  ``c_backpressure_axi_write_address`` and ``c_backpressure_axi_write_data``.
-  In the measured run they were bound into ``sbr_axi``, which only the
-  top-level testbench contains, and the tier's one top-level capture test has
-  no write error, overrun or write stall. They are now bound into
-  ``sbr_capture`` so that ``test_capture.py`` can hit them.
-  Run again alone with coverage after the change, ``test_capture.py`` hit
-  all four (1, 1, 10 and 628 times).
+The resets in mid-traffic are hit by ``test_top_onetrack_hw_reset_mid_traffic``
+and ``test_top_onetrack_soft_reset_mid_traffic``, which run in the tier for
+that reason. The reset tests of ``test_top_regs.py`` reset the block with no
+sector in flight. The capture write points are bound into ``sbr_capture``,
+where ``test_capture.py`` hits them.
 
 The instrumented builds are slower. The full-size top-level testbench took
 at least 2,450 CPU seconds to build with coverage, against about 1,100
-without, and 87 minutes of wall time on the loaded machine, part of it
-waiting for a build slot. The reduced scheduler testbench ran 1.45 times the CPU time of its
-plain build (7.27 s against 5.00 s over six runs). The top-level simulations
-were not timed against a plain build. The whole ``make coverage`` run took
-4,408 s on the loaded machine, with the top-level build already started
-24 minutes earlier, so it is no measure of the time on a free machine.
+without, on a loaded machine, and the reduced scheduler testbench ran 1.45
+times the CPU time of its plain build (7.27 s against 5.00 s over six runs).
+The top-level simulations were not timed against a plain build.
 
 Corner cases
 ------------
@@ -480,7 +464,10 @@ that cycle). The helpers are proved along with the property. Every sby file
 sets a time limit, and ``make formal`` fails on a failed, undecided or
 timed-out run. ``make -j formal`` runs the proofs side by side. The
 proofs that do not close yet are collected in ``make formal-open``, outside
-CI, and each of them fails today on its time limit of 10 minutes.
+CI, and each of them fails today on its time limit of 10 minutes. CI runs
+``make formal`` first and alone, because beside the builds on two cores the
+window-order proof was starved past its limit. Alone it takes 13 s on two
+cores.
 
 .. list-table::
    :header-rows: 1
@@ -644,13 +631,12 @@ may hold at most two rows. The run ends with one line, for example::
 and exits non-zero unless every row is killed or proved equivalent. CI runs
 ``make mutants`` in ``.ci/run`` beside lint, elaboration and the tests.
 
-On the project's 8-core machine, while other synthesis and layout runs kept
-the load average between 36 and 54, ``make mutants`` took 1,253 s of wall time
-at the default of four jobs, with every build made anew from a fresh snapshot.
-It used 2,312 s of CPU time (2,053 s user, 259 s system) and at most 0.9 GB
-in one process. On 2 cores the default is one job, and we expect 20 to 40
-minutes, between that CPU time spread over both cores and the same time on
-one. The 2-core figure is an estimate and was not measured.
+In the run of ``.ci/run`` on this release's RTL, on the 8-core machine with
+a full-size synthesis beside it, ``make mutants`` ended with 28 killed and 2
+proved equivalent in 356 s of wall time. An earlier run on a machine at a load
+average of 36 to 54 took 1,253 s and 2,312 s of CPU time, at most 0.9 GB in
+one process. In the run of ``.ci/run`` on two cores (``taskset -c 0,1``),
+where the default is one job, it took 1,785 s beside the other checks.
 
 Verdicts
 ~~~~~~~~
@@ -660,7 +646,10 @@ with the small configuration where a test has one. Every named test passed on
 the unmodified RTL first. Seven rows (M03, M10, M12, M13, M17, M18 and M29)
 had moved, because lines were added above them in the sync unit, the
 equalizer and the timing loop, and their line numbers were updated before the
-run. No row was redrawn.
+run. Later the sequencer moved into ``rtl/sbr_sync_seq.sv`` (M03, M10, M13
+and M18) and lines moved in the LLR lane (M11, M15, M21 and M27) and the
+defect monitor (M05), so those rows name their new file and line, with their
+text unchanged. No row was redrawn.
 
 .. list-table::
    :header-rows: 1

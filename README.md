@@ -41,11 +41,13 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `dv/tb/` | top-level testbench: head and media, AFE, APB host, AXI memory, decoder stand-in |
 | `dv/units/` | testbenches of single units |
 | `dv/tests/` | pytest files, unit and top level |
+| `dv/cover/` | cover points bound into the RTL, coverage exclusions and the coverage report |
 | `dv/formal/` | SymbiYosys set-ups at reduced size |
-| `dv/mutants/` | mutant table and its draw and run scripts |
+| `dv/mutants/` | mutant table, the eqy proofs of equivalent rows, and the draw and run scripts |
+| `dv/gate/` | reset-from-X testbench and test of a synthesized netlist |
 | `dv/macros/` | simulation models of the ASAP7 fakeram and fakeregfile macros |
 | `doc/` | specification in reStructuredText |
-| `syn/` | elaboration checks and the unit and full-size synthesis set-ups |
+| `syn/` | elaboration checks, the unit and full-size synthesis set-ups and the layout set-up |
 | `sw/` | register header `sbr_regs.h` |
 
 ## Use
@@ -54,23 +56,35 @@ formats and the decoder contract are in `doc/interface.rst`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang (warnings as errors) on the full-size and reduced builds, Verible format check |
 | `make test` | self-checking unit and top-level tests (pytest on xdist workers, the full-size top built once and shared) |
+| `make coverage` | the `make test` tier once on builds with Verilator line, branch and cover-point counters, then the merged report: line and branch figures of `rtl/` (target 90 % each) and each test-plan cover point hit or missed; fails on a failed test, a figure under target or a missed point |
 | `make test-long` | the long top-level runs and the full accuracy sweep (outside CI) |
 | `make elab` | Yosys elaboration of the full-size design unit by unit with the hierarchy kept, and of the reduced build flat, failing on latches, loops, undriven and multiply driven nets |
+| `make formal` | k-induction proof of the scheduler's window order and issue progress, and a bounded check of the buffer segments, at reduced size, each with a time limit; an undecided or timed-out run fails |
+| `make formal-open` | the k-induction proofs of segment ownership and of the metric spread, which do not close yet (outside CI) |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the committed `rtl/` and runs its test, proves the rows of `dv/mutants/equivalent.tsv` equivalent with eqy, and fails unless every row is killed or proved equivalent (`MUTANT_JOBS` runs side by side, half the cores by default) |
 | `make latency` | latency of a 4 KB one-track sector, prints the measured figure |
 | `make throughput` | engine occupancy of 200 back-to-back 4 KB two-track sectors with one global iteration, with the decoder at the contract's bounds and with a random decoder, prints the measured figures (about 25 minutes a run at full size, outside CI) |
-| `make robustness` | 500 three-track sectors with full-scale asperities, prints the share flagged within 8 bits and the BER outside the spans against clean sectors (outside CI) |
+| `make robustness` | 500 three-track sectors with full-scale asperities, prints the share flagged within 8 bits, the BER outside the spans against clean sectors and the false alarms on clean sectors (outside CI) |
 | `make accuracy` | fixed-point model against floating-point Max-Log-MAP on the study's channel, every mode, prints the SNR at BER 1e-3 and the gap |
-| `make formal` | bounded SymbiYosys checks of the scheduler order and the buffer segments (outside CI) |
-| `make formal-prove` | unbounded (PDR) runs of the same properties, which do not finish in 30 minutes yet (outside CI) |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the committed `rtl/` and runs its test (outside CI) |
-| `make synth` | synthesizes the full-size design unit by unit on ASAP7 and times it at 533 MHz through unit timing models (outside CI, needs `FLOW_HOME`; not yet run to the end, see Known issues) |
+| `make synth` | synthesizes the full-size design unit by unit on ASAP7, `SYNTH_JOBS` units at a time, redoing only units whose RTL digest changed, and times the top at 533 MHz through the unit models; the report fails on a unit or model of other RTL, a missing unit or a setup failure (outside CI, needs `FLOW_HOME`) |
 | `make synth-unit UNIT=<module> FILELIST=<file> [SMALL=1]` | synthesizes and times one module alone on ASAP7 (outside CI, needs `FLOW_HOME`) |
-| `bash .ci/run` | the test command CI runs: installs the Python packages, then lint, elab and test side by side |
+| `make pnr`, `make pnr-unit UNIT=<module>` | lays out units on ASAP7 from `syn/pnr_config.mk` and `syn/pnr.sdc`, then `syn/pnr_report.py` fails on a missing report section, an unrouted net, a DRC violation or negative slack at either corner (outside CI, needs `FLOW_HOME`) |
+| `make gate` | Icarus reset-from-X check and one one-track top-level test on the synthesized netlist of the reduced top (outside CI, needs `FLOW_HOME`) |
+| `bash .ci/run` | the test command CI runs: installs the Python packages, then lint, elab, formal, mutants and coverage side by side; the test tier runs inside `make coverage`, so the suite runs once |
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible,
-SymbiYosys and the OpenROAD flow scripts, as found on the project's machines,
-and Python 3 with NumPy, SciPy, pytest and pytest-xdist, which `.ci/run`
-installs.
+SymbiYosys with Yices, eqy, Icarus Verilog and the OpenROAD flow scripts, as
+found on the project's machines, and Python 3 with NumPy, SciPy, pytest and
+pytest-xdist, which `.ci/run` installs.
+
+Layout runs unit by unit from one config and SDC (`make pnr`). The SOVA
+engine is laid out at the reduced size set (`SBR_SMALL`) with the layout set
+on top of it (`SBR_LAYOUT`: path depth 8, reliability depth 2, one reliability
+update a state), about 42,000 cells that keep the 11-bit ACS loop, the
+reliability update and the best-state tree. One whole BMU lane and the
+defect, timing, front-end lane, register and AXI units are laid out whole.
+The sync unit, equalizer, sample buffer, scheduler and LLR unit have no layout
+entry yet (see Known issues).
 
 ## Features
 
@@ -95,9 +109,10 @@ These are built and pass their own tests:
 * 2-D equalizer: three tracks of 3 readers by 7 taps, look-ahead slicer with
   decision feedback, LMS, noise variance and MSE, variance seeded from T0 when
   a track becomes detected, two-reader fallback seeds.
-* Defect monitor: asperities, drop-outs, erasure spans with margins, loop
-  hold applied to each word's own verdict (the front end's DC and AGC loops
-  roll back a few cycles when the hold rises), reader failure with fallback.
+* Defect monitor: asperities from an eight-sample sum and from an ADC level
+  test, drop-outs, erasure spans with margins, loop hold applied to each
+  word's own verdict (the front end's DC and AGC loops roll back a few cycles
+  when the hold rises), reader failure with fallback.
 * Sample buffer: banked one-port macros, segments with free list and per-sector
   maps, in-order release, overflow without overwrite, 20 lane read ports.
 * Scheduler: window tiling for every mode, issue with priorities and
@@ -116,7 +131,7 @@ These are built and pass their own tests:
   ones), clock gates on the per-context arrays, best-state output.
 * LLR unit: bit LLRs from symbol reliabilities, tie rule, extrinsic, scaling
   and saturation, retirement slots, LLR stream, a-priori ring with discard of
-  stale beats.
+  stale beats, each lane's side queues in a register-file macro.
 * AXI manager: neighbor fetch with bursts inside 4 KB, outstanding limit,
   error marking, lane read ports and the equalizer's K stream, and diagnostic
   capture of ADC, front-end or equalized samples in 128-bit bursts inside
@@ -131,40 +146,44 @@ frequency offset of ±300 ppm, under LLR backpressure, with early and late
 neighbor data and across both resets in mid-traffic; two-track sectors of up
 to 4 KB with global iterations, with the decoder stand-in at and past every
 bound of its contract and across mode changes; three-track sectors with
-known-neighbor data arriving early, late or with an error response; sectors
-with asperities, drop-outs and a failing reader; retries of held sectors; and
-diagnostic captures of every source compared with the recorded ports. See
-Known issues for what does not pass yet.
+known-neighbor data arriving early, late or with an error response, and three
+back-to-back 4 KB sectors within the latency limit; sectors with asperities
+(also over the sync mark), drop-outs and a failing reader; retries of held
+sectors, also after a re-acquired sync mark; and diagnostic captures of every
+source compared with the recorded ports. See Known issues for what does not
+pass yet.
 
 ## Measured results
 
-Synthesis figures are at 533 MHz on ASAP7 before placement (gate delays, no
-wires), worst setup slack at the slow corner, from `make synth` (each unit
-synthesized once, `doc/implementation.rst`) unless the table names
-`make synth-unit`. Cells exclude the RAM macros. Most units were synthesized
-on the RTL before the last sample-path, sync, scheduler and a-priori ring
-changes of this release, and the last column says which changes a figure
-predates.
+Synthesis figures are from one `make synth` run on this release's RTL, at
+533 MHz on ASAP7 before placement (gate delays, no wires), with the worst
+setup slack at the slow corner and the worst hold slack at the fast corner.
+Cells exclude the RAM macros. The report checked every unit against the
+digest of its RTL.
 
-| Unit | Instances | Cells | Setup slack | Measured on |
-| --- | --- | --- | --- | --- |
-| `sbr_regs` | 1 | 26,683 | +680.3 ps | RTL before the soft-search zone fields in the snapshot |
-| `sbr_axi` with capture | 1 | 36,796 | +550.8 ps | RTL before the capture's arming on the soft search's start record |
-| `sbr_frontend` | 1 | 138 + 3 x 22,671 | +141.5 ps | RTL before the loops' rollback at a hold (lanes synthesized once) |
-| `sbr_timing` | 1 | 17,628 | +558.2 ps | RTL before the gains without K |
-| `sbr_sync` | 1 | 75,674 | +459.4 ps | current RTL except the read-gate delay, `make synth-unit` |
-| `sbr_equalizer` | 1 | 364,619 | +165.3 ps | earlier RTL (before the exact-match preamble substitution) |
-| `sbr_defect` | 1 | 14,502 | +518.0 ps | current RTL |
-| `sbr_sample_buffer` | 1 | 194,110 | +734.5 ps | current RTL |
-| `sbr_scheduler` | 1 | 72,332 | -37.2 ps (3 endpoints) | RTL before the window generators' count register |
-| `sbr_llr` | 1 | 281,288 | -76.8 ps (20 endpoints) | RTL before the a-priori ring's round-robin grant |
-| `sbr_bmu_lane` | 10 | 44,270 | +585.0 ps | current RTL |
-| `sbr_sova_engine` | 10 | 331,889 | +347.2 ps | current RTL, `make synth-unit` |
-| `sbr_top` glue, timed through eleven unit models | 1 | 0 | +93.6 ps | the RTL of the rows above, without engine and equalizer models |
+| Unit | Instances | Cells | Macros | Setup slack | Hold slack |
+| --- | --- | --- | --- | --- | --- |
+| `sbr_regs` | 1 | 27,123 | 8 | +661.7 ps | -8.0 ps |
+| `sbr_axi` with capture | 1 | 36,770 | 40 | +635.3 ps | -7.9 ps |
+| `sbr_frontend` | 1 | 149 + 3 x 23,541 | 0 | +83.8 ps | +1.1 ps |
+| `sbr_timing` | 1 | 17,996 | 0 | +543.8 ps | +1.1 ps |
+| `sbr_sync` | 1 | 85,237 | 0 | +461.9 ps | -7.9 ps |
+| `sbr_equalizer` | 1 | 365,570 | 0 | +186.0 ps | +1.1 ps |
+| `sbr_defect` | 1 | 15,287 | 0 | +510.5 ps | +1.1 ps |
+| `sbr_sample_buffer` | 1 | 219,756 | 280 | +743.7 ps | +8.3 ps |
+| `sbr_scheduler` | 1 | 72,067 | 144 | +109.3 ps | +3.0 ps |
+| `sbr_llr` | 1 | 177,646 | 54 | +235.2 ps | -50.0 ps |
+| `sbr_bmu_lane` | 10 | 44,167 | 0 | +585.0 ps | +4.7 ps |
+| `sbr_sova_engine` | 10 | 331,881 | 8 | +347.2 ps | +15.6 ps |
+| `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +227.1 ps | -8.0 ps |
 
-The block is therefore about 5 million cells, of which the ten engines are
-3.3 million. The plan's figure for the whole block is about two million (see
-Known issues).
+The block is 4,848,704 cells and 606 macros, of which the ten engines are
+3.3 million cells. The plan's figure for the whole block is about two million
+(see Known issues). The run took 2,970 s of wall time with three units at a
+time on an 8-core machine, while CI and simulations shared it, and 69 s more
+to redo the front end and the top after a fault in `syn/synth.mk` that is now
+fixed. The LLR unit was 281,389 cells before its lanes' side queues moved into
+register-file macros (`make synth-unit`).
 
 | Check | Make target | Result |
 | --- | --- | --- |
@@ -172,96 +191,121 @@ Known issues).
 | Accuracy, two tracks | `make accuracy` | 23.61 dB and 23.65 dB, gap -0.04 dB |
 | Accuracy, three tracks | `make accuracy` | 26.07 dB and 25.78 dB, gap 0.29 dB |
 | RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 45 in 9,072 (26 dB), every beat equal to the model |
-| Scheduler issue and retirement order | `make formal` | bounded to 14 cycles, passes |
-| Scheduler issue never stalls | `make formal` | bounded to 14 cycles, passes |
-| Buffer segment ownership | `make formal` | bounded to 9 cycles, passes |
+| Scheduler window order, hand-over to retirement and issue progress | `make formal` | unbounded (k-induction, depth 3), passes |
+| Buffer segments, the unit's own assertions | `make formal` | bounded to 7 steps, passes |
+| Buffer segment ownership with its invariants | `make formal-open` | not closed, the induction step times out |
+| ACS metric spread, one and two tracks | `make formal-open` | not closed, the induction step times out |
 | Latency, 4 KB one-track sector | `make latency` | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
+| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector, no overflow, every beat equal to the model (figures of the RTL before this release's LLR, defect and BMU changes; the test, which bounds them, passes on the final RTL) |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, every sector's LLRs and status records complete, every a-priori packet 7,000 cycles after its first pass; one bit error (see Known issues) |
-| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 441 of 500 flagged within 8 bits (88.2 %, target 95 %), BER outside the spans 2.96e-3 against 2.36e-3 clean (1.25 times, limit 1.5) |
-| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 |
-| Mutants, 30 rows | `make mutants` | 28 killed, 2 equivalent (waived with reasons in `doc/verification.rst`); the 13 rows on the scheduler, LLR unit, sync unit and equalizer were rerun after this release's retry, soft-search and variance-seed changes, and not after the last loop-hold changes |
-| Unit and top-level tests | `make test` | 245 passed, 2 known failures (`test_top_onetrack_frequency_offset[300]`, `test_top_defect_asperity`), long runs deselected |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, on the earlier release's RTL; not rerun (see Known issues) |
+| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 2.60e-3 against 2.34e-3 clean (1.11 times, limit 1.5), 16 false spans in 500 clean sectors (0.39 % of their data bits erased), on the RTL before the variance floor change |
+| Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 14 runs without a bit error and equal to the model, 4 known failures (see Known issues) |
+| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 (figures of the earlier release; the test passes on this release's RTL) |
+| Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 356 s in the 8-core CI run |
+| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.1 % (918 of 945), branch points 99.1 % (1,318 of 1,330), target 90 % each; 37 of 37 cover points hit |
+| Unit and top-level tests | `make coverage` (the `make test` tier) | 259 passed, 1 known failure (`test_top_noiseless_short[2]`), long runs deselected |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
-and taps; `doc/verification.rst` says what the comparison leaves out.
+and taps; `doc/verification.rst` says what the comparison leaves out. They
+were not rerun after the variance floor rose from 512 to 2048, because every
+variance of the sweep near BER 1e-3 is 4,816 or more.
 
-One run of `bash .ci/run` on a fresh checkout of an 8-core machine took 500 s
-in all (lint 500 s, elab 360 s and test 405 s side by side), while a
-200-sector throughput simulation and two syntheses ran on the same machine.
-The long tier (the `long` mark that `make test-long` selects) was run at full
-size on this release's RTL with pytest, file by file: every test passes except
-the known failures below. The random-decoder and short throughput runs were
-not run on it, and the accuracy sweep was not rerun, because no detector model
-changed.
+One run of `bash .ci/run` from a fresh clone with an empty HOME under
+`taskset -c 0,1` took 2,380 s of wall time (39.7 minutes, limit 100) and
+ended with 263 passed and 0 failed: `make formal` 13 s alone, then side by
+side `make coverage` 2,245 s (259 tests passed and 1 known failure), lint
+2,365 s, elaboration 2,126 s and mutants 1,785 s. An earlier run on all 8
+cores, before the proofs were moved ahead of the rest, took 718 s (coverage
+629 s, lint 718 s, elaboration 563 s, formal 360 s, mutants 356 s side by
+side) while a full-size synthesis shared the machine. The long tier was run
+on this release's RTL with pytest, file by file, except the throughput runs,
+the robustness target and the accuracy sweep: 101 passed and 8 known
+failures, all listed below.
 
 ## Known issues
 
+* Layout sign-off is not met (`make pnr`). No unit has been routed to the
+  end. The engine at its layout size reached detailed placement at +36.0 ps
+  setup (slow corner) and failed hold in clock-tree synthesis with the port
+  delays against the ideal clock. It has not been rerun with the virtual I/O
+  clock. `sbr_defect` reached global routing with +121.5 ps setup and
+  +14.4 ps hold (worst of both corners, global-route parasitics, no
+  overflow), and its detailed routing was stopped unfinished. The BMU lane,
+  timing, front-end lane, register and AXI layouts have not been run, and
+  the sync unit, equalizer, sample buffer, scheduler and LLR unit have no
+  reduced-size layout entry yet.
+* The layout's port delays refer to a virtual clock with 300 ps of latency
+  (`syn/pnr.sdc`), which stands in for the clock tree of a neighbor and is
+  unconfirmed until a block-level layout.
+* Gate level not run (`make gate`). The synthesis of the reduced top was
+  killed for lack of memory after 70 minutes on a machine shared with other
+  runs, so neither the Icarus reset check nor the one-track test on the
+  netlist has run.
+* Hold before placement fails by 50.0 ps in `sbr_llr` and by 7.9 to 8.0 ps
+  in `sbr_regs`, `sbr_sync`, `sbr_axi` and the top (`make synth`), with an
+  ideal clock and a minimum input delay of zero. Hold buffers are added in
+  layout, which has not run for these units.
+* The sample buffer's response pick, decoded a cycle earlier, cut the bank
+  module from 41,287 to 32,407 generic gates (Yosys `stat` with the hierarchy
+  kept), but the mapped unit grew from 194,110 cells in the earlier release's
+  `make synth` to 219,756 in this one. The cause is not found.
+* Size: the full-size SOVA engine is 331,881 cells against 200,000. The 240
+  reliability-update units are about 290,000 of them (1,209 cells each). The
+  block is 4.85 million cells against the plan's two million.
+* Formal: the segment-ownership and metric-spread proofs by k-induction
+  (`make formal-open`) do not close in 10 minutes nor in 40, so the buffer
+  segments are checked to 7 steps only on the unit's own assertions, and the
+  metric spread has no proof. The retirement of windows through the LLR unit
+  and the cascade's freedom from deadlock under decoder backpressure have no
+  proof yet. The metric-spread set-up runs one trellis a task.
+* `test_top_context_limit_overflow` (known failure): a 4 KB two-track sector
+  with an iteration followed by two 4 KB three-track sectors, with the
+  decoder at the contract's bounds, reports no overflow on the second
+  three-track sector as review row R14 expects. The first passes take the
+  contexts they need, the iteration runs in those left and the a-priori
+  stream is slowed to about half the decoder's rate, and every sector is
+  bit-exact with the model. The specification does not yet state the limit
+  that the row relies on.
+* `test_top_threetrack_back_to_back`, `test_top_noiseless_short[2]`,
+  `test_top_noiseless_sweep[2-+0-k_early-0]` and `[2-+0-k_late-1]` (known
+  failures): noiseless three-track sectors have T1 bit errors, in block and
+  model alike. The first pass weighs T2 by its variance at sync, which the
+  preamble holds well below T2's error on data, where the interference of
+  the track above T2 remains. Floating-point Max-Log-MAP with the same
+  weights makes the same errors.
+* `test_top_noiseless_sweep[1--300-k_early-4]` and `[2--300-k_early-7]`
+  (known failures): T1 errors in the 4 KB sector at -300 ppm, not yet
+  analyzed.
+* `test_closed_loop_4k_without_k[0-2]` and `[1-2]` (known failures): with
+  fresh sync sectors every round of the closed-loop model, these two 4 KB
+  sectors read without K drift at the lower gains and slip. A first sector
+  without K at ±300 ppm cannot take up the offset, and in a three-track run
+  at -300 ppm with K late the second sector lost its mark, so the sweep runs
+  K late at 0 ppm only.
+* The throughput runs (`make throughput`) stay known failures. In the
+  10-sector run every sample-path unit boundary agrees with the model after
+  the sync model's end-status fix, but block and model still part at one LLR
+  of sector 2's first pass (T0, step 127, -111 against -106), which is not
+  yet narrowed to a unit. The 200-sector runs at the bounds and with the
+  random decoder were not rerun on this release's RTL, and the comparison of
+  a sector in the middle of the run is not written.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
   (a zone's `sync_threshold` set) the closed-loop model finds the mark at the
   right step in 30 of 32 sectors at 14 dB and in every sector at 18, 20 and
-  24 dB; the search on sliced bits, which zones with a threshold of 0 still
-  use, finds 10, 24, 27 and 31 (`test_sync.py::test_soft_search_closed_loop`,
-  `make test-long`). The two misses at 14 dB are marks taken one step late
-  and four steps early (on a side lobe of the preamble). The first sector after
-  a reset or clear needs 256 preamble bits.
-* The throughput run at the decoder's bounds (`make throughput`) meets the
-  occupancy target but is a known failure: one sector's first pass has one bit
-  error on T1 in a noiseless run, and the comparison of the first three
-  sectors with the model finds no iteration pass in the recording it cuts for
-  the model. In a 10-sector run block and model part in LLR magnitudes in
-  sector 2's first pass, with every sign right and every sample-path unit
-  boundary equal, which is not yet narrowed to a unit. The 200-sector run with
-  a random decoder inside the contract has not been run.
-* The robustness target is missed: 88.2 % of asperities are flagged within 8
-  bits against 95 % (`make robustness`, known failure; 87.4 % before the loops
-  took their hold per word, when the BER outside the spans was also 2.5 times
-  the clean figure). Short asperities on one or two readers decay before the
-  ADC clips and keep the sum of eight samples under the threshold, so a
-  second, shorter statistic is needed. The BER outside the spans meets its
-  limit.
-* `test_top_onetrack_frequency_offset[300]` (known failure): the noiseless
-  8,192-bit sector at +300 ppm has 3 bit errors with K in use, in block and
-  model alike. It passed before this release's loop-hold changes and the
-  testbench's K beat-rate change moved the media, and the cause is not found.
-  In the model's closed loop a first one-track sector at -300 ppm settles with
-  its phase up to 0.35 bit late and can slip (`test_timing.py`, known
-  failures), while the top-level -300 ppm test passes on its seed.
-* `test_top_defect_asperity` (known failure): with the loop hold applied to
-  each word's own verdict, the test's asperity holds the loops for 7 cycles,
-  shorter than the margins of its check that the AFE codes stay put, so the
-  check covers no cycle. Block and model agree.
-* `test_top_threetrack_back_to_back` (known failure): the noiseless 528-bit
-  sector has 2 bit errors on T1, in block and model alike. Like the +300 ppm
-  case it passed before the loop-hold changes and the testbench's K beat rate
-  moved the media.
-* A sector is read without K unless its whole neighbor fetch is in by sync, so
-  a 4 KB sector's fetch must start about 1,700 cycles before its sync. The
-  lower gains on data without K keep most sectors locked in the model's closed
-  loop, but not every one, so sectors should be read with K.
-* Size: the full-size SOVA engine is 331,889 cells after a second attempt
-  against 200,000 (`make synth-unit`). The 240 reliability-update units are
-  about 304,000 of them, and narrowing the reliability to 4 bits would still
-  leave about 221,000, so the width was kept. The block is about 5 million
-  cells against the plan's two million.
-* Timing: the scheduler (-37.2 ps, window generator through the issue pick)
-  and the LLR unit (-76.8 ps, the a-priori ring's read grant) failed on the RTL
-  before their fixes, and the fixes (a register for each generator's next
-  count, a one-hot round-robin grant) have not been synthesized. The front
-  end, timing loop, sync unit and equalizer changed after their figures. The
-  top was timed through eleven unit models (+93.6 ps, worst from a BMU lane
-  through the LLR unit's a-priori grant into another lane, and the former sync
-  to front end failure now passes) without the engine and equalizer models.
-  `make synth` runs longer than the two hours allowed on this project's
-  machines, because the flat engine and the equalizer alone take about two
-  hours of single-threaded ABC, and `make synth-report` fails while units are
-  missing or fail.
-* Not covered at the top level: three-track context occupancy (review row
-  R2), the 27-context case of review row R14, and a retry after a
-  re-acquired sync mark.
-* `rtl/sbr_sync.sv` is about 780 lines with its assertions, past the house
-  limit for one module; the soft search is a module of its own, the sequencer
-  is not split yet.
+  24 dB. The search on sliced bits, which zones with a threshold of 0 still
+  use, finds 10, 24, 27 and 31. The first sector after a reset or clear
+  needs 256 preamble bits.
+* The ADC level test of the asperity detector is set a few codes above the
+  data's ADC peak (`ta_adc_threshold`), so its setting depends on the zone's
+  gain and SNR.
+* A sector is read without K unless its whole neighbor fetch is in by sync,
+  so a 4 KB sector's fetch must start about 1,700 cycles before its sync. The
+  lower gains on data without K keep most sectors locked in the model's
+  closed loop, but not every one, so sectors should be read with K. In
+  three-track runs with K late, the second sector's status record can arrive
+  before the first's; the specification does not yet say whether that order
+  is allowed.
 * The accuracy margin in three-track mode is thin (0.29 dB of 0.3 with 100
   errors a point, 0.20 dB with 500), because T2's reader also sees T3, which
   is neither detected nor known. The comparison assumes ideal timing and fixed
@@ -269,7 +313,7 @@ changed.
 * The 7,000-cycle decoder bound holds only while the sector's last first-pass
   LLR time plus the retirement latency stays within 1,552 cycles plus twice the
   gap between sectors (`doc/sample_buffer.rst`). The test at every bound
-  measured 1,019 cycles at a 65-cycle gap, before the loop-hold changes.
+  measured 1,019 cycles at a 65-cycle gap on the earlier release's RTL.
 * `make elab` checks each module of the full-size design separately, so a
   combinational loop that closes through the ports of two modules is found only
   in the reduced build, which is checked flat.
@@ -277,15 +321,6 @@ changed.
   updates from one lane in four.
 * The BMU's table set-up takes 17 or 18 cycles after issue, about 1% of a
   window's context time, which the scheduler's budget does not count.
-* Formal proofs are bounded only: the unbounded PDR runs (`make formal-prove`)
-  did not finish in 30 minutes. The deadlock and metric-spread proofs are not
-  written yet.
-* A full-size top-level build takes about 1,100 s of CPU (Verilator about
-  240 s of it, mostly on one thread), and took 28 to 47 minutes of wall time
-  on a heavily loaded machine. Its run-time code is compiled at -O1 with
-  functions split at 2,000 statements and simulates about 1,860 cycles a CPU
-  second.
-* The coverage target and `make pnr` are not set up yet.
 * The reference model's sample path replays a recorded run about three times;
   the detection side of a 4 KB two-track sector with one iteration takes a few
   seconds (`dv/tests/test_model_speed.py` asserts under 60 s). Slot
