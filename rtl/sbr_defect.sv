@@ -1,9 +1,10 @@
 // Defect monitor.
 // Per-reader detectors flag asperities, clipping, drop-outs and failing readers
 // on the front-end words. ADC samples beyond a zone level count as clipped,
-// which catches short asperities that the front end's saturation would hide. The flags open an erasure span with margins on both
-// sides, delivered to the buffer writer in line with the samples it covers, and
-// a hold span for the loops that starts at the first flagged step.
+// which catches short asperities that the front end's saturation would hide.
+// The flags open an erasure span with margins on both sides, delivered to the
+// buffer writer in line with the samples it covers, and a hold span for the
+// loops that starts at the first flagged step.
 module sbr_defect
   import sbr_pkg::*;
 (
