@@ -182,7 +182,9 @@ three units at a time on an 8-core machine that CI and simulations shared.
 The report checked each unit against the digest of its RTL. The run took
 2,970 s of wall time, and 69 s more to redo the front end and the top after
 the flow's two synthesis goals had run side by side (now fixed with
-``-j1``). Cells are standard cells and exclude the RAM macros, which are
+``-j1``), and 155 s more to redo the defect monitor and the top after a
+comment change in the defect monitor, which left their figures as they were.
+Cells are standard cells and exclude the RAM macros, which are
 counted apart. Setup slack is the worst at the slow corner and hold slack the
 worst at the fast corner, both before placement. The run time is synthesis
 and timing of the unit. The instance counts are those the report counted
@@ -282,7 +284,7 @@ through the top.
      - 0
      - +510.5
      - +1.1
-     - 99
+     - 110
    * - ``sbr_frontend``
      - 1
      - 149
@@ -296,7 +298,7 @@ through the top.
      - 0
      - +227.1
      - -8.0
-     - 34
+     - 43
 
 The block is 4,848,704 standard cells and 606 macros, 735,748 um2 in all.
 No unit has a failing setup endpoint.

@@ -182,7 +182,8 @@ The block is 4,848,704 cells and 606 macros, of which the ten engines are
 (see Known issues). The run took 2,970 s of wall time with three units at a
 time on an 8-core machine, while CI and simulations shared it, and 69 s more
 to redo the front end and the top after a fault in `syn/synth.mk` that is now
-fixed. The LLR unit was 281,389 cells before its lanes' side queues moved into
+fixed, then 155 s to redo the defect monitor and the top after a comment
+change, with the same figures. The LLR unit was 281,389 cells before its lanes' side queues moved into
 register-file macros (`make synth-unit`).
 
 | Check | Make target | Result |
