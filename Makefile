@@ -163,7 +163,7 @@ elab-small:
 # Run with make -j to prove side by side. formal-open holds the k-induction
 # proofs that do not close within their limits yet (outside CI).
 FORMAL_PROOFS := window-order segment-ownership
-FORMAL_OPEN   := segment-ownership-prove metric-spread-two-track metric-spread-one-track
+FORMAL_OPEN   := metric-spread-two-track metric-spread-one-track
 
 .PHONY: formal-open $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
 
@@ -181,10 +181,7 @@ formal-window-order:
 	$(call formal_run,window-order,sbr_scheduler_order.sby)
 
 formal-segment-ownership:
-	$(call formal_run,segment-ownership,sbr_sample_buffer_segments.sby bmc)
-
-formal-segment-ownership-prove:
-	$(call formal_run,segment-ownership-prove,sbr_sample_buffer_segments.sby prove)
+	$(call formal_run,segment-ownership,sbr_sample_buffer_segments.sby)
 
 formal-metric-spread-two-track:
 	$(call formal_run,metric-spread-two-track,sbr_sova_acs_spread.sby two_track)

@@ -104,7 +104,7 @@ README.
      - minor
      - A sector held for retry pins half of a circular buffer.
      - Segments with a free list and a per-sector segment map.
-     - ``test_sample_buffer.py``, ``test_scheduler.py`` (retry while sectors stream), ``make formal`` (segment ownership, bounded), ``test_top_retry.py`` (held sectors filling the buffer until the next sector overflows, sectors behind a held one still written)
+     - ``test_sample_buffer.py``, ``test_scheduler.py`` (retry while sectors stream), ``make formal`` (segment ownership, unbounded), ``test_top_retry.py`` (held sectors filling the buffer until the next sector overflows, sectors behind a held one still written)
    * - R14
      - minor
      - A two-track sector with an iteration followed by two three-track sectors

@@ -281,8 +281,8 @@ Segment ownership, the free-list count, reads of written and mapped words
 only, and the handshakes are checked by assertions in the RTL during every
 run. The highest latency seen was 23 cycles.
 
-``dv/formal/sbr_sample_buffer_segments.sby`` checks the segment bookkeeping
-at ``SBR_SMALL`` with free inputs: a segment is never allocated while on a
-map, never returned while on none, and the free list and the maps together
-always hold every segment once. The bounded task (9 cycles) passes in about
-seven minutes. The unbounded task (PDR) did not finish within 30 minutes.
+``dv/formal/sbr_sample_buffer_segments.sby`` proves the segment bookkeeping
+at ``SBR_SMALL`` by k-induction: a segment is never allocated while on a map,
+never returned while on none, and the free list and the maps together always
+hold every segment once (``make formal-segment-ownership``, see the test
+plan for the invariants and figures).

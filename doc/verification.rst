@@ -455,19 +455,25 @@ under ``FORMAL``, because Yosys takes no other form, and the same rules are
 concurrent assertions in the RTL, which every Verilator build checks (the
 unit and top-level testbenches build with ``--assert``).
 
-We prove by k-induction with the smtbmc engine and Yices. Induction only
-closes on an inductive property, so each harness also asserts helper
-invariants that tie its reference state to the unit's own registers (for
-example, the scheduler harness's mirror of busy contexts equals the issue
-unit's ``ctx_busy_r`` except for the window reported on ``issue_valid`` in
-that cycle). The helpers are proved along with the property. Every sby file
-sets a time limit, and ``make formal`` fails on a failed, undecided or
-timed-out run. ``make -j formal`` runs the proofs side by side. The
-proofs that do not close yet are collected in ``make formal-open``, outside
-CI, and each of them fails today on its time limit of 10 minutes. CI runs
-``make formal`` first and alone, because beside the builds on two cores the
-window-order proof was starved past its limit. Alone it takes 13 s on two
-cores.
+We prove by k-induction with the smtbmc engine, using Yices for the window
+order and Bitwuzla for the buffer segments, where Yices and Boolector did not
+finish the induction step. Induction only closes on an inductive property,
+so each harness also asserts helper invariants that tie its reference state
+to the unit's own registers (for example, the scheduler harness's mirror of
+busy contexts equals the issue unit's ``ctx_busy_r`` except for the window
+reported on ``issue_valid`` in that cycle). The helpers are proved along with
+the property. Every sby file sets a time limit, and ``make formal`` fails on
+a failed, undecided or timed-out run. ``make -j formal`` runs the proofs side
+by side. The metric-spread proofs do not close yet and are collected in
+``make formal-open``, outside CI, where each fails on its time limit of 10
+minutes. CI runs ``make formal`` first and alone, because beside the builds
+on two cores the window-order proof was starved past its limit. Alone it
+takes 13 s on two cores.
+
+The times below are the user CPU time of each make target, run one after the
+other on the shared 8-core machine. The CPU time hardly depends on the load,
+but the wall time does (the segment proof took 175 s of wall time at a load
+of 23), which is why the time limits are several times the CPU figures.
 
 .. list-table::
    :header-rows: 1
@@ -480,15 +486,11 @@ cores.
    * - Window order and issue progress
      - ``make formal-window-order``
      - 3
-     - unbounded, passes (30 s of CPU)
-   * - Buffer segment ownership, bounded
-     - ``make formal-segment-ownership``
-     - 7
-     - bounded to 7 steps, passes (8 s of CPU)
+     - unbounded, passes (21 s of CPU)
    * - Buffer segment ownership
-     - ``make formal-segment-ownership-prove``
+     - ``make formal-segment-ownership``
      - 1
-     - not closed, time limit
+     - unbounded, passes (59 s of CPU)
    * - Metric spread, two tracks
      - ``make formal-metric-spread-two-track``
      - 1
@@ -538,6 +540,11 @@ written in order, a sector starts only on an empty slot and is not written in
 its start cycle, a slot never holds more segments than its map, and no sector
 is longer than the largest one (73 segments).
 
+The invariants are inductive at depth 1, so the proof covers every reachable
+state, not only those within a bound. To check that the proof can fail, we ran it
+on a copy of the unit whose release walker frees the map entry after the one
+that is due. The induction step then fails on the free-list assertion.
+
 Metric spread
 ~~~~~~~~~~~~~
 
@@ -568,17 +575,12 @@ equal to their enables while the clock is low. The concurrent forms are
 Not proved yet
 ~~~~~~~~~~~~~~
 
-The segment-ownership and metric-spread proofs are written with their helper
-invariants but do not close. Their base cases pass, and the induction step
-did not finish with Yices at depth 1, neither within the 10-minute limit
-nor in a 40-minute run (about 10 minutes of solver CPU each). For the
-segments, Boolector at depth 1 and ABC's PDR also ran out at 20 minutes, and
-a bounded run with the new invariants did not get past step 5 in 5 minutes.
-The bounded run in ``make formal`` therefore checks the unit's own
-assertions alone (a segment taken from the free list is on no map, a
-released one is, and the free count and the owned segments add up to eight),
-with no assumptions on the unit's inputs. An induction step that does not
-finish is no evidence of a fault, but none of these has been proved.
+The metric spread has no proof. Its base case passes, and the induction step
+does not finish at depth 1 with Yices within the 10-minute limit, nor in a
+40-minute run.
+
+An induction step that does not finish is no evidence of a fault, but the
+spread is only checked in simulation.
 
 Two properties of the requirements have no proof yet:
 
