@@ -464,7 +464,8 @@ busy contexts equals the issue unit's ``ctx_busy_r`` except for the window
 reported on ``issue_valid`` in that cycle). The helpers are proved along with
 the property. Every sby file sets a time limit, and ``make formal`` fails on
 a failed, undecided or timed-out run. ``make -j formal`` runs the proofs side
-by side. The metric-spread proofs do not close yet and are collected in
+by side. The metric spread does not close by induction yet, so ``make
+formal`` checks it to a bound, and its induction runs are collected in
 ``make formal-open``, outside CI, where each fails on its time limit of 10
 minutes. CI runs ``make formal`` first and alone, because beside the builds
 on two cores the window-order proof was starved past its limit. Alone it
@@ -491,6 +492,14 @@ of 23), which is why the time limits are several times the CPU figures.
      - ``make formal-segment-ownership``
      - 1
      - unbounded, passes (59 s of CPU)
+   * - Metric spread, two tracks, bounded
+     - ``make formal-metric-spread-two-track-bounded``
+     - 8
+     - bounded to 8 steps (4 cycles), passes (10 s of CPU)
+   * - Metric spread, one track, bounded
+     - ``make formal-metric-spread-one-track-bounded``
+     - 8
+     - bounded to 8 steps (4 cycles), passes (13 s of CPU)
    * - Metric spread, two tracks
      - ``make formal-metric-spread-two-track``
      - 1
@@ -575,12 +584,34 @@ equal to their enables while the clock is low. The concurrent forms are
 Not proved yet
 ~~~~~~~~~~~~~~
 
-The metric spread has no proof. Its base case passes, and the induction step
-does not finish at depth 1 with Yices within the 10-minute limit, nor in a
-40-minute run.
+The metric spread has no unbounded proof. Its base case passes, and the
+induction step does not finish at depth 1 with Yices within the 10-minute
+limit, nor in a 40-minute run. The bounded runs in ``make formal`` check the
+same assertions, helpers included, for 8 solver steps from reset. With
+``multiclock on`` a step is half a cycle, so this covers the reset and the
+first window start of a context in stage one, before any metric is written.
+The ninth step did not finish in 19 minutes in either trellis, so 8 steps
+is the best bound we have.
+
+We also tried the following, each on a scratch copy that is not committed:
+
+* The pairwise form of the bound on every pair of states, with the modulo
+  distance taken both ways. Yices and Bitwuzla did not finish the induction
+  step in 15 minutes (about 5 minutes of solver CPU on the loaded machine),
+  nor Boolector in 5 minutes.
+* The same with 7-bit metrics and branch metrics up to 21 and 12, which keeps
+  the margins to half the range. Yices did not finish in 14 minutes (5.5
+  minutes of solver CPU).
+* Splitting the invariant over several runs, each proving one kind of term
+  and assuming every term at the previous clock edge. One pair of states
+  closes in 10 s, but a run over one row of 15 pairs did not finish in 5
+  minutes, and 120 pairs in each of two contexts and two trellises are too
+  many runs for CI.
+* ABC's PDR on the whole invariant as one property, which had not converged
+  when we stopped it after 3 minutes.
 
 An induction step that does not finish is no evidence of a fault, but the
-spread is only checked in simulation.
+spread is only checked to the bound above and in simulation.
 
 Two properties of the requirements have no proof yet:
 

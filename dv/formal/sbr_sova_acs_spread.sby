@@ -1,14 +1,19 @@
-# ACS path-metric spread below half the modulo range in each trellis,
-# k-induction
+# ACS path-metric spread below half the modulo range in each trellis, by
+# k-induction and to a bound
 [tasks]
-two_track
-one_track
+two_track two prove
+one_track one prove
+two_track_bounded two bounded
+one_track_bounded one bounded
 
 [options]
-mode prove
-depth 1
+prove: mode prove
+prove: depth 1
+bounded: mode bmc
+bounded: depth 8
 multiclock on
-timeout 600
+prove: timeout 600
+bounded: timeout 300
 
 [engines]
 smtbmc yices
@@ -16,8 +21,8 @@ smtbmc yices
 [script]
 read_verilog -formal sbr_formal_clock.v
 read_slang -USYNTHESIS sbr_clock_gate.sv sbr_clock_gate_check.sv
-two_track: read_slang -DSBR_SMALL -DFORMAL sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
-one_track: read_slang -DSBR_SMALL -DFORMAL -DSBR_SPREAD_ONE_TRACK sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
+two: read_slang -DSBR_SMALL -DFORMAL sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
+one: read_slang -DSBR_SMALL -DFORMAL -DSBR_SPREAD_ONE_TRACK sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
 prep -top sbr_sova_acs_spread_formal
 
 [files]
