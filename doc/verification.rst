@@ -549,10 +549,11 @@ written in order, a sector starts only on an empty slot and is not written in
 its start cycle, a slot never holds more segments than its map, and no sector
 is longer than the largest one (73 segments).
 
-The invariants are inductive at depth 1, so the proof covers every reachable
-state, not only those within a bound. To check that the proof can fail, we ran it
-on a copy of the unit whose release walker frees the map entry after the one
-that is due. The induction step then fails on the free-list assertion.
+The invariants are inductive at depth 1, so the proof covers every
+reachable state, not only those within a bound. To check that the proof can
+fail, we ran it on a copy of the unit whose release walker frees the map
+entry after the one that is due. The induction step then fails on the
+free-list assertion.
 
 Metric spread
 ~~~~~~~~~~~~~
@@ -595,6 +596,9 @@ is the best bound we have.
 
 We also tried the following, each on a scratch copy that is not committed:
 
+* The committed set-up with Bitwuzla in both trellises and with Boolector for
+  two tracks. None finished the induction step in 40 minutes (about 12
+  minutes of solver CPU each on the loaded machine).
 * The pairwise form of the bound on every pair of states, with the modulo
   distance taken both ways. Yices and Bitwuzla did not finish the induction
   step in 15 minutes (about 5 minutes of solver CPU on the loaded machine),
