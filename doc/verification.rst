@@ -600,9 +600,9 @@ We also tried the following, each on a scratch copy that is not committed:
   two tracks. None finished the induction step in 40 minutes (about 12
   minutes of solver CPU each on the loaded machine).
 * The pairwise form of the bound on every pair of states, with the modulo
-  distance taken both ways. Yices and Bitwuzla did not finish the induction
-  step in 15 minutes (about 5 minutes of solver CPU on the loaded machine),
-  nor Boolector in 5 minutes.
+  distance taken both ways. Yices did not finish the induction step in 15
+  minutes, Bitwuzla in 14 and Boolector in 5 (about 5 minutes of solver CPU
+  for the first two on the loaded machine).
 * The same with 7-bit metrics and branch metrics up to 21 and 12, which keeps
   the margins to half the range. Yices did not finish in 14 minutes (5.5
   minutes of solver CPU).
