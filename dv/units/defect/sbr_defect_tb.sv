@@ -65,6 +65,12 @@ module sbr_defect_tb;
   logic [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] sample_next;
   logic [NUM_READERS-1:0][LANES-1:0][ADC_W-1:0] adc_next;
 
+  // A stimulus value that the port would wrap is a fault of the stimulus
+  function automatic void check_fits(integer stimulus, int width);
+    if (stimulus < -(2 ** (width - 1)) || stimulus >= 2 ** (width - 1))
+      $fatal(1, "stimulus value %0d does not fit %0d bits", stimulus, width);
+  endfunction
+
   initial begin
     if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim=<file>");
     if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out=<file>");
@@ -100,12 +106,14 @@ module sbr_defect_tb;
         for (int reader = 0; reader < NUM_READERS; reader++) begin
           for (int lane = 0; lane < LANES; lane++) begin
             void'($fscanf(stim, "%d", number));
+            check_fits(number, FE_W);
             sample_next[reader][lane] = FE_W'(number);
           end
         end
         for (int reader = 0; reader < NUM_READERS; reader++) begin
           for (int lane = 0; lane < LANES; lane++) begin
             void'($fscanf(stim, "%d", number));
+            check_fits(number, ADC_W);
             adc_next[reader][lane] = ADC_W'(number);
           end
         end
