@@ -147,6 +147,21 @@ watch every port. A cycle watchdog fails a run that hangs.
        release by the policy), a retry for a sector not held, held sectors
        filling the buffer until the next sector overflows, a soft reset with a
        sector held.
+   * - ``test_top_random.py``
+     - Constrained-random runs, one plan a seed: groups of up to four
+       back-to-back noiseless sectors of 64 bits to 4 KB in mixed modes, with
+       K in time or late, random AXI latency and AR backpressure, up to two
+       iterations fed the written bits, the wrong sign (saturated or at the
+       lanes' clip), zero or random values, one held sector a group retried
+       under a random zone policy (and released when the policy keeps it),
+       and TREADY dropped at random within the decoder contract. Every port
+       must equal the model, every pass must leave one clean record, no
+       overflow, discard or rejected retry may be counted, and every pass
+       that should decode the written bits must on its matching tracks (T0
+       and T1 in three-track mode). These are first passes, retries in the
+       command's own mode without a-priori input, and iterations fed the
+       written bits, judged a-posteriori. Two short seeds run in
+       ``make test`` and six longer ones in ``make test-long``.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the
