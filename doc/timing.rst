@@ -116,7 +116,8 @@ leaves K's ITI in, and on a noiseless sector about one T0 decision in ten is
 wrong. With the zone's gains the detector noise then walks the frequency code
 off within a few thousand cycles, and the loop slips. In closed-loop runs of
 the model with 4 KB sectors read this way, every run slipped, some to the
-clamp of the frequency code.
+clamp of the frequency code. Those runs were made before the closed-loop
+harness took new sync sectors every round, and they have not been repeated.
 
 So on a data word read without K (``i_seq.data`` high and ``i_seq.nbr_use``
 low, both taken from cycle e - 14 like the active flag) the loop uses kp + 2 and
@@ -127,16 +128,44 @@ other word keeps the zone's shifts. The closed-loop test of the model
 modes. Four of them keep the phase within 0.25 bit and the frequency code
 within 32 codes of zero. The other two (one-track and two-track, seed 2) drift
 until the phase error reaches half a bit and the loop slips, so they are marked
-as known failures.
+as known failures. The test prints these figures with ``-s``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Sector
+     - Largest phase error (bit)
+     - Frequency code
+   * - One track, seed 1
+     - 0.131
+     - −3 to 5
+   * - One track, seed 2
+     - 0.500 (slips)
+     - −50 to 0
+   * - Two tracks, seed 1
+     - 0.132
+     - −3 to 6
+   * - Two tracks, seed 2
+     - 0.500 (slips)
+     - −39 to 0
+   * - Two tracks, seed 3
+     - 0.123
+     - −8 to 3
+   * - Three tracks, seed 4
+     - 0.092
+     - −6 to 2
 
 This makes most sectors without K survive, but it does not make them as good as one
-with K. Decision errors still bias the detector a little, and in other
-closed-loop runs of the model one 4 KB sector in six still drifted off slowly.
+with K. Decision errors still bias the detector a little, which is how the two
+sectors above drift off slowly.
 The price of the lower gains is a slower frequency path, so a sector read
 without K should not be the one that acquires a frequency offset. With 300 ppm
 still to take up, the proportional path holds a phase offset of about 0.24 bit
-at the reduced gain, and a first sector after reset at 300 ppm without K
-slipped in the model with and without the change. Sectors that have K set the
+at the reduced gain. A first one-track sector of 8,192 bits after reset, read
+without K at +300 or −300 ppm, slips in all four closed-loop runs of
+``test_first_sector_without_k_at_offset`` (``dv/tests/test_timing_first_sector.py``,
+run by ``make test-long``). Sectors that have K set the
 frequency code, which the loop keeps across sectors, so the sequencer should
 read with K whenever it can.
 
@@ -308,12 +337,18 @@ word x + 25, and the jump lands at bit 212. Such a sector needs a preamble of
 at least 256 bits, which leaves 44 bits (11 words) between the earliest jump
 and the mark. The margin is wider than for later sectors because the first
 sector starts with whatever phase the loop held before, and about 0.4 bit off
-the preamble's sliced bits are noisy enough to delay the detection. In
-closed-loop runs of the model with the first sector at −300 ppm and such a
-phase, the detection came up to 4 words late at 24 dB and up to 12 words late
-at 22 dB. With a 224-bit preamble the jump then landed inside the mark, and
-of 16 first sectors one missed its mark at 24 dB and two at 22 dB. With 256
-bits all 16 found it at both levels. With a 160-bit preamble the sector reads
+the preamble's sliced bits are noisy enough to delay the detection. The
+closed-loop test of the model ``test_first_sector_preamble``
+(``dv/tests/test_timing_first_sector.py``, run by ``make test-long``, figures
+printed with ``-s``) reads a first sector at −300 ppm on the hard mark search
+with its first sample 0.4 bit before or after a bit centre, for each of 16
+seeds. Every one of the 16 found its mark at the right step at 22 and at
+24 dB, with either phase, and with a 224-bit preamble as well as with 256
+bits. So these runs do not show that 224 bits are too few. The figures given
+here before (the detection up to 12 words late at 22 dB, and with 224 bits one
+first sector of 16 missing its mark at 24 dB and two at 22 dB) were measured
+before the closed-loop harnesses took new sync sectors every round, and they
+did not reproduce. The detection delay has not been measured again. With a 160-bit preamble the sector reads
 its mark with the phase it had before the jump, which is only safe when that
 phase is already close.
 

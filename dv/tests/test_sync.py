@@ -154,19 +154,22 @@ class ClosedMedia:
         return out
 
 
-def closed_loop_marks(seed, snr, threshold, tolerance):
-    """Two one-track sectors (first 256-bit, then 160-bit preamble) through the model's
-    sample path with the AFE following the model's phase code. Returns, per sector,
-    the offset of the found mark from the step where T0's first 128 data bits fit the
-    target best, or None when no mark was found."""
+def closed_loop_marks(seed, snr, threshold, tolerance, preambles=(256, 160), ppm=None,
+                      first_sample=16.25):
+    """One-track sectors (by default a first one with a 256-bit preamble, then one with
+    160 bits) through the model's sample path with the AFE following the model's phase
+    code, its first sample at media position first_sample. Returns, per sector, the offset of
+    the found mark from the step where T0's first 128 data bits fit the target best, or
+    None when no mark was found. The seed sets the frequency offset unless ppm is given."""
     sys.path.insert(0, str(ROOT / "dv" / "tb"))
     import tb_run
     from sbr_model import records, sample_path
     from sbr_model.params import FULL
 
     rng = np.random.default_rng(seed)
-    ppm = {15: -300, 16: -300, 25: -300, 26: -300, 17: 300, 18: 300, 27: 300, 28: 300}
-    ppm = ppm.get(seed, 0)
+    if ppm is None:
+        ppm = {15: -300, 16: -300, 25: -300, 26: -300, 17: 300, 18: 300, 27: 300, 28: 300}
+        ppm = ppm.get(seed, 0)
     fmt = tb_run.Format(preamble_len=160, sync_tolerance=tolerance)
     words = tb_run.zone_words(0, fmt, tb_run.Loops())
     words[0] |= threshold << 16
@@ -174,7 +177,7 @@ def closed_loop_marks(seed, snr, threshold, tolerance):
     data_len, gap = 1008, 720
     parts = [rng.integers(0, 2, (5, 2000 + seed % 4))]
     layout, position = [], parts[0].shape[1]
-    for index, preamble in enumerate((256, 160)):
+    for index, preamble in enumerate(preambles):
         if index:
             parts.append(rng.integers(0, 2, (5, gap)))
             position += gap
@@ -209,7 +212,7 @@ def closed_loop_marks(seed, snr, threshold, tolerance):
 
     class Replay(sample_path._Replay):
         def _cycle(self, cycle, state, seq, defect_out):
-            afe = state.setdefault("afe", {"position": 16.25, "unwrapped": 0, "previous": 0})
+            afe = state.setdefault("afe", {"position": first_sample, "unwrapped": 0, "previous": 0})
             code = self.afe[cycle - 2] if cycle >= 2 else (cycle, 0, 0)
             afe["unwrapped"] += ((code[1] - afe["previous"] + 32) % 64) - 32
             afe["previous"] = code[1]
