@@ -407,6 +407,26 @@ run of the same sectors without asperities. The spans that the status records
 of that clean run count are the false alarms. A few sectors are compared with
 the model bit for bit.
 
+``make robustness`` on this release's RTL, with the variance floor at 2,048,
+gave the figures below. They are the same as before the floor rose from 512.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Result
+     - Target
+   * - Asperities flagged within 8 bits
+     - 486 of 500 (97.2 %), all in synced sectors
+     - 95 %
+   * - BER outside the spans
+     - 2.60e-3 (1,664 errors) against 2.34e-3 clean (1,500), 1.11 times
+     - 1.5 times
+   * - False spans in the 500 clean sectors
+     - 16, in 16 sectors, 0.39 % of their data bits erased
+     -
+
 Accuracy
 --------
 
@@ -428,6 +448,9 @@ written bits and K has no errors.
 
 Each mode is swept in steps of 0.5 dB with at least 100 errors at every point,
 and the SNR at a BER of 1e-3 is interpolated with log BER linear in SNR.
+The table is from ``make accuracy`` on this release's model, with the
+variance floor at 2,048. The figures are the same as before the floor rose
+from 512, because every variance of the sweep near BER 1e-3 lies above it.
 
 .. list-table::
    :header-rows: 1
