@@ -154,14 +154,18 @@ watch every port. A cycle watchdog fails a run that hangs.
        iterations fed the written bits, the wrong sign (saturated or at the
        lanes' clip), zero or random values, one held sector a group retried
        under a random zone policy (and released when the policy keeps it),
-       and TREADY dropped at random within the decoder contract. Every port
-       must equal the model, every pass must leave one clean record, no
+       and TREADY dropped at random within the decoder contract. Every LLR
+       beat and AFE code must equal the model, and the status records must
+       be the model's as a set, because the order in which passes of
+       different sectors complete is not specified. Every pass must leave
+       one clean record, no
        overflow, discard or rejected retry may be counted, and every pass
        that should decode the written bits must on its matching tracks (T0
        and T1 in three-track mode). These are first passes, retries in the
        command's own mode without a-priori input, and iterations fed the
        written bits, judged a-posteriori. Two short seeds run in
-       ``make test`` and six longer ones in ``make test-long``.
+       ``make test`` and six longer ones in ``make test-long``, of which
+       three are known failures.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the
