@@ -212,16 +212,22 @@ def pop_records(s, count):
 
 
 def lay_group(s, group, first_group):
+    """Lay a group's sectors in one go. The media counts a gap from the AFE's
+    position while the track ends before it, so each gap is given from there,
+    past the sectors laid before it in the group."""
+    fmt = Format()
+    laid = 0
     for position, sector in enumerate(group):
         if position == 0:
-            gap = (prepare_gap_bits(sector.length)
-                   + 4 * APB_CYCLES * COMMAND_WRITES * (len(group) - 1))
+            need = (prepare_gap_bits(sector.length)
+                    + 4 * APB_CYCLES * COMMAND_WRITES * (len(group) - 1))
         else:
-            gap = sequence_gap_bits(group[position - 1].length, sector.length)
+            need = sequence_gap_bits(group[position - 1].length, sector.length)
         preamble = FIRST_SECTOR_PREAMBLE if first_group and position == 0 else MIN_PREAMBLE
         s.set("data_len", sector.length).set("nbr_addr", f"{nbr_addr(sector.tag):x}")
-        s.set("gap", gap).set("preamble", preamble)
+        s.set("gap", laid + need).set("preamble", preamble)
         s.add("sector")
+        laid += need + preamble + fmt.sync_len + sector.length + fmt.postamble_len
     s.set("nbr_addr", -1)
 
 
