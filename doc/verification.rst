@@ -164,8 +164,8 @@ watch every port. A cycle watchdog fails a run that hangs.
        and T1 in three-track mode). These are first passes, retries in the
        command's own mode without a-priori input, and iterations fed the
        written bits, judged a-posteriori. Two short seeds run in
-       ``make test`` and six longer ones in ``make test-long``, of which
-       three are known failures.
+       ``make test`` and eight longer ones in ``make test-long``, of which
+       four are known failures.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the
