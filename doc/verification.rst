@@ -147,6 +147,24 @@ watch every port. A cycle watchdog fails a run that hangs.
        release by the policy), a retry for a sector not held, held sectors
        filling the buffer until the next sector overflows, a soft reset with a
        sector held.
+   * - ``test_top_random.py``
+     - Constrained-random runs, one plan a seed: groups of up to four
+       back-to-back noiseless sectors of 64 bits to 4 KB in mixed modes, with
+       K in time or late, random AXI latency and AR backpressure, up to two
+       iterations fed the written bits, the wrong sign (saturated or at the
+       lanes' clip), zero or random values, one held sector a group retried
+       under a random zone policy (and released when the policy keeps it),
+       and TREADY dropped at random within the decoder contract. Every LLR
+       beat and AFE code must equal the model, and the status records must
+       be the model's as a set, because the order in which passes of
+       different sectors complete is not specified. Every pass must leave
+       one clean record, no overflow, discard or rejected retry may be
+       counted, and every pass that should decode the written bits must on
+       its matching tracks (T0 and T1 in three-track mode). These are first passes, retries in the
+       command's own mode without a-priori input, and iterations fed the
+       written bits, judged a-posteriori. Two short seeds run in
+       ``make test`` and eight longer ones in ``make test-long``, of which
+       four are known failures.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the
@@ -392,6 +410,26 @@ run of the same sectors without asperities. The spans that the status records
 of that clean run count are the false alarms. A few sectors are compared with
 the model bit for bit.
 
+``make robustness`` on this release's RTL, with the variance floor at 2,048,
+gave the figures below. They are the same as before the floor rose from 512.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Result
+     - Target
+   * - Asperities flagged within 8 bits
+     - 486 of 500 (97.2 %), all in synced sectors
+     - 95 %
+   * - BER outside the spans
+     - 2.60e-3 (1,664 errors) against 2.34e-3 clean (1,500), 1.11 times
+     - 1.5 times
+   * - False spans in the 500 clean sectors
+     - 16, in 16 sectors, 0.39 % of their data bits erased
+     -
+
 Accuracy
 --------
 
@@ -413,6 +451,9 @@ written bits and K has no errors.
 
 Each mode is swept in steps of 0.5 dB with at least 100 errors at every point,
 and the SNR at a BER of 1e-3 is interpolated with log BER linear in SNR.
+The table is from ``make accuracy`` on this release's model, with the
+variance floor at 2,048. The figures are the same as before the floor rose
+from 512, because every variance of the sweep near BER 1e-3 lies above it.
 
 .. list-table::
    :header-rows: 1
