@@ -160,11 +160,9 @@ elab-small:
 
 # Proofs at reduced size, one sby run each. Every run has its own time limit
 # in its sby file, and a failed, undecided or timed-out run fails its target.
-# Run with make -j to prove side by side. The metric spread is only checked
-# to a bound in CI, and formal-open holds its k-induction proofs, which do not
-# close within their limits yet.
-FORMAL_PROOFS := window-order segment-ownership metric-spread-two-track-bounded \
-                 metric-spread-one-track-bounded
+# Run with make -j to prove side by side. formal-open holds the metric-spread
+# proofs, whose induction step does not close within its limit yet.
+FORMAL_PROOFS := window-order segment-ownership
 FORMAL_OPEN   := metric-spread-two-track metric-spread-one-track
 
 .PHONY: formal-open $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
@@ -190,12 +188,6 @@ formal-metric-spread-two-track:
 
 formal-metric-spread-one-track:
 	$(call formal_run,metric-spread-one-track,sbr_sova_acs_spread.sby one_track)
-
-formal-metric-spread-two-track-bounded:
-	$(call formal_run,metric-spread-two-track-bounded,sbr_sova_acs_spread.sby two_track_bounded)
-
-formal-metric-spread-one-track-bounded:
-	$(call formal_run,metric-spread-one-track-bounded,sbr_sova_acs_spread.sby one_track_bounded)
 
 # Mutants of dv/mutants/mutants.tsv, each on a copy of the committed rtl/.
 # Every job runs one pytest with a Verilator build of SBR_BUILD_JOBS (2)

@@ -533,14 +533,6 @@ of 23), which is why the time limits are several times the CPU figures.
      - ``make formal-segment-ownership``
      - 1
      - unbounded, passes (59 s of CPU)
-   * - Metric spread, two tracks, bounded
-     - ``make formal-metric-spread-two-track-bounded``
-     - 8
-     - bounded to 8 steps (4 cycles), passes (10 s of CPU)
-   * - Metric spread, one track, bounded
-     - ``make formal-metric-spread-one-track-bounded``
-     - 8
-     - bounded to 8 steps (4 cycles), passes (13 s of CPU)
    * - Metric spread, two tracks
      - ``make formal-metric-spread-two-track``
      - 1
@@ -628,12 +620,11 @@ Not proved yet
 
 The metric spread has no unbounded proof. Its base case passes, and the
 induction step does not finish at depth 1 with Yices within the 10-minute
-limit, nor in a 40-minute run. The bounded runs in ``make formal`` check the
-same assertions, helpers included, for 8 solver steps from reset. With
-``multiclock on`` a step is half a cycle, so this covers the reset and the
-first window start of a context in stage one, before any metric is written.
-The ninth step did not finish in 19 minutes in either trellis, so 8 steps
-is the best bound we have.
+limit, nor in a 40-minute run. A bounded run from reset reaches 8 solver
+steps, and the ninth did not finish in 19 minutes in either trellis. With
+``multiclock on`` a step is half a cycle, so those 8 steps end before the
+first metric is written. Such a run cannot fail on a spread fault, so it is
+not part of ``make formal``.
 
 We also tried the following, each on a scratch copy that is not committed:
 
@@ -656,7 +647,8 @@ We also tried the following, each on a scratch copy that is not committed:
   when we stopped it after 3 minutes.
 
 An induction step that does not finish is no evidence of a fault, but the
-spread is only checked to the bound above and in simulation.
+spread is only checked in simulation, by ``a_metric_spread`` and
+``a_survivor_min``, which are on in every test of the engine and the top.
 
 Two properties of the requirements have no proof yet:
 

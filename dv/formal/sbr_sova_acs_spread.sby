@@ -1,19 +1,14 @@
 # ACS path-metric spread below half the modulo range in each trellis, by
-# k-induction and to a bound
+# k-induction
 [tasks]
-two_track two prove
-one_track one prove
-two_track_bounded two bounded
-one_track_bounded one bounded
+two_track two
+one_track one
 
 [options]
-prove: mode prove
-prove: depth 1
-bounded: mode bmc
-bounded: depth 8
+mode prove
+depth 1
 multiclock on
-prove: timeout 600
-bounded: timeout 300
+timeout 600
 
 [engines]
 smtbmc yices
