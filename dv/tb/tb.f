@@ -8,3 +8,5 @@ dv/tb/tb_checks.sv
 dv/tb/tb_trace.sv
 dv/tb/tb_script.sv
 dv/tb/tb_top.sv
+dv/formal/sbr_llr_retire_check.sv
+dv/formal/sbr_llr_retire_bind.sv

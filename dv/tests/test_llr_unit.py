@@ -19,6 +19,8 @@ SOURCES = [
     "rtl/sbr_llr_retire.sv",
     "rtl/sbr_llr_apr.sv",
     "rtl/sbr_llr.sv",
+    "dv/formal/sbr_llr_retire_check.sv",
+    "dv/formal/sbr_llr_retire_bind.sv",
     "dv/units/llr/sbr_llr_tb.sv",
 ]
 
