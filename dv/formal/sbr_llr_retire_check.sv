@@ -31,7 +31,7 @@ module sbr_llr_retire_check
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int SEQ_W = RSLOT_W + 1;
+  localparam int COUNT_W = $clog2(RETIRE_SLOTS + 1);
   localparam int WAIT_BOUND = STALL_LIMIT + READY_BOUND;
   localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
   localparam int CLASS_FIRST = 0;
@@ -50,32 +50,21 @@ module sbr_llr_retire_check
 
   assign checking = i_rst_n && !i_clear && !i_drain && !draining_r;
 
-  // Windows handed over
-  logic      [RETIRE_SLOTS-1:0]              held_r;
-  logic      [RETIRE_SLOTS-1:0]              filled_r;
-  logic      [RETIRE_SLOTS-1:0]              later_r;
-  logic      [RETIRE_SLOTS-1:0][  SEQ_W-1:0] seq_r;
-  win_desc_t [RETIRE_SLOTS-1:0]              desc_r;
-  logic      [             1:0][  SEQ_W-1:0] handed_r;
-  logic      [             1:0][  SEQ_W-1:0] sent_r;
+  // Windows handed over, and each pass class in handover order
+  logic      [RETIRE_SLOTS-1:0]                                held_r;
+  logic      [RETIRE_SLOTS-1:0]                                filled_r;
+  win_desc_t [RETIRE_SLOTS-1:0]                                desc_r;
+  logic      [             1:0][RETIRE_SLOTS-1:0][RSLOT_W-1:0] order_r;
+  logic      [             1:0][     COUNT_W-1:0]              count_r;
 
   // Oldest unsent window of each pass class
-  logic      [             1:0]              head_found;
-  logic      [             1:0][RSLOT_W-1:0] head;
+  logic      [             1:0]                                head_found;
+  logic      [             1:0][     RSLOT_W-1:0]              head;
 
-  always_comb begin
-    for (int class_index = 0; class_index < 2; class_index++) begin
-      head_found[class_index] = 1'b0;
-      head[class_index]       = '0;
-      for (int rslot = 0; rslot < RETIRE_SLOTS; rslot++) begin
-        if (held_r[rslot] && int'(later_r[rslot]) == class_index &&
-            seq_r[rslot] == sent_r[class_index]) begin
-          head_found[class_index] = 1'b1;
-          head[class_index]       = RSLOT_W'(rslot);
-        end
-      end
-    end
-  end
+  assign head_found[0] = count_r[0] != '0;
+  assign head_found[1] = count_r[1] != '0;
+  assign head[0]       = order_r[0][0];
+  assign head[1]       = order_r[1][0];
 
   // Stream parser
   logic                        on_r;
@@ -119,12 +108,15 @@ module sbr_llr_retire_check
   end
 
   // Reference updates
+  logic handover_later;
+
+  assign handover_later = i_retire_desc.pass != PASS_FIRST;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       held_r     <= '0;
       filled_r   <= '0;
-      handed_r   <= '0;
-      sent_r     <= '0;
+      count_r    <= '0;
       on_r       <= 1'b0;
       sent_due_r <= 1'b0;
     end else begin
@@ -144,17 +136,31 @@ module sbr_llr_retire_check
       if (window_end) begin
         held_r[beat_rslot]   <= 1'b0;
         filled_r[beat_rslot] <= 1'b0;
-        sent_r[beat_later]   <= sent_r[beat_later] + 1'b1;
         sent_rslot_r         <= beat_rslot;
       end
 
       if (i_retire_valid) begin
-        held_r[i_retire_desc.rslot] <= 1'b1;
+        held_r[i_retire_desc.rslot]   <= 1'b1;
         filled_r[i_retire_desc.rslot] <= 1'b0;
-        later_r[i_retire_desc.rslot] <= i_retire_desc.pass != PASS_FIRST;
-        seq_r[i_retire_desc.rslot] <= handed_r[i_retire_desc.pass!=PASS_FIRST];
-        desc_r[i_retire_desc.rslot] <= i_retire_desc;
-        handed_r[i_retire_desc.pass!=PASS_FIRST] <= handed_r[i_retire_desc.pass!=PASS_FIRST] + 1'b1;
+        desc_r[i_retire_desc.rslot]   <= i_retire_desc;
+      end
+
+      for (int class_index = 0; class_index < 2; class_index++) begin
+        logic [RETIRE_SLOTS-1:0][RSLOT_W-1:0] order;
+        logic [     COUNT_W-1:0]              count;
+        order = order_r[class_index];
+        count = count_r[class_index];
+        if (window_end && int'(beat_later) == class_index) begin
+          for (int index = 0; index < RETIRE_SLOTS - 1; index++) order[index] = order[index+1];
+          count = count - 1'b1;
+        end
+        if (i_retire_valid && int'(handover_later) == class_index && 32'(count) < RETIRE_SLOTS)
+        begin
+          order[count] = i_retire_desc.rslot;
+          count        = count + 1'b1;
+        end
+        order_r[class_index] <= order;
+        count_r[class_index] <= count;
       end
     end
   end
