@@ -162,7 +162,7 @@ elab-small:
 # in its sby file, and a failed, undecided or timed-out run fails its target.
 # Run with make -j to prove side by side. formal-open holds the k-induction
 # proofs that do not close within their limits yet (outside CI).
-FORMAL_PROOFS := window-order segment-ownership
+FORMAL_PROOFS := window-order segment-ownership retire-order retire-progress
 FORMAL_OPEN   := segment-ownership-prove metric-spread-two-track metric-spread-one-track
 
 .PHONY: formal-open $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
@@ -182,6 +182,12 @@ formal-window-order:
 
 formal-segment-ownership:
 	$(call formal_run,segment-ownership,sbr_sample_buffer_segments.sby bmc)
+
+formal-retire-order:
+	$(call formal_run,retire-order,sbr_llr_retire_order.sby)
+
+formal-retire-progress:
+	$(call formal_run,retire-progress,sbr_llr_retire_progress.sby)
 
 formal-segment-ownership-prove:
 	$(call formal_run,segment-ownership-prove,sbr_sample_buffer_segments.sby prove)
