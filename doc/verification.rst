@@ -45,7 +45,8 @@ file, which the test compares with the model.
    * - ``test_llr_unit.py``
      - Retirement order, packets and TUSER, the a-priori ring and its discard
        rule, the ring's release with interleaved three-track windows, drain
-       and clear, reset in mid-traffic.
+       and clear, reset in mid-traffic, with the retirement checker of the
+       formal proofs bound in.
    * - ``test_llr_model.py``
      - The model against the worked examples of the documents and the study.
    * - ``test_model_sector.py``
@@ -485,6 +486,14 @@ cores.
      - ``make formal-segment-ownership``
      - 7
      - bounded to 7 steps, passes (8 s of CPU)
+   * - LLR retirement order
+     - ``make formal-retire-order``
+     - 1
+     - unbounded, passes (105 s of CPU)
+   * - LLR retirement progress under backpressure
+     - ``make formal-retire-progress``
+     - 1
+     - unbounded, passes (81 s of CPU)
    * - Buffer segment ownership
      - ``make formal-segment-ownership-prove``
      - 1
@@ -565,6 +574,87 @@ solver step, and ``sbr_clock_gate_check`` holds the gates' sampled enables
 equal to their enables while the clock is low. The concurrent forms are
 ``a_metric_spread`` and ``a_survivor_min`` in ``sbr_sova_acs``.
 
+LLR retirement
+~~~~~~~~~~~~~~
+
+``sbr_llr_retire_check`` is bound into ``sbr_llr_retire`` and keeps its own
+record of the retirement: the descriptor of every window handed over on
+``i_retire_valid``, whether its last word has been written, and one list of
+retirement slots per pass class (first passes, later passes) in handover
+order. It parses the LLR stream into windows and checks every beat. The first
+beat of a window must belong to the oldest unsent window of the class that
+its ``pass`` names, and that window's last word must be in. The beats that
+follow must make up the window's packets, one per output track, lowest track
+first, each of ``(core_last - core_first + 1) / 16`` beats with ``step``,
+``track``, ``pass``, ``iteration``, ``first`` and TLAST as the descriptor
+gives them. One cycle after the last beat of a window,
+``o_window_sent_valid`` and ``o_rslot_free_valid`` must pulse with that
+window's descriptor and slot, and at no other time. So every window handed
+over leaves once, whole, and in handover order within its class.
+
+The same checker counts progress. A window is ready when its last word is
+in and it is the oldest unsent window of its class. While one is ready and no
+window has left, the checker counts the cycles, and separately the cycles
+with ``i_llr_tready`` low and high. The interface document allows TREADY low
+for fewer than 37 cycles a sector at the minimum format, so the stall limit
+is 36. While no more than 36 of the counted cycles had TREADY low, a window
+must leave within ``36 + 2 * SLOT_WORDS + 4`` cycles, 58 at ``SBR_SMALL`` and
+106 at full size (``a_retire_progress``). Counted without the stalls, it must
+leave within ``2 * SLOT_WORDS + 4`` cycles with TREADY high, whatever the
+decoder does (``a_retire_ready``). The bound is one whole window of two
+tracks (``2 * SLOT_WORDS`` beats), two cycles from the slot's last word to the
+start of its window, and two cycles through the read stage and the output
+FIFO.
+
+This is the retirement's share of the three-track cascade. Upper windows wait
+for the decisions of lower windows issued before them, iteration windows wait
+for a-priori LLRs that must be in the ring before they are issued, and every
+window waits for a context and a retirement slot. The window-order proof
+shows that the issue unit issues within 3 cycles once these are there, and
+this check shows that a retirement slot whose window is complete comes back
+within the bound under decoder backpressure. Because ``i_llr_tready`` never
+waits on ``o_apr_tready`` (the decoder contract), the a-priori side cannot
+hold the LLR stream, so TREADY is a free input here limited only by the
+stall count. The engines and lanes finishing a window they were given is not
+part of any proof. It is checked in simulation only.
+
+The checker's rules on its inputs are asserted in simulation and assumed in
+the proof. A window is handed over only on a slot that is not held, with
+``track_low`` below 3, ``core_first`` and ``core_last + 1`` on 16-step
+boundaries, at most ``SLOT_WORDS`` words and at least one output track, and
+words are offered only for a held slot whose last word has not been written.
+The first rule is what ``a_rslot_free_on_issue`` and
+``a_retire_in_issue_order`` of the issue unit guarantee, and the window-order
+proof assumes in turn that only held slots come back, which this checker
+asserts. Both signals between the units are registered, so each proof may
+lean on the other's property.
+
+The LLR unit testbench and the top-level testbench bind the checker
+(``dv/formal/sbr_llr_retire_bind.sv``), with the checks off from a drain
+until the clear that follows it, because a drain cuts windows short on
+purpose.
+
+The proofs run ``sbr_llr_retire_formal``, which holds the unit and the
+checker at ``SBR_SMALL`` (six retirement slots, four requesters). The store
+is replaced by ``sbr_formal_ram_1r1w.sv``, whose read data is a free value
+every cycle, because no property reads the LLR values. Descriptor fields that
+the unit only passes along (``slot``, ``iti``, ``apriori``, ``first_step``,
+``last_step``, ``last_window``) are held at zero and ``core_last`` is kept
+below 1,024, to keep the state small. The drain and clear inputs are held
+low. For induction the harness ties the checker's lists to the unit's slot
+state and window queues, and replays the checker's parser over every beat in
+the output FIFO and the read stage and over the sender's position. The
+progress run adds one helper that bounds the cycles left to the next window
+end by the beats ahead of it and the start-up of the read stage.
+
+Both runs use Bitwuzla and map the FIFO memories to flops before the proof.
+With Yices the order run's induction step did not finish within the
+10-minute limit. Each run needs about 100 s of CPU. On a machine loaded about
+four times over by builds, both ran into their 10-minute limit in
+``make -j 2 formal``, which is one more reason for CI to run the proofs alone. Bounded runs of the same properties slow down sharply once
+beats can appear (about step 8) with Yices, ABC and btormc alike, so there is
+no bounded companion run.
+
 Not proved yet
 ~~~~~~~~~~~~~~
 
@@ -580,15 +670,8 @@ released one is, and the free count and the owned segments add up to eight),
 with no assumptions on the unit's inputs. An induction step that does not
 finish is no evidence of a fault, but none of these has been proved.
 
-Two properties of the requirements have no proof yet:
-
-* Windows leave the LLR stream once each and in order. The window-order proof
-  ends where the issue unit hands a window to retirement, and the retirement
-  slots, window queues and output FIFO of ``sbr_llr_retire`` are not in it.
-* The three-track cascade cannot deadlock under decoder backpressure. The
-  planned form is a counter of cycles in which work is pending and no window
-  retires, kept under a stated bound while ``i_llr_tready`` stays within the
-  decoder contract, on the scheduler with the LLR unit's retirement.
+The retirement proofs leave one link of the three-track cascade to
+simulation: that the engines and lanes finish every window they were given.
 
 Mutants
 -------
