@@ -489,7 +489,7 @@ cores.
    * - LLR retirement order
      - ``make formal-retire-order``
      - 1
-     - unbounded, passes (105 s of CPU)
+     - unbounded, passes (99 s of CPU)
    * - LLR retirement progress under backpressure
      - ``make formal-retire-progress``
      - 1
@@ -589,8 +589,9 @@ first, each of ``(core_last - core_first + 1) / 16`` beats with ``step``,
 ``track``, ``pass``, ``iteration``, ``first`` and TLAST as the descriptor
 gives them. One cycle after the last beat of a window,
 ``o_window_sent_valid`` and ``o_rslot_free_valid`` must pulse with that
-window's descriptor and slot, and at no other time. So every window handed
-over leaves once, whole, and in handover order within its class.
+window's descriptor and slot, and at no other time. So no window leaves
+twice, in part, or ahead of an older window of its class, and with the
+progress bound below every window whose last word is in does leave.
 
 The same checker counts progress. A window is ready when its last word is
 in and it is the oldest unsent window of its class. While one is ready and no
