@@ -468,7 +468,9 @@ proofs that do not close yet are collected in ``make formal-open``, outside
 CI, and each of them fails today on its time limit of 10 minutes. CI runs
 ``make formal`` first and alone, because beside the builds on two cores the
 window-order proof was starved past its limit. Alone it takes 13 s on two
-cores.
+cores. With the two retirement proofs, ``make -j 2 formal`` took 3 min 54 s
+of wall time on a shared 8-core machine loaded about twice over, the
+retirement runs about 3 minutes each.
 
 .. list-table::
    :header-rows: 1
