@@ -162,7 +162,7 @@ elab-small:
 # in its sby file, and a failed, undecided or timed-out run fails its target.
 # Run with make -j to prove side by side. formal-open holds the metric-spread
 # proofs, whose induction step does not close within its limit yet.
-FORMAL_PROOFS := window-order segment-ownership
+FORMAL_PROOFS := window-order segment-ownership retire-order retire-progress
 FORMAL_OPEN   := metric-spread-two-track metric-spread-one-track
 
 .PHONY: formal-open $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
@@ -182,6 +182,12 @@ formal-window-order:
 
 formal-segment-ownership:
 	$(call formal_run,segment-ownership,sbr_sample_buffer_segments.sby)
+
+formal-retire-order:
+	$(call formal_run,retire-order,sbr_llr_retire_order.sby)
+
+formal-retire-progress:
+	$(call formal_run,retire-progress,sbr_llr_retire_progress.sby)
 
 formal-metric-spread-two-track:
 	$(call formal_run,metric-spread-two-track,sbr_sova_acs_spread.sby two_track)
