@@ -701,9 +701,10 @@ Both runs use Bitwuzla and map the FIFO memories to flops before the proof.
 With Yices the order run's induction step did not finish within the
 10-minute limit. Each run needs about 100 s of CPU. On a machine loaded about
 four times over by builds, both ran into their 10-minute limit in
-``make -j 2 formal``, which is one more reason for CI to run the proofs alone. Bounded runs of the same properties slow down sharply once
-beats can appear (about step 8) with Yices, ABC and btormc alike, so there is
-no bounded companion run.
+``make -j 2 formal``, which is one more reason for CI to run the proofs
+alone. Bounded runs of the same properties slow down sharply once beats can
+appear (about step 8) with Yices, ABC and btormc alike, so there is no
+bounded companion run.
 
 Not proved yet
 ~~~~~~~~~~~~~~
