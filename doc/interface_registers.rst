@@ -495,6 +495,16 @@ read as 0 while the queue is empty. A write to ``STATUS_POP`` removes it. When
 the queue is full the scheduler holds its next record, and the sector's next
 pass does not start until the record is in.
 
+Records join the queue in the order in which their passes complete. The
+records of one sector are always in pass order, because a sector's next pass
+starts only after the record of the pass before it is in the queue. Between
+sectors the order is free. A sector can complete its first pass before an
+older sector does, for example when the older sector's lanes wait for
+neighbor data that arrives late, or when a short sector follows a long one.
+When records of several sectors are ready in the same cycle, the lowest slot
+goes first. Firmware finds a record's sector by its tag and epoch, and its
+pass by ``pass`` and ``iteration``.
+
 Most statistics belong to the sector's sample phase. The sequencer measures
 them once, in its end record, and every record of the sector repeats them.
 Only ``pass``, ``iteration``, ``quality`` and ``nbr_error_bits`` can differ

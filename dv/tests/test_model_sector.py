@@ -206,3 +206,20 @@ def test_model_status_emptied_by_clear():
            ["500", "W", "00000098", "00000001", "f", "0"]]
     assert top.records_read(status, apb, [300, 301]) == [("a",), ("c",), ("d",)]
     assert top.records_read(status, apb, []) == [("a",), ("b",), ("c",), ("d",)]
+
+
+def test_model_status_order_between_sectors():
+    """Records of different sectors may come in either order, while one
+    sector's records keep their pass order and every record must be there."""
+    first = [(0x011, 1), (0x411, 2)]
+    second = [(0x012, 3)]
+    model = first + second
+    assert top.same_records(second + first, model)
+    assert top.same_records([first[0]] + second + [first[1]], model)
+    assert not top.same_records(second + first[::-1], model)
+    assert not top.same_records(first, model)
+    assert not top.same_records(first + [(0x012, 4)], model)
+
+    # A run cut short holds the start of each sector's records
+    assert top.same_records(second + first[:1], model, partial=True)
+    assert not top.same_records(first[1:], model, partial=True)

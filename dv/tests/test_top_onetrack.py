@@ -160,7 +160,8 @@ def compare_ports(records, epoch=None, status_mask=None):
     mask = status_mask or (0xFFFFFFFF,) * 6
     got_status = [tuple(w & m for w, m in zip(r, mask)) for r in tb_run.status_records(records)]
     want_status = [tuple(w & m for w, m in zip(r, mask)) for r in result.status]
-    assert got_status == want_status
+    assert tb_run.model_top().same_records(got_status, want_status), \
+        f"status records: block {got_status}, model {want_status}"
 
 
 def test_top_onetrack_noiseless():

@@ -96,10 +96,11 @@ def compare(records, tags=None, epoch=None):
         assert len(got[key]) == len(want[key]), f"{key}: {len(got[key])} beats"
     got_status = [r for r in tb_run.status_records(records) if tags is None or r[0] & 0xFF in tags]
     want_status = [tuple(r) for r in result.status if tags is None or r[0] & 0xFF in tags]
-    for index, (g, w) in enumerate(zip(got_status, want_status)):
-        assert g == w, (f"record {index}: block {' '.join(f'{x:08x}' for x in g)}, "
-                        f"model {' '.join(f'{x:08x}' for x in w)}")
-    assert len(got_status) == len(want_status)
+    def text(status):
+        return "; ".join(" ".join(f"{x:08x}" for x in r) for r in status)
+
+    assert tb_run.model_top().same_records(got_status, want_status), \
+        f"records: block {text(got_status)}, model {text(want_status)}"
     return result
 
 

@@ -361,6 +361,34 @@ def event_cycles(seq, defect_lines, rejected):
     return events
 
 
+def sector_key(words):
+    """Tag and epoch of a status record, from word 0."""
+    return words[0] & 0x3FF
+
+
+def same_records(block, model, partial=False):
+    """Whether two lists of status records agree in the order the block may
+    give them.
+
+    A sector's records leave in pass order, because its next pass waits until
+    its record is accepted. Records of different sectors leave as their passes
+    complete, which the model times only roughly, so their order between
+    sectors is not compared. Both lists must hold the same records, or with
+    partial, every sector's block records must begin its model records (a
+    run cut short or read in part).
+    """
+    def by_sector(records_list):
+        grouped = {}
+        for words in records_list:
+            grouped.setdefault(sector_key(words), []).append(tuple(words))
+        return grouped
+
+    got, want = by_sector(block), by_sector(model)
+    if partial:
+        return all(want.get(key, [])[:len(value)] == value for key, value in got.items())
+    return len(block) == len(model) and got == want
+
+
 def records_read(status, apb, clears):
     """Status words firmware reads, from (queued cycle, words) in queue order.
 
