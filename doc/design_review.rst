@@ -109,8 +109,16 @@ README.
      - minor
      - A two-track sector with an iteration followed by two three-track sectors
        needs 27 contexts.
-     - The limit is specified and reported as an overflow.
-     - ``test_top_context_limit.py::test_top_context_limit_overflow``, a known failure: the second three-track sector reports no overflow. Every sector completes, the iteration runs in the contexts the first passes leave, and the earlier sectors are bit-exact with the model. The limit is not yet stated in the specification
+     - The 20-context budget is specified (scheduler, context budget). First
+       passes keep priority and the iteration runs behind them, with the
+       a-priori stream held by ``o_apr_tready``, which the decoder contract
+       allows. Contexts alone never cause an overflow, which is reported only
+       when a writing sector finds no free segment.
+     - ``test_top_context_limit.py::test_top_context_limit_iteration_behind``
+       (the row's case) and ``::test_top_context_limit_two_iterations_behind``
+       (two two-track sectors with an iteration, then a three-track sector):
+       no overflow, three-track latency within 2,000 cycles, a-priori taken
+       more slowly than offered, every sector bit-exact with the model
    * - R15
      - minor
      - A reduced layout of fewer engines can't get under 40,000 cells.

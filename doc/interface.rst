@@ -95,6 +95,14 @@ already buffered is never overwritten.
   fewer than 37 cycles a sector.
 * ``i_llr_tready`` never waits on ``o_apr_tready``.
 
+The bounds are on what the decoder offers. The block can take a-priori data
+more slowly than 8 LLRs a cycle, and then holds ``o_apr_tready`` low while
+its a-priori ring is full. This happens when the iteration of a two-track
+sector meets three-track first passes, which together need more engine
+contexts than the block has. The first passes keep their pace and the
+iteration runs behind them (see :doc:`scheduler`, context budget). The decoder
+must still keep ``i_llr_tready`` to its own bound meanwhile.
+
 The 7,000-cycle bound follows from the sample buffer's two spare segments. A
 two-track sector with an iteration releases its first segment only after the
 iteration windows that read it have run, and those need the a-priori data of

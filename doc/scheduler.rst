@@ -196,6 +196,43 @@ After an abort, every first-pass window whose core starts below
 their end. Every pass of an aborted sector follows the same rule, an aborted
 sector runs no iteration passes and its segments are released as usual.
 
+Context budget
+--------------
+
+The engines have 20 contexts. A pass that keeps pace with the media takes
+about 9.1 of them, because a window holds its context for 1,088 cycles and a
+new one is needed every 120 cycles. One- and two-track sectors therefore run
+their first pass and one iteration of an earlier sector side by side (18.1),
+and a three-track first pass takes 18.1 on its own with its lower and upper
+windows. When the iteration of a two-track sector falls in the time of
+three-track first passes, the two need about 27 contexts, which is more than
+the block has.
+
+We resolve this with the priorities above, not with an abort. First passes
+always go first, so they keep pace with the media and meet the latency
+target, and the iteration runs in the contexts they leave. Its windows wait
+for a context with their a-priori data in the ring. Once the ring is full,
+``o_apr_tready`` stays low and the decoder is held back to the rate at which
+the iteration runs. Nothing is lost, and the values do not change, because no
+input of a window depends on when it is issued.
+
+For example, take a 4 KB two-track sector with one iteration followed by two
+4 KB three-track sectors, with the decoder at the bounds of its contract
+(``test_top_context_limit.py`` in ``make test-long``). The decoder offers the 4,608 a-priori beats in 9,216 cycles, and the block takes
+them in 17,247 cycles while every context is busy in 11,944 of the 18,494
+cycles of the three-track data. The three-track first passes end 1,476 and
+1,459 cycles after their last samples.
+
+The cost of a slow iteration is buffer space, because its sector keeps all 19
+segments until the iteration windows that read them are sent. A three-track
+sector releases its own segments behind its first pass, so the three-track
+sectors after a slowed iteration need few segments at a time. An overflow
+is reported only when a writing sector finds no free segment
+(:doc:`sample_buffer`), never because the contexts are short. In both
+cases that the test plan runs with the decoder at its bounds, one or two
+two-track sectors with an iteration ahead of three-track sectors, no sector
+overflows.
+
 Retirement
 ----------
 

@@ -164,10 +164,12 @@ watch every port. A cycle watchdog fails a run that hangs.
        data.
    * - ``test_top_context_limit.py``
      - A 4 KB two-track sector with an iteration followed by two 4 KB
-       three-track sectors, with the decoder at the contract's bounds. The
-       earlier sectors and the iteration must be bit-exact and the second
-       three-track sector must report an overflow (known failure, the block
-       completes it without one).
+       three-track sectors, and two such two-track sectors followed by one
+       three-track sector, with the decoder at the contract's bounds. No
+       sector may overflow or abort, each three-track first pass must meet the
+       latency target, the iteration must take its a-priori data more slowly
+       than the decoder offers it (which shows that the case is past the
+       context budget), and every pass must be bit-exact with the model.
    * - ``test_top_resync.py``
      - A held sector whose mark is found only after one preamble
        re-acquisition, retried at another LLR scale, both passes bit-exact.
@@ -339,9 +341,8 @@ are in the long tier (``make test-long``).
    * - A mode change between back-to-back sectors while the buffer is
        occupied
      - ``test_top_twotrack.py::test_top_twotrack_mode_change``,
-       ``test_top_threetrack.py::test_top_threetrack_mode_change``, and at
-       the context limit
-       ``test_top_context_limit.py::test_top_context_limit_overflow``
+       ``test_top_threetrack.py::test_top_threetrack_mode_change``, and past
+       the context budget ``test_top_context_limit.py``
    * - Known-neighbor data arriving late, which must stall rather than be
        used stale
      - ``test_top_threetrack.py::test_top_threetrack_neighbor_late`` and
@@ -359,9 +360,7 @@ track over the span.
 Both late-K tests require that no LLR beat leaves before the AXI beat that
 carries K under its last step.
 
-Every test in the table was run at full size on the current RTL and passes,
-except the context-limit case, which is a known failure because the block
-completes the second three-track sector without an overflow.
+Every test in the table was run at full size on the current RTL and passes.
 
 Throughput
 ----------

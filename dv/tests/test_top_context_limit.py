@@ -1,5 +1,5 @@
-"""A two-track sector with an iteration followed by two three-track sectors,
-which together need more engine contexts than the block has."""
+"""Two-track sectors with an iteration followed by three-track sectors, which
+together need more engine contexts than the block has."""
 
 import pytest
 
@@ -7,6 +7,8 @@ from test_top_onetrack import BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr,
     tb_run
 from test_top_retry import compare
 from test_top_threetrack import track_packets
+from test_top_latency import LATENCY_LIMIT
+from test_top_occupancy import data_cycles
 from test_top_throughput import busy_contexts
 from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
                     Script, prepare_gap_bits, sequence_gap_bits)
@@ -18,14 +20,12 @@ DATA_LEN = 36864
 STATUS_LEVEL = 0xF << 8
 SYNC_FAIL = 1 << 16
 ABORT_BITS = 0xF << 17
-ABORT_OVERFLOW = 1 << 19
 OVERFLOW_COUNT = ERR_COUNT[3]
 CONTEXTS = 20
-FIRST_WRITTEN_STEP = 32
 
 # Decoder at the contract's bounds: the first a-priori beat 7,000 cycles after
 # the last first-pass beat, then 8 LLRs a cycle (a two-track beat every second
-# cycle). An overflow is then down to the context limit, never the decoder.
+# cycle). A slower a-priori stream is then the block's own doing.
 APR_DELAY = 7000
 APR_PERIOD = 2
 APR_MAGNITUDE = 20
@@ -79,52 +79,81 @@ def saturated_cycles(spans, first, last):
     return full
 
 
-@long_run
-@pytest.mark.xfail(
-    reason="known issue: no overflow; the second three-track sector completes without "
-    "abort and EV_OVERFLOW stays 0, because the first passes take the contexts they need "
-    "and the iteration runs in those left, with the a-priori stream slowed to match", strict=True)
-def test_top_context_limit_overflow():
-    # The two-track sector's iteration and the three-track first passes after
-    # it need about 27 contexts. The block must report an overflow on the
-    # second three-track sector, leave the samples already buffered alone and
-    # finish the earlier sectors, the iteration included, bit-exact.
-    two, first_three, second_three = 0x31, 0x32, 0x33
-    sectors = [(two, TWO_TRACKS, 1), (first_three, THREE_TRACKS, 0),
-               (second_three, THREE_TRACKS, 0)]
+def run_limit(sectors, name):
+    """Run the sectors to their last record. Every sector must complete every
+    pass without overflow or abort, with the three-track first passes within
+    the latency target and every pass bit-exact with the model. Returns the
+    records."""
+    count = len(sectors) + sum(iterations for _, _, iterations in sectors)
     s = context_limit_script(sectors)
-    s.poll(BLOCK_STATUS, STATUS_LEVEL, 4 << 8, reads=40000)
-    tb_run.read_status(s, 4)
+    s.poll(BLOCK_STATUS, STATUS_LEVEL, count << 8, reads=60000)
+    tb_run.read_status(s, count)
     s.read(OVERFLOW_COUNT)
-    records = tb_run.run(s, "context_limit_overflow", timeout=7200,
-                         plusargs=("trace_engines",))
-
-    spans = busy_contexts(records)
-    media = records.media()
-    end = media[(2, 1)]["data_start"] + DATA_LEN
-    end_cycle = next(c for c, p in tb_run.positions(records) if p >= end)
-    start = media[(1, 1)]["data_start"]
-    start_cycle = next(c for c, p in tb_run.positions(records) if p >= start)
-    print(f"all {CONTEXTS} contexts busy in {saturated_cycles(spans, start_cycle, end_cycle)} of "
-          f"{end_cycle - start_cycle} cycles of the three-track sectors")
+    records = tb_run.run(s, name, timeout=7200, plusargs=("trace_engines",))
 
     status = {((r[0] & 0xFF), (r[0] >> 10) & 3): r for r in tb_run.status_records(records)}
-    assert sorted(status) == [(two, PASS_FIRST), (two, PASS_ITER), (first_three, PASS_FIRST),
-                              (second_three, PASS_FIRST)], f"records {sorted(status)}"
-    for key in ((two, PASS_FIRST), (two, PASS_ITER), (first_three, PASS_FIRST)):
-        assert not status[key][0] & (SYNC_FAIL | ABORT_BITS), \
-            f"{key[0]:02x} pass {key[1]}: status {status[key][0]:08x}"
-    for track in range(2):
-        tb_run.check_packets(records.llr(), two, 0, track, DATA_LEN)
-        tb_run.check_packets(records.llr(), two, 0, track, DATA_LEN, PASS_ITER, 1)
-    for track in range(3):
-        track_packets(records.llr(), first_three, 0, track, DATA_LEN)
+    expected = [(tag, PASS_FIRST) for tag, _, _ in sectors]
+    expected += [(tag, PASS_ITER) for tag, _, iterations in sectors if iterations]
+    assert sorted(status) == sorted(expected), f"records {sorted(status)}"
+    for key, record in status.items():
+        assert not record[0] & (SYNC_FAIL | ABORT_BITS), \
+            f"{key[0]:02x} pass {key[1]}: status {record[0]:08x}"
+    assert records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF == 0, "EV_OVERFLOW counted"
 
-    # The model keeps no segments, so the overflowed sector is left out
-    compare(records, tags={two, first_three})
+    beats = records.llr()
+    for index, (tag, mode, iterations) in enumerate(sectors):
+        if mode == THREE_TRACKS:
+            for track in range(3):
+                track_packets(beats, tag, 0, track, DATA_LEN)
+            _, last_sample = data_cycles(records, index, DATA_LEN)
+            latency = max(b.cycle for b in beats if b.tag == tag) - last_sample
+            print(f"sector {tag:02x}: three-track latency {latency} cycles")
+            assert latency <= LATENCY_LIMIT
+            continue
+        for track in range(2):
+            tb_run.check_packets(beats, tag, 0, track, DATA_LEN)
+            if iterations:
+                tb_run.check_packets(beats, tag, 0, track, DATA_LEN, PASS_ITER, 1)
 
-    overflowed = status[(second_three, PASS_FIRST)]
-    assert overflowed[0] & ABORT_OVERFLOW, f"status {overflowed[0]:08x}"
-    assert FIRST_WRITTEN_STEP <= overflowed[1] & 0xFFFF < tb_run.STEP_BIAS + DATA_LEN + 32, \
-        f"end_step {overflowed[1]:08x}"
-    assert records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF == 1
+    first, _ = data_cycles(records, 1, DATA_LEN)
+    _, last = data_cycles(records, len(sectors) - 1, DATA_LEN)
+    print(f"all {CONTEXTS} contexts busy in "
+          f"{saturated_cycles(busy_contexts(records), first, last)} of {last - first} cycles "
+          f"from sector 1's data to the end of the last sector")
+    compare(records)
+    return records
+
+
+def apriori_behind(records, tag):
+    """Check that the iteration took its a-priori data more slowly than the
+    decoder offered it, at 8 LLRs a cycle, so that the case is one in which
+    the contexts run short."""
+    cycles = [int(r[0]) for r in tb_run._rows(records.folder / "apr.txt") if int(r[1]) == tag]
+    taken = cycles[-1] - cycles[0] + 1
+    offered = 2 * DATA_LEN // 8
+    print(f"sector {tag:02x}: a-priori taken in {taken} cycles, offered in {offered}")
+    assert taken > offered * 3 // 2, "the iteration kept pace with the decoder"
+
+
+@long_run
+def test_top_context_limit_iteration_behind():
+    # The two-track sector's iteration and the three-track first passes after
+    # it need about 27 contexts. The first passes keep pace with the media and
+    # the iteration runs behind them, with the a-priori stream held back.
+    two, first_three, second_three = 0x31, 0x32, 0x33
+    records = run_limit([(two, TWO_TRACKS, 1), (first_three, THREE_TRACKS, 0),
+                         (second_three, THREE_TRACKS, 0)], "context_limit_behind")
+    apriori_behind(records, two)
+
+
+@long_run
+def test_top_context_limit_two_iterations_behind():
+    # Both two-track sectors still wait for their iterations, which keep 38
+    # of the 40 segments, when the three-track sector starts. The older
+    # iteration runs behind the three-track first pass and frees its segments
+    # fast enough for the three-track sector, which releases its own behind
+    # its first pass.
+    first_two, second_two, three = 0x41, 0x42, 0x43
+    records = run_limit([(first_two, TWO_TRACKS, 1), (second_two, TWO_TRACKS, 1),
+                         (three, THREE_TRACKS, 0)], "context_limit_two_iterations")
+    apriori_behind(records, first_two)
