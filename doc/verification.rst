@@ -374,6 +374,18 @@ issue to the last context done of the run. A context is busy from its
 window's issue (``issue_valid``) until its ``ctx_done`` pulse, and the
 testbench records both with ``+trace_engines``. The target is an occupancy of
 at least 85 % with no overflow, no abort and every sector's LLRs complete.
+A second run does the same with a random decoder inside the contract.
+
+The media is noiseless, so every LLR of both passes of every sector must
+carry its written bit's sign, and every status record must be free of aborts
+and sync failures. The model cannot hold a whole run, so it runs twice on a
+copy of the recording cut after the last beat of the sectors it checks:
+once for the first ten sectors and once for sector 100. Each time every LLR
+beat of both passes of those sectors, every AFE code and every status record
+read up to the cut must equal the model's. Records of different sectors are
+compared in the order the interface allows (each sector's own records in pass
+order). The 10-sector run (``test_top_throughput_short``) makes the same
+checks on a shorter run, without the occupancy target.
 
 Robustness
 ----------

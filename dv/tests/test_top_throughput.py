@@ -171,9 +171,11 @@ def check_records(records, sectors):
 
 def check_bits(records, sectors):
     """Every LLR of both passes carries its written bit's sign. The media is
-    noiseless, and a zero LLR counts as an error."""
+    noiseless, and a zero LLR counts as an error. Every sector is checked
+    before the first error is reported."""
     llrs = stream_llrs(records)
     media = records.media()
+    errors = []
     for index in range(sectors):
         for track in range(2):
             bits = np.array(media[(index, track + 1)]["bits"], dtype=np.int8)
@@ -181,8 +183,10 @@ def check_bits(records, sectors):
                 got = llrs.get((tag(index), track, pass_), np.zeros(0, np.int8))
                 assert len(got) == DATA_LEN, f"sector {index} T{track} pass {pass_}: {len(got)}"
                 wrong = np.flatnonzero((got == 0) | ((got < 0) != (bits == 1)))
-                assert not len(wrong), (f"sector {index} T{track} pass {pass_}: {len(wrong)} "
-                                        f"bit errors, first at {wrong[:8].tolist()}")
+                if len(wrong):
+                    errors.append(f"sector {index} T{track} pass {pass_}: {len(wrong)} at "
+                                  f"{wrong[:4].tolist()}")
+    assert not errors, f"bit errors in {len(errors)} passes: {'; '.join(errors[:8])}"
 
 
 def cut_recording(records, last_cycle, folder):
@@ -207,12 +211,22 @@ def cut_recording(records, last_cycle, folder):
                     target.write(" ".join(fields) + "\n")
 
 
-def compare_first_sectors(records, count):
-    """Every LLR beat of both passes of the first sectors, and every AFE code
-    and status record read until their last beat, against the model. The
-    model runs on the recording cut after that beat, because the whole run
-    would take it over an hour."""
-    tags = {tag(index) for index in range(count)}
+def compared_sectors(sectors):
+    """Groups of sectors compared with the model, each on its own cut of the
+    recording: the first ones and, in a long run, one in the middle. The
+    first group is reported long before the model gets to the middle."""
+    groups = [list(range(min(MODEL_SECTORS, sectors)))]
+    if sectors > 2 * MODEL_SECTORS:
+        groups.append([sectors // 2])
+    return groups
+
+
+def compare_sectors(records, indices):
+    """Every LLR beat of both passes of the chosen sectors, and every AFE code
+    and status record until their last beat, against the model. The model
+    runs on the recording cut after that beat and keeps the beats of the
+    chosen sectors only, because the whole run would take it hours."""
+    tags = {tag(index) for index in indices}
     got = defaultdict(list)
     last_cycle = 0
     for row in tb_run._rows(records.folder / "llr.txt"):
@@ -222,13 +236,13 @@ def compare_first_sectors(records, count):
             last_cycle = beat[0]
     cut = records.folder / "model_cut"
     cut_recording(records, last_cycle, cut)
-    result = tb_run.model_top().run(cut)
+    model = tb_run.model_top()
+    result = model.run(cut, beat_tags=tags)
 
     want = defaultdict(list)
     for beat in result.llr:
-        if beat[0] in tags:
-            data = sum((value & 0xFF) << (8 * i) for i, value in enumerate(beat[10]))
-            want[tuple(beat[:5])].append(tuple(beat[:10]) + (data,))
+        data = sum((value & 0xFF) << (8 * i) for i, value in enumerate(beat[10]))
+        want[tuple(beat[:5])].append(tuple(beat[:10]) + (data,))
     passes = {(key[0], key[3]) for key in want}
     assert passes == {(value, p) for value in tags for p in (0, 1)}, \
         f"passes of the model's cut recording: {sorted(passes)}"
@@ -237,14 +251,16 @@ def compare_first_sectors(records, count):
         for index, (g, w) in enumerate(zip(got[key], want[key])):
             assert g == w, f"{key} beat {index}: block {g}, model {w}"
         assert len(got[key]) == len(want[key]), f"{key}: beat count"
+
     reads = [r for r in records.reads() if 0x0080 <= r.addr <= 0x0094 and r.cycle <= last_cycle]
     got_status = [tuple(r.data for r in reads[i:i + 6]) for i in range(0, len(reads) - 5, 6)]
-    assert got_status == list(result.status[:len(got_status)]), "status records"
+    assert model.same_records(got_status, result.status, partial=True), "status records"
     afe = {int(r[0]): (int(r[1]), int(r[2])) for r in tb_run._rows(records.folder / "afe.txt")
            if int(r[0]) <= last_cycle}
     for cycle, phase, freq in result.afe:
         if tb_run.FIRST_COMPARED_CYCLE <= cycle <= last_cycle:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
+    return len(got_status)
 
 
 def run_throughput(sectors, decoder, name, target=True):
@@ -265,36 +281,48 @@ def run_throughput(sectors, decoder, name, target=True):
           f"first pass")
     if decoder == "bounds":
         assert min(delays.values()) == APR_DELAY
-    check_records(records, sectors)
-    check_bits(records, sectors)
-    compare_first_sectors(records, MODEL_SECTORS)
-    if target:
-        assert figure >= OCCUPANCY_TARGET
+
+    # Every check runs and prints its outcome before the first failure is raised
+    failures = []
+    checks = [("records", lambda: check_records(records, sectors)),
+              ("bits", lambda: check_bits(records, sectors))]
+    for group in compared_sectors(sectors):
+        checks.append((f"model, sectors {group[0]} to {group[-1]}",
+                       lambda group=group: compare_sectors(records, group)))
+    for name, check in checks:
+        try:
+            outcome = check()
+            print(f"{name}: passed" + (f", {outcome} status records equal" if outcome else ""),
+                  flush=True)
+        except AssertionError as error:
+            print(f"{name}: failed, {error}", flush=True)
+            failures.append(f"{name}: {error}")
+    if target and figure < OCCUPANCY_TARGET:
+        failures.append(f"occupancy {100 * figure:.1f} % under the target")
+    assert not failures, "; ".join(failures)
     return records
 
 
-# Listed in the README's known issues
-model_issue = pytest.mark.xfail(
-    reason="known issue: in the 10-sector run block and model first part in sector 2's "
-    "first pass at T0's LLR of step 127 (-111 against -106), while every sample-path unit "
-    "boundary agrees and every LLR carries its written bit's sign. The 200-sector runs were "
-    "not rerun after the model's end-status fix, and the comparison of a sector in the "
-    "middle of the run is not written", strict=True)
+# Listed in the README's known issues. The block agrees with the model on the
+# sector, so the error is the detector's and not a difference between them.
+t1_errors = pytest.mark.xfail(
+    reason="known issue: a noiseless two-track sector has an isolated T1 bit error in block "
+    "and model alike (sector 3, bit 34,272, an LLR of -5 in both passes)", strict=True)
 
 
-@model_issue
+@t1_errors
 @pytest.mark.long
 def test_top_throughput_short():
     run_throughput(SHORT_SECTORS, "bounds", f"throughput_{SHORT_SECTORS}", target=False)
 
 
-@model_issue
+@t1_errors
 @pytest.mark.long
 def test_top_throughput_twotrack_iteration():
     run_throughput(SECTORS, "bounds", f"throughput_{SECTORS}")
 
 
-@model_issue
+@t1_errors
 @pytest.mark.long
 def test_top_throughput_random_decoder():
     run_throughput(SECTORS, "random", f"throughput_{SECTORS}_random")

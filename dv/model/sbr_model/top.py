@@ -241,11 +241,13 @@ def _status_words(command, start, end, epoch, quality, error_bits, end_step, kin
             error_bits | min(quality, 65535) << 16, mse0 | mse1 << 16, mse2)
 
 
-def run(folder, package=None):
+def run(folder, package=None, beat_tags=None):
     """Expected LLR beats, AFE codes and status records of a recorded top-level run.
 
     Every mode, the first pass and the global iterations whose a-priori packets
-    are in the recording.
+    are in the recording. With beat_tags, only the beats of those tags are
+    kept, which saves memory on long runs. Every sector is still detected,
+    because its status records carry the pass quality.
     """
     if package is None:
         package = SMALL if os.environ.get("SBR_TB_SMALL") == "1" else FULL
@@ -335,7 +337,8 @@ def run(folder, package=None):
         # timing decides, so such a sector is left out of the expectations
         if any(start[0] <= clear <= done for clear in clears):
             continue
-        beats += llr_beats(passes, command, epoch, aborted, package)
+        if beat_tags is None or command.tag in beat_tags:
+            beats += llr_beats(passes, command, epoch, aborted, package)
         status += records_done
 
     # Records are queued as passes complete, and a pass without windows
