@@ -494,7 +494,8 @@ def unit_differences(records, package=None):
     recording = model_records.load(records.folder)
     commands, ctrl, _ = model_records.decode_apb(recording.apb)
     path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package,
-                           recording.clear, sample_path.reader_fail_clears(recording.apb))
+                           recording.clear, sample_path.reader_fail_clears(recording.apb),
+                           axi_ar=recording.axi_ar)
     lines = path["sync"]
     sector_rows = [r for r in _rows(records.folder / "sector.txt")
                    if int(r[1]) >= FIRST_COMPARED_CYCLE]

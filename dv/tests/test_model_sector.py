@@ -223,3 +223,29 @@ def test_model_status_order_between_sectors():
     # A run cut short holds the start of each sector's records
     assert top.same_records(second + first[:1], model, partial=True)
     assert not top.same_records(first[1:], model, partial=True)
+
+
+def test_model_neighbor_complete_in_cut_recording():
+    """A slot's K stays complete until the next fetch on that slot starts. In
+    a recording cut before that fetch's first R beat, its first AR marks the
+    start, and with no AR either the bit stays set, whenever the command was
+    pushed."""
+    from sbr_model import records, sample_path
+
+    commands = [records.Command(10 * index, index, 0, 0, 0, 0, 1, 0, 8, 128,
+                                0x1000 * (index + 1)) for index in range(5)]
+    fetches = {index: {"complete": 100 + 100 * index, "first_beat": 90 + 100 * index}
+               for index in range(4)}
+    fetches[4] = {"complete": None, "first_beat": None}
+    total = 2000
+
+    # Command 4, on command 0's slot, was pushed at cycle 40 and has no beat
+    mask = sample_path._nbr_complete(total, commands, fetches)
+    assert mask[99] & 1 == 0 and mask[100] & 1 and mask[total - 1] & 1
+
+    requests = [[str(5 + 100 * index), "0", f"{0x1000 * (index + 1):x}", "0", "4", "1"]
+                for index in range(4)] + [["1500", "0", "5000", "0", "4", "1"]]
+    starts = sample_path.fetch_starts(commands, requests)
+    assert starts == {0: 5, 1: 105, 2: 205, 3: 305, 4: 1500}
+    mask = sample_path._nbr_complete(total, commands, fetches, starts)
+    assert mask[1499] & 1 and not mask[1500] & 1

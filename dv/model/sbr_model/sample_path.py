@@ -87,7 +87,25 @@ def _sectors(commands):
     return sectors
 
 
-def _nbr_complete(total, commands, fetches):
+def fetch_starts(commands, axi_ar):
+    """Cycle of the first AR of every fetched command. Fetches go out in push
+    order, and each one starts at its command's neighbor address."""
+    requests = [(int(row[0]), int(row[2], 16)) for row in axi_ar]
+    starts = {}
+    position = 0
+    for index, command in enumerate(commands):
+        if not command.nbr_enable:
+            continue
+        while position < len(requests) and requests[position][1] != command.nbr_addr:
+            position += 1
+        if position == len(requests):
+            break
+        starts[index] = requests[position][0]
+        position += 1
+    return starts
+
+
+def _nbr_complete(total, commands, fetches, starts=None):
     """o_nbr_complete per cycle, slots handed out in turn.
 
     A slot's bit drops when the next fetch on it is accepted. Commands can be
@@ -95,7 +113,13 @@ def _nbr_complete(total, commands, fetches):
     beat instead of its push. That fetch is accepted only once an older sector
     has ended, so the syncs that read the bit see the block's value, unless a
     sector's own fetch has no beat in by its sync.
+
+    A recording cut short can end before the next fetch's first beat. Its
+    first AR from starts is taken then, and with neither the bit stays set to
+    the end. The push is no bound, because the command may have waited in the
+    queue while the sector before it synced.
     """
+    starts = starts or {}
     mask = np.zeros(total, dtype=np.int64)
     for index, command in enumerate(commands):
         fetch = fetches.get(index)
@@ -105,7 +129,9 @@ def _nbr_complete(total, commands, fetches):
         later = [i for i in range(index + 4, len(commands), 4) if commands[i].nbr_enable][:1]
         if later:
             following = fetches[later[0]]["first_beat"]
-            stop = following if following is not None else commands[later[0]].cycle
+            if following is None:
+                following = starts.get(later[0])
+            stop = following if following is not None else total
         mask[fetch["complete"]:stop] |= 1 << (index % 4)
     return mask
 
@@ -256,19 +282,21 @@ def _first_change(old, new):
     return next((cycle for cycle, (a, b) in enumerate(zip(old, new)) if a != b), None)
 
 
-def run(adc, commands, ctrl, axi_r, package=FULL, clears=(), fail_clears=()):
+def run(adc, commands, ctrl, axi_r, package=FULL, clears=(), fail_clears=(), axi_ar=()):
     """Converged sample path: AFE codes, sync lines and the per-cycle inputs.
 
     clears lists the cycles with the datapath clear high, from the recording,
-    and fail_clears the READER_FAIL writes (see reader_fail_clears). Start and
-    end lines get the command's index in push order appended.
+    and fail_clears the READER_FAIL writes (see reader_fail_clears). axi_ar
+    holds the recorded AR requests. Start and end lines get the command's
+    index in push order appended.
     """
     total = len(adc)
     fetches = neighbor_fetches(commands, axi_r, package)
     resets = {cycle for cycle in range(total) if not adc[cycle][1]}
     drain, epoch = _drain_and_epoch(total, ctrl, set(clears), resets)
     replay = _Replay(adc, commands, fetches, _enable(total, ctrl),
-                     _nbr_complete(total, commands, fetches), package, clears, drain, epoch,
+                     _nbr_complete(total, commands, fetches, fetch_starts(commands, axi_ar)),
+                     package, clears, drain, epoch,
                      _fail_clear(total, fail_clears))
     seq = [dict(pop=0, active=0, mode=0, slot=0, preamble=0, data=0, sync_pulse=0,
                 end_pulse=0, nbr_use=0, seed_set=0, step=0, command=-1) for _ in range(total)]

@@ -259,7 +259,7 @@ def run(folder, package=None, beat_tags=None):
     fail_clears = getattr(sample_path, "reader_fail_clears", None)
     extra = (fail_clears(recording.apb),) if fail_clears else ()
     path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package, clears,
-                           *extra)
+                           *extra, axi_ar=recording.axi_ar)
     lines = path["sync"]
     stream = apriori.Stream(recording.apr)
     retries = retry_writes(recording.apb)
