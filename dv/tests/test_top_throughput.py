@@ -303,11 +303,12 @@ def run_throughput(sectors, decoder, name, target=True):
     return records
 
 
-# Listed in the README's known issues. The block agrees with the model on the
-# sector, so the error is the detector's and not a difference between them.
+# Listed in the README's known issues. The block agrees with the model on
+# sector 3, so its error is the detector's and not a difference between them.
 t1_errors = pytest.mark.xfail(
-    reason="known issue: a noiseless two-track sector has an isolated T1 bit error in block "
-    "and model alike (sector 3, bit 34,272, an LLR of -5 in both passes)", strict=True)
+    reason="known issue: noiseless two-track sectors have isolated T1 bit errors, 34 bits in "
+    "the first passes of 24 of the 200 sectors and none on T0, the first at sector 3, bit "
+    "34,272, in block and model alike", strict=True)
 
 
 @t1_errors
