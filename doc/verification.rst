@@ -183,10 +183,12 @@ watch every port. A cycle watchdog fails a run that hangs.
        data.
    * - ``test_top_context_limit.py``
      - A 4 KB two-track sector with an iteration followed by two 4 KB
-       three-track sectors, with the decoder at the contract's bounds. The
-       earlier sectors and the iteration must be bit-exact and the second
-       three-track sector must report an overflow (known failure, the block
-       completes it without one).
+       three-track sectors, and two such two-track sectors followed by one
+       three-track sector, with the decoder at the contract's bounds. No
+       sector may overflow or abort, each three-track first pass must meet the
+       latency target, the iteration must take its a-priori data more slowly
+       than the decoder offers it (which shows that the case is past the
+       context budget), and every pass must be bit-exact with the model.
    * - ``test_top_resync.py``
      - A held sector whose mark is found only after one preamble
        re-acquisition, retried at another LLR scale, both passes bit-exact.
@@ -358,9 +360,8 @@ are in the long tier (``make test-long``).
    * - A mode change between back-to-back sectors while the buffer is
        occupied
      - ``test_top_twotrack.py::test_top_twotrack_mode_change``,
-       ``test_top_threetrack.py::test_top_threetrack_mode_change``, and at
-       the context limit
-       ``test_top_context_limit.py::test_top_context_limit_overflow``
+       ``test_top_threetrack.py::test_top_threetrack_mode_change``, and past
+       the context budget ``test_top_context_limit.py``
    * - Known-neighbor data arriving late, which must stall rather than be
        used stale
      - ``test_top_threetrack.py::test_top_threetrack_neighbor_late`` and
@@ -378,9 +379,7 @@ track over the span.
 Both late-K tests require that no LLR beat leaves before the AXI beat that
 carries K under its last step.
 
-Every test in the table was run at full size on the current RTL and passes,
-except the context-limit case, which is a known failure because the block
-completes the second three-track sector without an overflow.
+Every test in the table was run at full size on the current RTL and passes.
 
 Throughput
 ----------
@@ -394,6 +393,18 @@ issue to the last context done of the run. A context is busy from its
 window's issue (``issue_valid``) until its ``ctx_done`` pulse, and the
 testbench records both with ``+trace_engines``. The target is an occupancy of
 at least 85 % with no overflow, no abort and every sector's LLRs complete.
+A second run does the same with a random decoder inside the contract.
+
+The media is noiseless, so every LLR of both passes of every sector must
+carry its written bit's sign, and every status record must be free of aborts
+and sync failures. The model cannot hold a whole run, so it runs twice on a
+copy of the recording cut after the last beat of the sectors it checks:
+once for the first ten sectors and once for sector 100. Each time every LLR
+beat of both passes of those sectors, every AFE code and every status record
+read up to the cut must equal the model's. Records of different sectors are
+compared in the order the interface allows (each sector's own records in pass
+order). The 10-sector run (``test_top_throughput_short``) makes the same
+checks on a shorter run, without the occupancy target.
 
 Robustness
 ----------

@@ -241,11 +241,13 @@ def _status_words(command, start, end, epoch, quality, error_bits, end_step, kin
             error_bits | min(quality, 65535) << 16, mse0 | mse1 << 16, mse2)
 
 
-def run(folder, package=None):
+def run(folder, package=None, beat_tags=None):
     """Expected LLR beats, AFE codes and status records of a recorded top-level run.
 
     Every mode, the first pass and the global iterations whose a-priori packets
-    are in the recording.
+    are in the recording. With beat_tags, only the beats of those tags are
+    kept, which saves memory on long runs. Every sector is still detected,
+    because its status records carry the pass quality.
     """
     if package is None:
         package = SMALL if os.environ.get("SBR_TB_SMALL") == "1" else FULL
@@ -257,7 +259,7 @@ def run(folder, package=None):
     fail_clears = getattr(sample_path, "reader_fail_clears", None)
     extra = (fail_clears(recording.apb),) if fail_clears else ()
     path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package, clears,
-                           *extra)
+                           *extra, axi_ar=recording.axi_ar)
     lines = path["sync"]
     stream = apriori.Stream(recording.apr)
     retries = retry_writes(recording.apb)
@@ -335,7 +337,8 @@ def run(folder, package=None):
         # timing decides, so such a sector is left out of the expectations
         if any(start[0] <= clear <= done for clear in clears):
             continue
-        beats += llr_beats(passes, command, epoch, aborted, package)
+        if beat_tags is None or command.tag in beat_tags:
+            beats += llr_beats(passes, command, epoch, aborted, package)
         status += records_done
 
     # Records are queued as passes complete, and a pass without windows
@@ -359,6 +362,34 @@ def event_cycles(seq, defect_lines, rejected):
     events[EV_READER_FAIL] = [cycle for cycle, line in enumerate(defect_lines) if line[5]]
     events[EV_RETRY_REJECT] = list(rejected)
     return events
+
+
+def sector_key(words):
+    """Tag and epoch of a status record, from word 0."""
+    return words[0] & 0x3FF
+
+
+def same_records(block, model, partial=False):
+    """Whether two lists of status records agree in the order the block may
+    give them.
+
+    A sector's records leave in pass order, because its next pass waits until
+    its record is accepted. Records of different sectors leave as their passes
+    complete, which the model times only roughly, so their order between
+    sectors is not compared. Both lists must hold the same records, or with
+    partial, every sector's block records must begin its model records (a
+    run cut short or read in part).
+    """
+    def by_sector(records_list):
+        grouped = {}
+        for words in records_list:
+            grouped.setdefault(sector_key(words), []).append(tuple(words))
+        return grouped
+
+    got, want = by_sector(block), by_sector(model)
+    if partial:
+        return all(want.get(key, [])[:len(value)] == value for key, value in got.items())
+    return len(block) == len(model) and got == want
 
 
 def records_read(status, apb, clears):
