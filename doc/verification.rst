@@ -157,13 +157,13 @@ watch every port. A cycle watchdog fails a run that hangs.
        under a random zone policy (and released when the policy keeps it),
        and TREADY dropped at random within the decoder contract. Every LLR
        beat and AFE code must equal the model, and the status records must
-       be the model's as a set, because the order in which passes of
-       different sectors complete is not specified. Every pass must leave
-       one clean record, no overflow, discard or rejected retry may be
-       counted, and every pass that should decode the written bits must on
-       its matching tracks (T0 and T1 in three-track mode). These are first passes, retries in the
-       command's own mode without a-priori input, and iterations fed the
-       written bits, judged a-posteriori. Two short seeds run in
+       be the model's, each sector's in pass order and in any order between
+       sectors, as the status queue allows. Every pass must leave one clean
+       record, no overflow, discard or rejected retry may be counted, and
+       every pass that should decode the written bits must on its matching
+       tracks (T0 and T1 in three-track mode). These are first passes,
+       retries in the command's own mode without a-priori input, and
+       iterations fed the written bits, judged a-posteriori. Two short seeds run in
        ``make test`` and eight longer ones in ``make test-long``, of which
        four are known failures.
    * - ``test_top_capture.py``

@@ -397,9 +397,8 @@ def check_records(records, plan):
 
 def compare_ports(records, result):
     """Every LLR beat, AFE code and status record against the model. Records
-    are compared as a set, because the specification leaves the order in
-    which passes of different sectors complete open, and the model only
-    estimates it."""
+    of one sector must be in pass order, and the order between sectors is
+    free, as the status queue's specification allows."""
     got, want = defaultdict(list), defaultdict(list)
     for b in records.llr():
         got[(b.tag, b.epoch, b.track, b.pass_, b.iteration)].append(
@@ -415,9 +414,10 @@ def compare_ports(records, result):
     for cycle, phase, freq in result.afe:
         if cycle >= tb_run.FIRST_COMPARED_CYCLE:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
-    block = sorted(tb_run.status_records(records))
-    model = sorted(tuple(r) for r in result.status)
-    assert block == model, "status records differ from the model's"
+    block = [tuple(r) for r in tb_run.status_records(records)]
+    model = [tuple(r) for r in result.status]
+    assert tb_run.model_top().same_records(block, model), \
+        f"status records: block {block}, model {model}"
 
 
 def run_seed(seed, long_run):
