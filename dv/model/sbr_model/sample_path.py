@@ -109,15 +109,12 @@ def _nbr_complete(total, commands, fetches, starts=None):
     """o_nbr_complete per cycle, slots handed out in turn.
 
     A slot's bit drops when the next fetch on it is accepted. Commands can be
-    queued long before they are prepared, so we take the next fetch's first R
-    beat instead of its push. That fetch is accepted only once an older sector
-    has ended, so the syncs that read the bit see the block's value, unless a
-    sector's own fetch has no beat in by its sync.
-
-    A recording cut short can end before the next fetch's first beat. Its
-    first AR from starts is taken then, and with neither the bit stays set to
-    the end. The push is no bound, because the command may have waited in the
-    queue while the sector before it synced.
+    queued long before they are prepared, so we take the next fetch's first AR
+    instead of its push, or its first R beat where the recording holds no AR
+    of it. That fetch is accepted only once an older sector has ended, so the
+    syncs that read the bit see the block's value, unless the fetch's first AR
+    waits past its own sector's sync behind other bursts. With neither the bit
+    stays set to the end of a recording cut short.
     """
     starts = starts or {}
     mask = np.zeros(total, dtype=np.int64)
@@ -128,9 +125,7 @@ def _nbr_complete(total, commands, fetches, starts=None):
         stop = total
         later = [i for i in range(index + 4, len(commands), 4) if commands[i].nbr_enable][:1]
         if later:
-            following = fetches[later[0]]["first_beat"]
-            if following is None:
-                following = starts.get(later[0])
+            following = starts.get(later[0], fetches[later[0]]["first_beat"])
             stop = following if following is not None else total
         mask[fetch["complete"]:stop] |= 1 << (index % 4)
     return mask
