@@ -222,6 +222,22 @@ samples with the data's variance gave none. The floor lies below the variance
 of every point of the accuracy sweep near BER 1e-3 (at least 4,816), so it
 changes the metric scale only of sectors cleaner than those.
 
+One floor does not fit every track, because the misfit that a clean preamble
+hides differs from track to track. It is largest on the top track of a
+three-track sector, whose reader also sees the track above, which is neither
+detected nor known. So the zone also gives each track a floor of its own
+(``var_floor``), and the sync unit raises ``var_sync`` to it before the lane
+sees it (see :doc:`sync`). Firmware sets it to the misfit that its equalizer
+design leaves without noise, which is the design's mean-squared error
+(shingled-recording study, section II-A, equation 4) with the noise term left
+out. That follows the study's branch metric, which weighs each track by its
+own noise variance after equalization (section II-B, equation 9), and the
+optical-storage paper on reduced-complexity Viterbi detection, which counts
+the residual interference of the equalizer with the noise (section III-B).
+The zones of the top-level testbench, designed at 20 dB, get floors of 69, 84
+and 147 (variances 4,416, 5,376 and 9,408) for T0, T1 and T2 of a three-track
+zone.
+
 Scaled tables
 ^^^^^^^^^^^^^
 

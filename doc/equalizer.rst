@@ -261,8 +261,8 @@ one squared level. V is updated on words that are valid, in an active sector,
 not held, and whose track is detected. For T0, K must also be in use, except on
 substituted words, which always update. The clean preamble therefore gives the
 variance latched at sync. On a clean sector that variance is far below the
-error on data, which the branch metrics' variance floor allows for (see
-:doc:`bmu`).
+error on data, which the zone's floor of each track at sync and the branch
+metrics' own floor allow for (see :doc:`bmu`).
 
 The MSE accumulator M has the same form with a fixed shift of 10, and
 ``o_mse[t]`` = min(M >> 9, 65535), in the same unit. M is cleared in

@@ -780,6 +780,10 @@ command names it. Signed fields are two's complement.
      - 8j+7:8j
      - target_iti[t][j]
      - Track t = 0 to 2, tap j = 0 to 2
+   * - 13 + t
+     - 31:24
+     - var_floor[t]
+     - Least noise variance of track t at sync, in units of 64 (see :doc:`sync`)
    * - 16 + 4 n + k/2
      - 11:0 for even k, 27:16 for odd k
      - seed[s][t][r][k]

@@ -224,7 +224,8 @@ below), with ``var_sync``, ``nbr_in_time`` and ``edge_bits`` zero.
    * - ``target_own``, ``target_iti``
      - From the captured zone.
    * - ``var_sync``
-     - ``i_eq_var`` in cycle s.
+     - ``i_eq_var[t]`` in cycle s, or 64 times the zone's ``var_floor[t]``
+       where that is larger.
    * - ``nbr_in_time``
      - ``cmd.nbr_enable`` AND ``i_nbr_complete[slot]``, sampled in cycle
        s + 3.

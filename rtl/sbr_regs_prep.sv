@@ -185,6 +185,7 @@ module sbr_regs_prep
     for (int t = 0; t < NUM_TRACKS; t++) begin
       for (int j = 0; j < OWN_TAPS; j++) zone.target_own[t][j] = word_r[10+t][TAP_W*j+:TAP_W];
       for (int j = 0; j < ITI_TAPS; j++) zone.target_iti[t][j] = word_r[13+t][TAP_W*j+:TAP_W];
+      zone.var_floor[t] = word_r[13+t][31-:VAR_FLOOR_W];
     end
     for (int s = 0; s < NUM_SEED_SETS; s++) begin
       for (int t = 0; t < NUM_TRACKS; t++) begin

@@ -502,6 +502,19 @@ module sbr_sync_seq
   assign o_ev_cmd_empty = ev_cmd_empty_r;
   assign o_drained      = drained_r;
 
+  // Variance at sync with the zone's floor
+  // The preamble shows the noise but little of the FIR's misfit on data (on the
+  // top track of three, the ITI of the track above), so firmware sets a floor.
+  logic [NUM_TRACKS-1:0][VAR_W-1:0] var_floor;
+  logic [NUM_TRACKS-1:0][VAR_W-1:0] sync_var;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TRACKS; t++) begin
+      var_floor[t] = VAR_W'(o_zone.var_floor[t]) << VAR_FLOOR_SHIFT;
+      sync_var[t]  = (word_var[t] < var_floor[t]) ? var_floor[t] : word_var[t];
+    end
+  end
+
   // Start record, built when the mark is found
   sector_start_t start_record_r;
   logic [1:0] start_lane_r;
@@ -517,7 +530,7 @@ module sbr_sync_seq
       start_record_r.epoch <= epoch_r;
       start_record_r.target_own <= o_zone.target_own;
       start_record_r.target_iti <= o_zone.target_iti;
-      start_record_r.var_sync <= word_var;
+      start_record_r.var_sync <= sync_var;
       start_record_r.nbr_in_time <= cmd_r.nbr_enable && i_nbr_complete[slot_r];
       start_record_r.edge_bits <= edge_bits(
           o_zone.sync_pattern, sync_len, o_zone.preamble_len[1:0], cmd_r.data_len[1:0]

@@ -173,7 +173,8 @@
 #define SBR_Z9_RETRY_ACTION(n, v) SBR_FIELD(v, 16 + 2u * (n), 2)
 #define SBR_Z9_RETRY_SCALE(v)     SBR_FIELD(v, 24, 4)
 #define SBR_ZW_TARGET_OWN(t) (10u + (t))  /* tap j in bits 8j+7:8j */
-#define SBR_ZW_TARGET_ITI(t) (13u + (t))
+#define SBR_ZW_TARGET_ITI(t) (13u + (t))  /* tap j in bits 8j+7:8j, var_floor 31:24 */
+#define SBR_ZITI_VAR_FLOOR(v) SBR_FIELD(v, 24, 8)
 /* Seed coefficient k of set s, track t, reader r: word and bit offset */
 #define SBR_ZW_SEED(s, t, r, k) (16u + 4u * (9u * (s) + 3u * (t) + (r)) + (k) / 2u)
 #define SBR_ZB_SEED(k)          (16u * ((k) % 2u))

@@ -216,7 +216,8 @@ def _mean_abs_media(rng_seed=1, length=20000):
 
 def zone_words(mode, fmt=Format(), loops=Loops(), snr_db=20.0):
     """The 160 zone-table words of one zone, packed as the interface document
-    lays them out. Targets and seeds come from the model's zone design.
+    lays them out. Targets, variance floors and seeds come from the model's
+    zone design.
 
     The AGC drives the mean |v| of the front-end samples to agc_target, so one
     media unit is agc_target / 32 / mean|y| front-end units.
@@ -249,9 +250,11 @@ def zone_words(mode, fmt=Format(), loops=Loops(), snr_db=20.0):
                                   lead=taps // 2 + 1)
         own, iti, fir = design.quantize_zone(zone, fe_scale=fe_scale)
         if seed_set == 0:
+            floors = design.variance_floors(zone)
             for track in range(3):
                 words[10 + track] = sum((int(own[track][j]) & 0xFF) << (8 * j) for j in range(4))
-                words[13 + track] = sum((int(iti[track][j]) & 0xFF) << (8 * j) for j in range(3))
+                words[13 + track] = (sum((int(iti[track][j]) & 0xFF) << (8 * j) for j in range(3))
+                                     | int(floors[track]) << 24)
         for track in range(3):
             for reader in range(3):
                 n = 9 * seed_set + 3 * track + reader

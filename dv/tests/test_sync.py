@@ -85,6 +85,19 @@ def test_errors_and_aborts(harness, tmp_path):
     assert any(line["ev_cmd_empty"] for line in want["seq"])
 
 
+def test_variance_floor(harness, tmp_path):
+    """The variance at sync is raised to the zone's floor of each track. The
+    statistics are random, so some tracks sit below their floor and some above."""
+    floors = (255, 128, 40)
+    plans = [plan(mode=2, slot=slot, tag=20 + slot, var_floor=floors) for slot in range(4)]
+    want = run(harness, tmp_path, 4, plans)
+    latched = [value for start in want["start"] for value in start[5:8]]
+    limits = [floor << 6 for floor in floors] * len(want["start"])
+    assert len(want["start"]) == 4 and all(v >= f for v, f in zip(latched, limits))
+    assert any(v == f for v, f in zip(latched, limits)), "no track was below its floor"
+    assert any(v > f for v, f in zip(latched, limits)), "every track was below its floor"
+
+
 OWN = (59, 11, 0, 0)
 ITI = (24, 0, 0)
 

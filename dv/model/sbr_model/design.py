@@ -29,6 +29,7 @@ class TrackDesign:
     fir: np.ndarray     # (readers, taps); tap n weighs y[k + lead - n]
     lead: int
     mse: float
+    misfit: float       # the part of mse left without noise
 
 
 def _spans(fir_taps, lead, own_taps):
@@ -97,13 +98,14 @@ def design_track(row, below, own_taps, iti_taps=3, fir_taps=7, lead=None,
     g = schur_inv_e @ lam
     f = linalg.solve(r_matrix, t_matrix @ g, assume_a="pos")
     mse = float(f @ r_matrix @ f - 2 * f @ t_matrix @ g + g @ a_matrix @ g)
+    misfit = mse - sigma ** 2 * float(f @ f)
 
     fir = np.zeros((len(centers), fir_taps))
     for position, reader in enumerate(readers):
         fir[reader] = f[position * fir_taps:(position + 1) * fir_taps]
     own = g[1:own_taps]
     iti = g[own_taps:own_taps + iti_taps] if below is not None else np.zeros(iti_taps)
-    return TrackDesign(row, below, own, iti, fir, lead, mse)
+    return TrackDesign(row, below, own, iti, fir, lead, mse, misfit)
 
 
 def design_zone(mode, snr_db=20.0, fir_taps=7, h=media.STUDY_H, reader_mask=(1, 1, 1),
@@ -146,6 +148,21 @@ def quantize_zone(designs, fe_scale=1.0, package=FULL):
         iti[track] = fixed(design.iti, package.TAP_W, package.TAP_FRAC)
         fir[track] = fixed(design.fir / fe_scale, package.COEF_W, package.COEF_FRAC)
     return own, iti, fir
+
+
+def variance_floors(designs, package=FULL):
+    """Zone variance floor of each track, the design's misfit without noise.
+
+    The preamble shows a track's noise but hardly any of this misfit, so the
+    variance latched at sync is raised to it. The floor counts units of
+    2^VAR_FLOOR_SHIFT of the variance, which is in 2^-16 of a squared level.
+    """
+    floors = np.zeros(package.NUM_TRACKS, dtype=np.int64)
+    unit = 2.0 ** (16 - package.VAR_FLOOR_SHIFT)
+    top = (1 << package.VAR_FLOOR_W) - 1
+    for track, design in enumerate(designs):
+        floors[track] = min(int(np.floor(max(design.misfit, 0.0) * unit + 0.5)), top)
+    return floors
 
 
 def preamble_target(agc_target, h=media.STUDY_H):

@@ -70,6 +70,7 @@ def decode_zone(words):
                    for t in range(3)]
     zone["iti"] = [[signed(field_of(words[13 + t], 8 * j, 8), 8) for j in range(3)]
                    for t in range(3)]
+    zone["var_floor"] = [field_of(words[13 + t], 24, 8) for t in range(3)]
     seed = np.zeros((4, 3, 3, MAX_FIR_TAPS), dtype=np.int64)
     for s in range(4):
         for t in range(3):

@@ -80,7 +80,8 @@ def _sectors(commands):
                              zone["sync_pattern"], zone["sync_tolerance"], zone["sync_window"],
                              sync_threshold=zone["sync_threshold"],
                              sync_retry_limit=zone["sync_retry_limit"],
-                             target_own=tuple(zone["own"][0]), target_iti=tuple(zone["iti"][0]))
+                             target_own=tuple(zone["own"][0]), target_iti=tuple(zone["iti"][0]),
+                             var_floor=tuple(zone["var_floor"]))
         sector.index = index
         sector.push = command.cycle
         sectors.append(sector)

@@ -702,7 +702,8 @@ def sync_run(rng, plans, tail=120, enable=1, epoch=1):
                                    plan["pattern"], plan["tolerance"], plan["window"],
                                    sync_threshold=plan.get("threshold", 0),
                                    sync_retry_limit=plan.get("retry_limit", 0),
-                                   target_own=own, target_iti=iti))
+                                   target_own=own, target_iti=iti,
+                                   var_floor=tuple(plan.get("var_floor", (0, 0, 0)))))
         # Bits on eq words: the rise shows at eq word rise + 22, the preamble starts 3 words on
         start_bit = 4 * (rise + READ_GATE_DELAY + 3) + int(rng.integers(0, 4))
         mark_bit = start_bit + plan.get("written_preamble", plan["preamble_len"])
@@ -774,7 +775,8 @@ def sync_run(rng, plans, tail=120, enable=1, epoch=1):
 
 def write_sync_stimulus(path, cycles, commands):
     """Command lines, each followed by a soft line when the sector sets a soft-search
-    field or T0's taps, then the cycle lines."""
+    field or T0's taps and a floor line when it sets a variance floor, then the
+    cycle lines."""
     lines = []
     for c in commands:
         lines.append(f"command {c.slot} {c.tag} {c.mode} {c.data_len} {c.nbr_enable} "
@@ -783,6 +785,8 @@ def write_sync_stimulus(path, cycles, commands):
         soft = (c.sync_threshold, c.sync_retry_limit, *c.target_own, *c.target_iti)
         if any(soft):
             lines.append("soft " + " ".join(str(int(value)) for value in soft))
+        if any(c.var_floor):
+            lines.append("floor " + " ".join(str(int(value)) for value in c.var_floor))
     for entry in cycles:
         fields = [entry[key] for key in ("rst_n", "clear", "drain", "enable", "epoch", "read_gate",
                                          "servo_gate", "lock_lost", "nbr_complete",

@@ -57,6 +57,7 @@ class Sector:
     sync_retry_limit: int = 0
     target_own: tuple = (0, 0, 0, 0)    # T0's own taps of the zone
     target_iti: tuple = (0, 0, 0)       # T0's taps of K
+    var_floor: tuple = (0, 0, 0)        # zone's variance floor of each track, in units of 64
     mark_word: int = None     # eq word s_m holding the mark's last bit
     first_detect: int = None  # first detection, where seq.preamble rises
     retries: int = 0          # re-acquisitions made
@@ -383,7 +384,8 @@ def _lines(cycles, sectors, empty_events, package):
             for i in range(32):
                 edge_post |= known_bit(data_steps + i, sector.preamble_len, sector.sync_len,
                                        sector.sync_pattern) << i
-            var_sync = list(cycles[sector.mark]["var"])
+            var_sync = [max(value, floor << package.VAR_FLOOR_SHIFT)
+                        for value, floor in zip(cycles[sector.mark]["var"], sector.var_floor)]
         if start_cycle < (total if sector.dropped is None else min(sector.dropped, total)):
             start_commands.append(sector.index)
             starts.append((start_cycle, sector.slot, sector.tag, sector.epoch,

@@ -352,6 +352,7 @@ module sbr_regs_tb
     for (int t = 0; t < 3; t++) begin
       value.target_own[t] = zone_words[zone][10+t];
       value.target_iti[t] = zone_words[zone][13+t][23:0];
+      value.var_floor[t]  = zone_words[zone][13+t][31:24];
     end
     for (int s = 0; s < 4; s++) begin
       for (int t = 0; t < 3; t++) begin

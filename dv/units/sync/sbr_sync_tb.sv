@@ -6,6 +6,8 @@
 //     pushes a prepared command, offered on i_cmd_* until it is popped
 //   soft <sync_threshold> <sync_retry_limit> <own x4> <iti x3>
 //     sets these zone fields of the command pushed last (T0's target taps)
+//   floor <var_floor x3>
+//     sets the variance floors of the command pushed last
 //   cycle <rst_n> <clear> <drain> <enable> <epoch> <read_gate> <servo_gate>
 //         <lock_lost> <nbr_complete> <buf_overflow> <reader_failed> <defect_event>
 //         <erase mask> <decision mask, bit 4t + l> <var x3> <mse x3> <sample t0 l0> .. <t2 l3>
@@ -224,6 +226,13 @@ module sbr_sync_tb;
         end
         for (int tap = 0; tap < ITI_TAPS; tap++) begin
           new_zone.target_iti[0][tap] = TAP_W'(value[2+OWN_TAPS+tap]);
+        end
+        queue_zone[$] = new_zone;
+      end else if (keyword == "floor") begin
+        for (int index = 0; index < NUM_TRACKS; index++) void'($fscanf(stim, "%d", value[index]));
+        new_zone = queue_zone[$];
+        for (int track = 0; track < NUM_TRACKS; track++) begin
+          new_zone.var_floor[track] = VAR_FLOOR_W'(value[track]);
         end
         queue_zone[$] = new_zone;
       end else if (keyword == "cycle") begin
