@@ -2,7 +2,7 @@ Timing recovery
 ===============
 
 The timing loop is a decision-directed second-order loop. A Mueller-Muller phase
-detector works on T0's equalized samples and decisions, a proportional path
+detector works on T0's equalizer error and decisions, a proportional path
 moves the sampling phase and an integral path sets the sampling frequency. Both
 go to the AFE as codes. At the start of each sector the loop measures the phase
 of the 2T preamble on the front-end samples and jumps straight to it (zero-phase
@@ -21,7 +21,7 @@ Port                   Dir  Meaning
 ``i_servo_gate``       in   Servo gate of the block port, aligned with ``i_adc_sample``
 ``i_fe_sample``        in   Front-end samples, used only by the zero-phase start
 ``i_fe_valid``         in   The front-end word exists
-``i_eq_sample``        in   Equalized samples, only T0 is used
+``i_eq_error``         in   Equalizer error, only T0 is used
 ``i_eq_decision``      in   Tentative decisions, only T0 is used
 ``i_eq_valid``         in   The equalized word exists
 ``o_afe_phase``        out  Phase code, PHASE_W bits, 1/64 bit, modulo 64
@@ -58,11 +58,30 @@ T0's ideal value from its decisions and own taps (g_1..g_4 =
 
   u_k = 64 (2 a_k - 1) + sum over i = 1..4 of g_i (2 a_(k-i) - 1)
 
-The ITI of the track below is left out, since those bits are independent of
-T0's and add no bias. For T0's equalized samples z_l and decisions a_l of lanes
-l = 0 to 3, with lane -1 meaning lane 3 of the previous valid word,
+For T0's values v_l and decisions a_l of lanes l = 0 to 3, with lane -1
+meaning lane 3 of the previous valid word,
 
-  pe = ( sum over l = 0..3 of ( z_l u_(l-1) - z_(l-1) u_l ) + 32 ) >> 6
+  pe = ( sum over l = 0..3 of ( v_l u_(l-1) - v_(l-1) u_l ) + 32 ) >> 6
+
+On a data word of a sector read with K (``i_seq.data`` and ``i_seq.nbr_use``
+high, both taken from cycle e - 14 like the flags of the loop update below),
+v is T0's equalizer error, lane -1 included. On every other word v is T0's
+equalized sample, again lane -1 included.
+
+The error is the sample less half of T0's ideal value with K's ITI, once K is
+in use (see :doc:`equalizer`). The own part of the ideal value cancels in the
+sum, so the error gives the detector the same gain as the sample, but without
+K's ITI. Those bits are independent of T0's and add no bias, yet they make up
+most of the detector noise on a clean sector. In the model's closed loop, a
+noiseless two-track 4 KB sector at -300 ppm read with K had a phase error of up
+to 0.26 bit and a frequency code that wandered by 6.1 codes (standard
+deviation over the last 4,096 cycles) with the sample in the sum, and lost two
+T1 bits where the moving phase met a large misfit of the FIR. With the error
+the figures are 0.11 bit and 1.8 codes, without a bit error. A word
+read without K gains nothing from the error, which then holds K's ITI as well.
+Such words keep the sample, because in the closed-loop runs with the error on
+every word two 4 KB sectors read without K that keep lock on the sample
+drifted past a quarter bit.
 
 The products and their sum are exact (the sum fits 22 bits), and pe is 16 bits
 in units of 2^-5 of a squared level (a level of 1.0 is 32 LSBs of z). The decision history is zero after reset
@@ -154,9 +173,10 @@ Every update moves FA by a multiple of pe, so the settled code is not still.
 It wanders around the offset's code, and a single reading can be far off while
 its average is close. The figure the loop meets is the mean: over the last 512
 cycles of a first one-track sector of 8,192 bits read with K, the frequency
-code averages within 10 % of the offset's code. A single reading at the end of
-the sector is only within about 25 %, which is why the top-level one-track
-runs at +300 and −300 ppm ended at −88 and +70.
+code averages within 10 % of the offset's code. Before the detector took the
+error on data, a single reading at the end of the sector was only within about
+25 %, and the top-level one-track runs at +300 and −300 ppm ended at −88 and
++70.
 
 The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
 ``dv/tests/test_timing.py``, run by ``make test-long``, figures printed with
@@ -170,23 +190,23 @@ The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
      - +300 ppm, 2 runs
      - −300 ppm, 2 runs
    * - Cycles from the first update to 63 % of the offset's code
-     - 396 and 341
-     - 478 and 445
+     - 464 and 453
+     - 466 and 484
    * - Cycles from the first update to 90 % of the offset's code
-     - 842 and 835
-     - 931 and 1,093
+     - 991 and 837
+     - 1,176 and 1,151
    * - Standard deviation of the code over the last 1,024 cycles
-     - 7.1 and 8.4 codes
-     - 6.8 and 8.7 codes
+     - 3.4 and 3.5 codes
+     - 2.8 and 3.2 codes
    * - Largest distance from the offset's code, last 1,024 cycles
-     - 19 and 20 codes
-     - 21 and 26 codes
+     - 8 and 9 codes
+     - 14 and 12 codes
    * - Mean of the code over the last 512 cycles
-     - −80.7 and −77.6 (offset's code −78.6)
-     - 72.9 and 77.3 (offset's code 78.6)
+     - −80.4 and −80.5 (offset's code −78.6)
+     - 74.0 and 74.1 (offset's code 78.6)
    * - Largest phase error from the mark to the end of the sector
-     - 0.20 bit in both
-     - 0.18 and 0.20 bit
+     - 0.11 and 0.12 bit
+     - 0.13 and 0.18 bit
 
 The measured time constant is a little below 512 cycles because the two poles
 of the loop are not far apart.
@@ -194,13 +214,13 @@ of the loop are not far apart.
 Pipeline and latency
 --------------------
 
-For the equalized word on ``i_eq_sample`` in cycle e, the ideal values are
+For the equalized word on ``i_eq_error`` in cycle e, the ideal values are
 registered in cycle e + 1, the eight products in e + 2, the four lane terms in
 e + 3, pe in e + 4, P and I in e + 5, and the accumulators take the update at the
 end of e + 5, so the new codes are on the ports in cycle e + 6. With the AFE's
 two cycles, the front end's seven (from ``i_adc_sample`` to ``i_fe_sample``) and
 the equalizer's 14, a code first on the ports in cycle c reaches
-``i_eq_sample`` in cycle c + 23, and the loop acts on it in the codes of cycle
+``i_eq_error`` in cycle c + 23, and the loop acts on it in the codes of cycle
 c + 29. We call D_LOOP = 23 the loop latency.
 
 Zero-phase start

@@ -1,6 +1,6 @@
 // Timing recovery loop.
-// A Mueller-Muller detector on T0's equalized samples and the ideal values
-// rebuilt from its decisions drives a proportional phase path and an integral
+// A Mueller-Muller detector on T0's equalized samples (or errors) and the ideal
+// values rebuilt from its decisions drives a proportional phase path and an integral
 // frequency path, both sent to the AFE as codes. Each sector starts with a
 // zero-phase start on the preamble and a settle period before tracking, and a
 // filtered phase error that stays too large raises loss of lock.
@@ -21,6 +21,7 @@ module sbr_timing
     input  logic      [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] i_fe_sample,
     input  logic                                             i_fe_valid,
     input  logic      [ NUM_TRACKS-1:0][LANES-1:0][EQ_W-1:0] i_eq_sample,
+    input  logic      [ NUM_TRACKS-1:0][LANES-1:0][EQ_W-1:0] i_eq_error,
     input  logic      [ NUM_TRACKS-1:0][LANES-1:0]           i_eq_decision,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                             i_eq_valid,
@@ -65,6 +66,7 @@ module sbr_timing
   logic [ HOLD_DELAY-1:0] hold_delay_r;
   logic [ EQ_LATENCY-1:0] active_delay_r;
   logic [ EQ_LATENCY-1:0] no_k_delay_r;
+  logic [ EQ_LATENCY-1:0] with_k_delay_r;
   logic [SERVO_DELAY-1:0] servo_delay_r;
 
   always_ff @(posedge i_clk) begin
@@ -72,11 +74,13 @@ module sbr_timing
       hold_delay_r   <= '0;
       active_delay_r <= '0;
       no_k_delay_r   <= '0;
+      with_k_delay_r <= '0;
       servo_delay_r  <= '0;
     end else begin
       hold_delay_r   <= {hold_delay_r[HOLD_DELAY-2:0], i_hold};
       active_delay_r <= {active_delay_r[EQ_LATENCY-2:0], i_seq.active};
       no_k_delay_r   <= {no_k_delay_r[EQ_LATENCY-2:0], i_seq.data && !i_seq.nbr_use};
+      with_k_delay_r <= {with_k_delay_r[EQ_LATENCY-2:0], i_seq.data && i_seq.nbr_use};
       servo_delay_r  <= {servo_delay_r[SERVO_DELAY-2:0], i_servo_gate};
     end
   end
@@ -146,10 +150,17 @@ module sbr_timing
   end
 
   // Detector pipeline
+  // Data words read with K take the error rather than the sample, because the
+  // sample also carries K's ITI, which the ideal values leave out. It adds no
+  // bias but most of the detector noise, and on noiseless 4 KB sectors the
+  // phase wandered by a quarter bit. Every other word keeps the sample, where
+  // the error holds the same ITI or, on the preamble, a copy of T0's pattern.
+  logic                           with_k;
   logic        [LANES+OWN_TAPS:0] bits;
   logic        [      OWN_TAPS:0] history_r;
   logic signed [        EQ_W-1:0] sample_prev_r;
-  logic signed [        EQ_W-1:0] sample_r      [LANES+1];
+  logic signed [        EQ_W-1:0] error_prev_r;
+  logic signed [        EQ_W-1:0] value_r       [LANES+1];
   logic signed [     IDEAL_W-1:0] ideal_r       [LANES+1];
   logic signed [MM_PRODUCT_W-1:0] late_r        [  LANES];
   logic signed [MM_PRODUCT_W-1:0] early_r       [  LANES];
@@ -168,25 +179,28 @@ module sbr_timing
   assign update = i_eq_valid && tracking && !hold_delay_r[HOLD_DELAY-1] &&
       !servo_delay_r[SERVO_DELAY-1] && active_delay_r[EQ_LATENCY-1];
   assign bits = {i_eq_decision[0], history_r};
+  assign with_k = with_k_delay_r[EQ_LATENCY-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       history_r     <= '0;
       sample_prev_r <= '0;
+      error_prev_r  <= '0;
       for (int lane = 0; lane <= LANES; lane++) begin
-        sample_r[lane] <= '0;
-        ideal_r[lane]  <= '0;
+        value_r[lane] <= '0;
+        ideal_r[lane] <= '0;
       end
     end else begin
       if (i_eq_valid) begin
         history_r     <= {i_eq_decision[0], history_r[OWN_TAPS]};
         sample_prev_r <= $signed(i_eq_sample[0][LANES-1]);
+        error_prev_r  <= $signed(i_eq_error[0][LANES-1]);
       end
-      sample_r[0] <= sample_prev_r;
-      ideal_r[0]  <= ideal_table_r[bits[OWN_TAPS:0]];
+      value_r[0] <= with_k ? error_prev_r : sample_prev_r;
+      ideal_r[0] <= ideal_table_r[bits[OWN_TAPS:0]];
       for (int lane = 0; lane < LANES; lane++) begin
-        sample_r[lane+1] <= $signed(i_eq_sample[0][lane]);
-        ideal_r[lane+1]  <= ideal_table_r[bits[lane+1+:OWN_TAPS+1]];
+        value_r[lane+1] <= with_k ? $signed(i_eq_error[0][lane]) : $signed(i_eq_sample[0][lane]);
+        ideal_r[lane+1] <= ideal_table_r[bits[lane+1+:OWN_TAPS+1]];
       end
     end
   end
@@ -207,8 +221,8 @@ module sbr_timing
       ki_shift_r <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        late_r[lane]  <= MM_PRODUCT_W'(sample_r[lane+1]) * MM_PRODUCT_W'(ideal_r[lane]);
-        early_r[lane] <= MM_PRODUCT_W'(sample_r[lane]) * MM_PRODUCT_W'(ideal_r[lane+1]);
+        late_r[lane]  <= MM_PRODUCT_W'(value_r[lane+1]) * MM_PRODUCT_W'(ideal_r[lane]);
+        early_r[lane] <= MM_PRODUCT_W'(value_r[lane]) * MM_PRODUCT_W'(ideal_r[lane+1]);
         pair_r[lane]  <= MM_SUM_W'(late_r[lane]) - MM_SUM_W'(early_r[lane]);
       end
       pe_r       <= PE_W'((pair_r[0] + pair_r[1] + pair_r[2] + pair_r[3] +

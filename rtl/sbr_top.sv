@@ -292,6 +292,7 @@ module sbr_top
       .i_fe_sample  (fe_sample),
       .i_fe_valid   (fe_valid),
       .i_eq_sample  (eq_sample),
+      .i_eq_error   (eq_error),
       .i_eq_decision(eq_decision),
       .i_eq_valid   (eq_valid),
       .o_afe_phase  (o_afe_phase),

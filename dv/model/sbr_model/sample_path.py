@@ -239,6 +239,7 @@ class _Replay:
                                    "servo_gate": servo_gate, "fe_valid": fe_valid,
                                    "fe": fe_samples, "eq_valid": int(eq["valid"]),
                                    "z": [int(v) for v in eq["sample"][0]],
+                                   "error": [int(v) for v in eq["error"][0]],
                                    "decisions": decisions & 0xF, "zone": timing_zone})
         self.afe.append((cycle, loop["phase"] % 64, loop["freq"]))
         self.eq_cycles.append({

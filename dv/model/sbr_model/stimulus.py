@@ -459,6 +459,10 @@ def write_equalizer_stimulus(path, cycles, zones):
 PREAMBLE_LEAD = 26
 
 
+# ITI taps of K on T0 in the timing stimulus
+K_ITI = (24, 19, 4)
+
+
 def timing_run(rng, sectors, own=(40, 8, -3, 2), gains=(3, 9, 600, 0), reset_cycles=4,
                clear_at=None, bias=0.0):
     """Cycle inputs of the timing harness.
@@ -467,7 +471,8 @@ def timing_run(rng, sectors, own=(40, 8, -3, 2), gains=(3, 9, 600, 0), reset_cyc
     data cycles), servo (data cycles with the gate high), gaps (data cycles
     with fe_valid low). Equalized words follow the front-end words by the
     equalizer latency; their samples are the ideal values of random decisions
-    plus noise and a bias along the Mueller-Muller phase direction.
+    plus K's ITI, noise and a bias along the Mueller-Muller phase direction,
+    and their errors are the samples less the ideal values and K's ITI.
     """
     zone = {"kp": gains[0], "ki": gains[1], "lol_threshold": gains[2], "lol_count": gains[3],
             "own": list(own)}
@@ -513,26 +518,34 @@ def timing_run(rng, sectors, own=(40, 8, -3, 2), gains=(3, 9, 600, 0), reset_cyc
 
     # Equalized words: the front-end word of 14 cycles earlier, rebuilt from decisions
     bits = [0, 0, 0, 0]
+    neighbor = [0, 0]
     for index, entry in enumerate(cycles):
         source = cycles[index - 14] if index >= 14 else None
         valid = bool(source and source["rst_n"] and source["fe_valid"]) and entry["rst_n"]
         entry["eq_valid"] = int(valid)
         entry["z"] = [0, 0, 0, 0]
+        entry["error"] = [0, 0, 0, 0]
         entry["decisions"] = 0
         if not valid:
             continue
         mask = int(rng.integers(0, 16))
         ideal = []
+        iti = []
         for lane in range(4):
             bits.append((mask >> lane) & 1)
+            neighbor.append(int(rng.integers(0, 2)))
             window = bits[-5:]
             ideal.append(64 * (2 * window[-1] - 1)
                          + sum(own[i - 1] * (2 * window[-1 - i] - 1) for i in range(1, 5)))
+            iti.append(sum(tap * (2 * neighbor[-1 - j] - 1) for j, tap in enumerate(K_ITI)))
         bits = bits[-4:]
+        neighbor = neighbor[-2:]
         for lane in range(4):
             slope = (ideal[(lane + 1) % 4] - ideal[lane - 1]) if 0 < lane < 3 else 0
-            value = ideal[lane] / 2 + bias * slope + rng.normal(0, 6)
-            entry["z"][lane] = int(np.clip(np.rint(value), -256, 255))
+            value = (ideal[lane] + iti[lane]) / 2 + bias * slope + rng.normal(0, 6)
+            z = int(np.clip(np.rint(value), -256, 255))
+            entry["z"][lane] = z
+            entry["error"][lane] = (2 * z - ideal[lane] - iti[lane] + 1) >> 1
         entry["decisions"] = mask
     return cycles, zone
 
@@ -544,7 +557,7 @@ def write_timing_stimulus(path, cycles, zone):
         fields = [entry["rst_n"], entry["clear"], entry["active"], entry["preamble"],
                   entry["hold"], entry["servo_gate"], entry["fe_valid"]]
         fields += [value for reader in entry["fe"] for value in reader]
-        fields += [entry["eq_valid"], *entry["z"], entry["decisions"]]
+        fields += [entry["eq_valid"], *entry["z"], *entry["error"], entry["decisions"]]
         lines.append("cycle " + " ".join(str(int(value)) for value in fields))
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -1,4 +1,4 @@
-"""Timing loop, bit for bit and cycle by cycle: Mueller-Muller detector on T0,
+"""Timing loop, bit for bit and cycle by cycle: Mueller-Muller detector on T0's error,
 second-order loop filter, zero-phase start and loss of lock."""
 
 from collections import deque
@@ -60,7 +60,7 @@ def jump(theta):
 
 class Timing:
     """step(inputs) per cycle; inputs: rst_n, clear, active, preamble, hold,
-    servo_gate, fe_valid, fe (3 x 4), eq_valid, z (4), decisions (mask), and
+    servo_gate, fe_valid, fe (3 x 4), eq_valid, z (4), error (4), decisions (mask), and
     zone (kp, ki, lol_threshold, lol_count, own[4]). data and nbr_use (the
     sequencer's flags) read as 0 when absent. Returns phase, freq, lock_lost."""
 
@@ -76,6 +76,7 @@ class Timing:
         self.count = 0
         self.decisions = [0, 0, 0, 0]       # a[-4] .. a[-1]
         self.previous_z = 0
+        self.previous_error = 0
         self.previous_u = None
         self.state = IDLE
         self.track_from = None
@@ -146,10 +147,13 @@ class Timing:
         else:
             self.preamble_terms.append((0, 0))
 
-        # Detector on the equalized word
+        # Detector on the equalized word, on its error where the sector reads with K
         if inputs["eq_valid"]:
+            delayed = list(self.history)
+            flags = delayed[-1 - EQ_DELAY] if len(delayed) > EQ_DELAY else None
+            with_k = bool(flags and flags.get("data", 0) and flags.get("nbr_use", 0))
             bits = list(self.decisions)
-            z = list(inputs["z"])
+            values = list(inputs["error"] if with_k else inputs["z"])
             mask = inputs["decisions"]
             us = []
             for lane in range(4):
@@ -159,15 +163,15 @@ class Timing:
                 [0] * 5, zone["own"])
             total = 0
             for lane in range(4):
-                z_before = z[lane - 1] if lane else self.previous_z
+                value_before = (values[lane - 1] if lane
+                                else self.previous_error if with_k else self.previous_z)
                 u_before = us[lane - 1] if lane else previous_u
-                total += z[lane] * u_before - z_before * us[lane]
+                total += values[lane] * u_before - value_before * us[lane]
             pe = wrap((total + 32) >> 6, 16)
             self.decisions = bits[-4:]
-            self.previous_z = z[3]
+            self.previous_z = inputs["z"][3]
+            self.previous_error = inputs["error"][3]
             self.previous_u = us[3]
-            delayed = list(self.history)
-            flags = delayed[-1 - EQ_DELAY] if len(delayed) > EQ_DELAY else None
             held = delayed[-1 - EQ_DELAY + HOLD_LATENCY]["hold"] if flags is not None else 1
             servo = delayed[-1 - SERVO_DELAY] if len(delayed) > SERVO_DELAY else None
             if (self.tracking[cycle] and flags is not None and servo is not None

@@ -5,11 +5,12 @@
 //   own <tap> <value>                  T0's target_own tap, TAP_W bits
 //   seq <data> <nbr_use>               sequencer flags, 0 until the first seq line
 //   cycle <rst_n> <clear> <active> <preamble> <hold> <servo_gate> <fe_valid>
-//         <x0.0> .. <x0.3> <x1.0> .. <x2.3> <eq_valid> <z0> .. <z3> <decisions>
+//         <x0.0> .. <x0.3> <x1.0> .. <x2.3> <eq_valid> <z0> .. <z3> <e0> .. <e3>
+//         <decisions>
 // Zone lines apply from the next cycle line on, and a seq line holds for every
 // cycle line after it. x<r>.<l> is the front-end sample of reader r, lane l,
-// z<l> T0's equalized sample of lane l, and decisions is T0's decision mask
-// (bit l is lane l). T1 and T2 inputs are held at zero.
+// z<l> and e<l> T0's equalized sample and error of lane l, and decisions is
+// T0's decision mask (bit l is lane l). T1 and T2 inputs are held at zero.
 //
 // Output (+out=<file>): one line per cycle line, with the outputs present in the
 // same cycle as that line's inputs:
@@ -27,6 +28,7 @@ module sbr_timing_tb;
   logic      [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] fe_sample;
   logic                                             fe_valid;
   logic      [ NUM_TRACKS-1:0][LANES-1:0][EQ_W-1:0] eq_sample;
+  logic      [ NUM_TRACKS-1:0][LANES-1:0][EQ_W-1:0] eq_error;
   logic      [ NUM_TRACKS-1:0][LANES-1:0]           eq_decision;
   logic                                             eq_valid;
   logic      [    PHASE_W-1:0]                      afe_phase;
@@ -44,6 +46,7 @@ module sbr_timing_tb;
       .i_fe_sample  (fe_sample),
       .i_fe_valid   (fe_valid),
       .i_eq_sample  (eq_sample),
+      .i_eq_error   (eq_error),
       .i_eq_decision(eq_decision),
       .i_eq_valid   (eq_valid),
       .o_afe_phase  (afe_phase),
@@ -65,7 +68,8 @@ module sbr_timing_tb;
   integer sample;
   logic signed [FREQ_W-1:0] freq;
   logic [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] fe_next;
-  logic [LANES-1:0][EQ_W-1:0] eq_next;
+  logic [LANES-1:0][EQ_W-1:0] sample_next;
+  logic [LANES-1:0][EQ_W-1:0] error_next;
   logic data_next;
   logic nbr_use_next;
 
@@ -83,6 +87,7 @@ module sbr_timing_tb;
     fe_sample    = '0;
     fe_valid     = 1'b0;
     eq_sample    = '0;
+    eq_error     = '0;
     eq_decision  = '0;
     eq_valid     = 1'b0;
     rst_n        = 1'b0;
@@ -118,12 +123,17 @@ module sbr_timing_tb;
         void'($fscanf(stim, "%d", value[0]));
         for (int lane = 0; lane < LANES; lane++) begin
           void'($fscanf(stim, "%d", sample));
-          eq_next[lane] = EQ_W'(sample);
+          sample_next[lane] = EQ_W'(sample);
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          void'($fscanf(stim, "%d", sample));
+          error_next[lane] = EQ_W'(sample);
         end
         void'($fscanf(stim, "%d", value[1]));
         @(negedge clk);
         fe_sample      = fe_next;
-        eq_sample[0]   = eq_next;
+        eq_sample[0]   = sample_next;
+        eq_error[0]    = error_next;
         rst_n          = field[0][0];
         clear          = field[1][0];
         seq.active     = field[2][0];
