@@ -236,7 +236,13 @@ optical-storage paper on reduced-complexity Viterbi detection, which counts
 the residual interference of the equalizer with the noise (section III-B).
 The zones of the top-level testbench, designed at 20 dB, get floors of 69, 84
 and 147 (variances 4,416, 5,376 and 9,408) for T0, T1 and T2 of a three-track
-zone.
+zone. Before the floors, the noiseless 528-bit sector of
+``test_top_threetrack_back_to_back`` latched 7,305 for T2, against 11,528 on
+its data, and the upper pair lost T1 bits 257 and 258 in a joint error event
+with T2. On a recording of the same sector with the floors, the model takes
+the same event when every track is weighed by 7,305, and none with the
+floors, which give 5,515 and 9,408 for T1 and T2 (6,737 and 10,839 on the
+data).
 
 Scaled tables
 ^^^^^^^^^^^^^

@@ -22,13 +22,21 @@ SHORT_LENGTHS = (256, 528, 1008)
 EARLY_LENGTHS = (36864, 528, 4096, 1008)
 LATE_LENGTHS = (4096, 512, 2048, 1008)
 
-# Listed in the README's known issues. The first pass of the upper pair weighs
-# T2 by its variance at sync, which the preamble keeps well below T2's error on
-# data (T3's ITI is left in there), and the pair then takes a joint T1 and T2
-# error event, in block and model alike.
-UPPER_PAIR_WEIGHTS = pytest.mark.xfail(
-    reason="known issue: T1 bit errors in a noiseless three-track sector, from the first "
-    "pass's T2 weight taken at sync", strict=True, run=True)
+# Listed in the README's known issues. In block and model alike the second
+# sector has a T1 error at bit 337, where the T1 and T2 misfits of the FIR are
+# both large while the loop is still taking up the offset. Floating-point
+# Max-Log-MAP with the data's variances makes the same error on these samples.
+SHORT_THREE_TRACK = pytest.mark.xfail(
+    reason="known issue: a T1 bit error in the second noiseless three-track sector at -300 ppm, "
+    "from the equalized samples, not the weights", strict=True, run=True)
+
+# Listed in the README's known issues. Every LLR beat and AFE code equals the
+# model and no sector has a bit error, but the 512-bit sector's status record
+# is queued ahead of that of the 4 KB sector, which waits for K, and the model
+# keeps first passes in order.
+STATUS_ORDER = pytest.mark.xfail(
+    reason="known issue: with K late, the status record of the second three-track sector is "
+    "queued ahead of the first's", strict=True, run=True)
 
 long_run = pytest.mark.long
 
@@ -56,7 +64,7 @@ def run_noiseless(mode, ppm, lengths, k_late, seed, name):
     compare_with_model(records)
 
 
-@pytest.mark.parametrize("mode", [0, 1, pytest.param(THREE_TRACKS, marks=UPPER_PAIR_WEIGHTS)])
+@pytest.mark.parametrize("mode", [0, 1, pytest.param(THREE_TRACKS, marks=SHORT_THREE_TRACK)])
 def test_top_noiseless_short(mode):
     ppm = OFFSETS[mode]
     run_noiseless(mode, ppm, SHORT_LENGTHS, False, 800 + mode, f"noiseless_short_m{mode}")
@@ -69,22 +77,15 @@ def test_top_noiseless_short(mode):
 RUNS = ((0, False, 0), (0, True, 1), (300, False, 2), (-300, False, 4), (300, False, 6),
         (-300, False, 7))
 
-# Runs whose model run, on a recording of the same stimulus, has T1 errors
-UPPER_PAIR_RUNS = {(THREE_TRACKS, 0, False, 0), (THREE_TRACKS, 0, True, 1)}
-
-# Runs whose 4 KB sector had T1 errors at full size, not analyzed yet
-T1_ERROR_RUNS = {(1, -300, False, 4), (THREE_TRACKS, -300, False, 7)}
-TWO_TRACK_T1 = pytest.mark.xfail(
-    reason="known issue: T1 bit errors in the 4 KB sector at -300 ppm, cause not "
-    "analyzed", strict=True, run=True)
+# Runs whose status records come in another order than the model's
+STATUS_ORDER_RUNS = {(THREE_TRACKS, 0, True, 1)}
 
 
 def sweep_params():
     for mode in MODES:
         for ppm, k_late, seed in RUNS:
             key = (mode, ppm, k_late, seed)
-            marks = [UPPER_PAIR_WEIGHTS] if key in UPPER_PAIR_RUNS else []
-            marks += [TWO_TRACK_T1] if key in T1_ERROR_RUNS else []
+            marks = [STATUS_ORDER] if key in STATUS_ORDER_RUNS else []
             name = f"{mode}-{ppm:+d}-{'k_late' if k_late else 'k_early'}-{seed}"
             yield pytest.param(mode, ppm, k_late, 810 + 10 * mode + seed, marks=marks, id=name)
 

@@ -207,12 +207,6 @@ def test_top_threetrack_soft_sync(snr):
 
 
 @long_run
-@pytest.mark.xfail(
-    reason="known issue: the noiseless 528-bit sector has 2 bit errors on T1 (bits 257 and "
-    "258), in block and model alike. The first pass weighs T2 by its variance at sync, "
-    "7,305 against 11,528 on its data, where T3's ITI is left in, and floating-point "
-    "Max-Log-MAP with the same weights takes the same T1 and T2 error event", strict=True,
-    run=True)
 def test_top_threetrack_back_to_back():
     # One sector for each of the four slots, lengths across the upper tiling's
     # first core of 528 steps
