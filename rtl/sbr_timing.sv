@@ -1,9 +1,9 @@
 // Timing recovery loop.
-// A Mueller-Muller detector on T0's equalized samples (or errors) and the ideal
-// values rebuilt from its decisions drives a proportional phase path and an integral
-// frequency path, both sent to the AFE as codes. Each sector starts with a
-// zero-phase start on the preamble and a settle period before tracking, and a
-// filtered phase error that stays too large raises loss of lock.
+// A Mueller-Muller detector on T0's equalized samples or errors and the ideal
+// values rebuilt from its decisions drives a proportional phase path and an
+// integral frequency path, both sent to the AFE as codes. Each sector starts
+// with a zero-phase start on the preamble and a settle period before tracking,
+// and a filtered phase error that stays too large raises loss of lock.
 module sbr_timing
   import sbr_pkg::*;
   import sbr_equalizer_pkg::*;
@@ -153,8 +153,9 @@ module sbr_timing
   // Data words read with K take the error rather than the sample, because the
   // sample also carries K's ITI, which the ideal values leave out. It adds no
   // bias but most of the detector noise, and on noiseless 4 KB sectors the
-  // phase wandered by a quarter bit. Every other word keeps the sample, where
-  // the error holds the same ITI or, on the preamble, a copy of T0's pattern.
+  // phase wandered by a quarter bit. Every other word keeps the sample. Without
+  // K the error holds the same ITI, and with the error on every word two
+  // sectors read without K drifted further in the model's closed loop.
   logic                           with_k;
   logic        [LANES+OWN_TAPS:0] bits;
   logic        [      OWN_TAPS:0] history_r;
