@@ -80,7 +80,8 @@ def _sectors(commands):
                              zone["sync_pattern"], zone["sync_tolerance"], zone["sync_window"],
                              sync_threshold=zone["sync_threshold"],
                              sync_retry_limit=zone["sync_retry_limit"],
-                             target_own=tuple(zone["own"][0]), target_iti=tuple(zone["iti"][0]))
+                             target_own=tuple(zone["own"][0]), target_iti=tuple(zone["iti"][0]),
+                             var_floor=tuple(zone["var_floor"]))
         sector.index = index
         sector.push = command.cycle
         sectors.append(sector)
@@ -259,6 +260,7 @@ class _Replay:
                                    "servo_gate": servo_gate, "fe_valid": fe_valid,
                                    "fe": fe_samples, "eq_valid": int(eq["valid"]),
                                    "z": [int(v) for v in eq["sample"][0]],
+                                   "error": [int(v) for v in eq["error"][0]],
                                    "decisions": decisions & 0xF, "zone": timing_zone})
         self.afe.append((cycle, loop["phase"] % 64, loop["freq"]))
         self.eq_cycles.append({
