@@ -30,14 +30,6 @@ SHORT_THREE_TRACK = pytest.mark.xfail(
     reason="known issue: a T1 bit error in the second noiseless three-track sector at -300 ppm, "
     "from the equalized samples, not the weights", strict=True, run=True)
 
-# Listed in the README's known issues. Every LLR beat and AFE code equals the
-# model and no sector has a bit error, but the 512-bit sector's status record
-# is queued ahead of that of the 4 KB sector, which waits for K, and the model
-# keeps first passes in order.
-STATUS_ORDER = pytest.mark.xfail(
-    reason="known issue: with K late, the status record of the second three-track sector is "
-    "queued ahead of the first's", strict=True, run=True)
-
 long_run = pytest.mark.long
 
 
@@ -77,17 +69,11 @@ def test_top_noiseless_short(mode):
 RUNS = ((0, False, 0), (0, True, 1), (300, False, 2), (-300, False, 4), (300, False, 6),
         (-300, False, 7))
 
-# Runs whose status records come in another order than the model's
-STATUS_ORDER_RUNS = {(THREE_TRACKS, 0, True, 1)}
-
-
 def sweep_params():
     for mode in MODES:
         for ppm, k_late, seed in RUNS:
-            key = (mode, ppm, k_late, seed)
-            marks = [STATUS_ORDER] if key in STATUS_ORDER_RUNS else []
             name = f"{mode}-{ppm:+d}-{'k_late' if k_late else 'k_early'}-{seed}"
-            yield pytest.param(mode, ppm, k_late, 810 + 10 * mode + seed, marks=marks, id=name)
+            yield pytest.param(mode, ppm, k_late, 810 + 10 * mode + seed, id=name)
 
 
 @long_run
