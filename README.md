@@ -59,8 +59,8 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `make coverage` | the `make test` tier once on builds with Verilator line, branch and cover-point counters, then the merged report: line and branch figures of `rtl/` (target 90 % each) and each test-plan cover point hit or missed; fails on a failed test, a figure under target or a missed point |
 | `make test-long` | the long top-level runs and the full accuracy sweep (outside CI) |
 | `make elab` | Yosys elaboration of the full-size design unit by unit with the hierarchy kept, and of the reduced build flat, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | k-induction proof of the scheduler's window order and issue progress, and a bounded check of the buffer segments, at reduced size, each with a time limit; an undecided or timed-out run fails |
-| `make formal-open` | the k-induction proofs of segment ownership and of the metric spread, which do not close yet (outside CI) |
+| `make formal` | k-induction proofs of the scheduler's window order and issue progress, the buffer segment ownership, and the LLR retirement's window order and progress under decoder backpressure, at reduced size, each with a time limit; an undecided or timed-out run fails |
+| `make formal-open` | the k-induction proofs of the ACS metric spread, which do not close yet (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the committed `rtl/` and runs its test, proves the rows of `dv/mutants/equivalent.tsv` equivalent with eqy, and fails unless every row is killed or proved equivalent (`MUTANT_JOBS` runs side by side, half the cores by default) |
 | `make latency` | latency of a 4 KB one-track sector, prints the measured figure |
 | `make throughput` | engine occupancy of 200 back-to-back 4 KB two-track sectors with one global iteration, with the decoder at the contract's bounds and with a random decoder, prints the measured figures (about 25 minutes a run at full size, outside CI) |
@@ -193,8 +193,9 @@ register-file macros (`make synth-unit`).
 | Accuracy, three tracks | `make accuracy` | 26.07 dB and 25.78 dB, gap 0.29 dB |
 | RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 45 in 9,072 (26 dB), every beat equal to the model |
 | Scheduler window order, hand-over to retirement and issue progress | `make formal` | unbounded (k-induction, depth 3), passes |
-| Buffer segments, the unit's own assertions | `make formal` | bounded to 7 steps, passes |
-| Buffer segment ownership with its invariants | `make formal-open` | not closed, the induction step times out |
+| Buffer segment ownership with its invariants | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
+| LLR retirement order: windows leave the LLR stream whole, once and in hand-over order within their pass class | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
+| LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | ACS metric spread, one and two tracks | `make formal-open` | not closed, the induction step times out |
 | Latency, 4 KB one-track sector | `make latency` | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector, no overflow, every beat equal to the model (figures of the RTL before this release's LLR, defect and BMU changes; the test, which bounds them, passes on the final RTL) |
@@ -254,12 +255,19 @@ failures, all listed below.
 * Size: the full-size SOVA engine is 331,881 cells against 200,000. The 240
   reliability-update units are about 290,000 of them (1,209 cells each). The
   block is 4.85 million cells against the plan's two million.
-* Formal: the segment-ownership and metric-spread proofs by k-induction
-  (`make formal-open`) do not close in 10 minutes nor in 40, so the buffer
-  segments are checked to 7 steps only on the unit's own assertions, and the
-  metric spread has no proof. The retirement of windows through the LLR unit
-  and the cascade's freedom from deadlock under decoder backpressure have no
-  proof yet. The metric-spread set-up runs one trellis a task.
+* Formal: the metric spread has no proof after two attempts. Its k-induction
+  runs (`make formal-open`) do not close with Yices, Bitwuzla or Boolector,
+  nor with pairwise invariants, narrower metrics, a split into per-term runs
+  or ABC's PDR. A bounded run from reset reaches 8 solver steps (4 cycles),
+  which end before the first metric is written, so it is not in CI. The
+  spread is checked in simulation only, by `a_metric_spread` and
+  `a_survivor_min`.
+* The deadlock proof covers window issue and the LLR retirement, with the
+  scheduler's side as assumptions and the LLR values abstracted. That the
+  engines and lanes finish every window they are given is checked in
+  simulation only. The retirement proofs take about 100 s of CPU each and
+  reached their 10-minute limit beside builds on a loaded machine, so CI runs
+  `make formal` first and alone.
 * `test_top_context_limit_overflow` (known failure): a 4 KB two-track sector
   with an iteration followed by two 4 KB three-track sectors, with the
   decoder at the contract's bounds, reports no overflow on the second
