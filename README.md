@@ -63,7 +63,7 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `make formal-open` | the k-induction proofs of the ACS metric spread, which do not close yet (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the committed `rtl/` and runs its test, proves the rows of `dv/mutants/equivalent.tsv` equivalent with eqy, and fails unless every row is killed or proved equivalent (`MUTANT_JOBS` runs side by side, half the cores by default) |
 | `make latency` | latency of a 4 KB one-track sector, prints the measured figure |
-| `make throughput` | engine occupancy of 200 back-to-back 4 KB two-track sectors with one global iteration, with the decoder at the contract's bounds and with a random decoder, prints the measured figures (about 25 minutes a run at full size, outside CI) |
+| `make throughput` | engine occupancy of 200 back-to-back 4 KB two-track sectors with one global iteration, with the decoder at the contract's bounds and with a random decoder, prints the measured figures (about 95 minutes a run at full size on a shared machine, outside CI) |
 | `make robustness` | 500 three-track sectors with full-scale asperities, prints the share flagged within 8 bits, the BER outside the spans against clean sectors and the false alarms on clean sectors (outside CI) |
 | `make accuracy` | fixed-point model against floating-point Max-Log-MAP on the study's channel, every mode, prints the SNR at BER 1e-3 and the gap |
 | `make synth` | synthesizes the full-size design unit by unit on ASAP7, `SYNTH_JOBS` units at a time, redoing only units whose RTL digest changed, and times the top at 533 MHz through the unit models; the report fails on a unit or model of other RTL, a missing unit or a setup failure (outside CI, needs `FLOW_HOME`) |
@@ -200,7 +200,9 @@ register-file macros (`make synth-unit`).
 | Latency, 4 KB one-track sector | `make latency` | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector, no overflow, every beat equal to the model (figures of the RTL before this release's LLR, defect and BMU changes; the test, which bounds them, passes on the final RTL) |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, on the earlier release's RTL; not rerun (see Known issues) |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, every a-priori answer 7,000 cycles after the first pass, the first ten sectors equal to the model; known failure for T1 bit errors (see Known issues) |
+| Throughput, the same with a random decoder inside the contract | `make throughput` | engine occupancy 92.4 %, no overflow or abort, a-priori 3,427 to 6,923 cycles after the first pass, the first ten sectors equal to the model; the same T1 bit errors |
+| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 2.60e-3 against 2.34e-3 clean (1.11 times, limit 1.5), 16 false spans in 500 clean sectors (0.39 % of their data bits erased), on the RTL before the variance floor change |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 14 runs without a bit error and equal to the model, 4 known failures (see Known issues) |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 (figures of the earlier release; the test passes on this release's RTL) |
@@ -268,14 +270,6 @@ failures, all listed below.
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* `test_top_context_limit_overflow` (known failure): a 4 KB two-track sector
-  with an iteration followed by two 4 KB three-track sectors, with the
-  decoder at the contract's bounds, reports no overflow on the second
-  three-track sector as review row R14 expects. The first passes take the
-  contexts they need, the iteration runs in those left and the a-priori
-  stream is slowed to about half the decoder's rate, and every sector is
-  bit-exact with the model. The specification does not yet state the limit
-  that the row relies on.
 * `test_top_threetrack_back_to_back`, `test_top_noiseless_short[2]`,
   `test_top_noiseless_sweep[2-+0-k_early-0]` and `[2-+0-k_late-1]` (known
   failures): noiseless three-track sectors have T1 bit errors, in block and
@@ -292,13 +286,17 @@ failures, all listed below.
   without K at ±300 ppm cannot take up the offset, and in a three-track run
   at -300 ppm with K late the second sector lost its mark, so the sweep runs
   K late at 0 ppm only.
-* The throughput runs (`make throughput`) stay known failures. In the
-  10-sector run every sample-path unit boundary agrees with the model after
-  the sync model's end-status fix, but block and model still part at one LLR
-  of sector 2's first pass (T0, step 127, -111 against -106), which is not
-  yet narrowed to a unit. The 200-sector runs at the bounds and with the
-  random decoder were not rerun on this release's RTL, and the comparison of
-  a sector in the middle of the run is not written.
+* `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
+  `test_top_throughput_random_decoder` (known failures): the noiseless
+  two-track media gives isolated T1 bit errors, 34 bits in the first passes of
+  24 of the 200 sectors and none on T0, measured before the per-track
+  variance floor. The first (sector 3, bit 34,272) is in block and model
+  alike, and the others lie in sectors not compared with the model.
+  Occupancy, overflow, aborts, status records and the first ten sectors'
+  comparison with the model pass. The earlier mismatch at sector 2 of the
+  10-sector run no longer occurs, and its cause was not found. The
+  comparison of sector 100 is written but was not run, because the model
+  needs about an hour and 8 GB on that cut.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
   (a zone's `sync_threshold` set) the closed-loop model finds the mark at the
   right step in 30 of 32 sectors at 14 dB and in every sector at 18, 20 and
@@ -311,10 +309,7 @@ failures, all listed below.
 * A sector is read without K unless its whole neighbor fetch is in by sync,
   so a 4 KB sector's fetch must start about 1,700 cycles before its sync. The
   lower gains on data without K keep most sectors locked in the model's
-  closed loop, but not every one, so sectors should be read with K. In
-  three-track runs with K late, the second sector's status record can arrive
-  before the first's; the specification does not yet say whether that order
-  is allowed.
+  closed loop, but not every one, so sectors should be read with K.
 * The accuracy margin in three-track mode is thin (0.29 dB of 0.3 with 100
   errors a point, 0.20 dB with 500), because T2's reader also sees T3, which
   is neither detected nor known. The comparison assumes ideal timing and fixed
