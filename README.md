@@ -205,6 +205,8 @@ register-file macros (`make synth-unit`).
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 2.60e-3 against 2.34e-3 clean (1.11 times, limit 1.5), 16 false spans in 500 clean sectors (0.39 % of their data bits erased), on the RTL before the variance floor change |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 14 runs without a bit error and equal to the model, 4 known failures (see Known issues) |
+| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 4 pass and 4 are known failures (see Known issues) |
+| First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 (figures of the earlier release; the test passes on this release's RTL) |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 356 s in the 8-core CI run |
 | Coverage of `rtl/` over the test tier | `make coverage` | line points 97.1 % (918 of 945), branch points 99.1 % (1,318 of 1,330), target 90 % each; 37 of 37 cover points hit |
@@ -302,7 +304,9 @@ failures, all listed below.
   right step in 30 of 32 sectors at 14 dB and in every sector at 18, 20 and
   24 dB. The search on sliced bits, which zones with a threshold of 0 still
   use, finds 10, 24, 27 and 31. The first sector after a reset or clear
-  needs 256 preamble bits.
+  needs 256 preamble bits. With the fixed closed-loop harness the model
+  finds every first sector's mark with 224 bits too, so the 256-bit rule
+  rests on the detection budget alone.
 * The ADC level test of the asperity detector is set a few codes above the
   data's ADC peak (`ta_adc_threshold`), so its setting depends on the zone's
   gain and SNR.
