@@ -4,11 +4,15 @@ GATE_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 GATE_ROOT    := $(abspath $(GATE_SYN_DIR)/..)
 GATE_WORK    ?= $(GATE_ROOT)/build/gate
 GATE_NETLIST := $(GATE_WORK)/results/asap7/sbr_top/base/1_2_yosys.v
+# Address-space limit of the synthesis in KB, so that it fails on its own
+# rather than waking the out-of-memory killer on a shared machine
+GATE_MEMORY_KB ?= 8000000
 
 gate_sources = $(addprefix $(GATE_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
   -e '/^[-+]/d' $(GATE_ROOT)/rtl/sbr_top.f))
 
-# Every module keeps its hierarchy, so a repeated module is mapped once
+# Every module keeps its hierarchy. The canonicalize hook merges the
+# frontend's per-instance copies, so a repeated module is mapped once.
 gate_flow = $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(GATE_SYN_DIR)/pnr_config.mk \
   WORK_HOME=$(GATE_WORK) \
@@ -16,7 +20,8 @@ gate_flow = $(MAKE) -C $(FLOW_HOME) \
   UNIT_SYN_DIR=$(GATE_SYN_DIR) \
   UNIT_FILES="$(gate_sources)" \
   UNIT_DEFINES="-D SBR_SMALL" \
-  SYNTH_HIERARCHICAL=1
+  SYNTH_HIERARCHICAL=1 \
+  SYNTH_CANONICALIZE_TCL=$(GATE_SYN_DIR)/gate_canonicalize.tcl
 
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_COMBINATIONAL = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_$(group)_RVT_*.v))
@@ -29,14 +34,16 @@ gate: gate-reset gate-test
 
 gate-netlist: $(GATE_NETLIST)
 
-$(GATE_NETLIST): $(gate_sources) $(GATE_SYN_DIR)/pnr_config.mk
+$(GATE_NETLIST): $(gate_sources) $(GATE_SYN_DIR)/pnr_config.mk $(GATE_SYN_DIR)/unit_config.mk \
+  $(GATE_SYN_DIR)/gate_canonicalize.tcl $(GATE_SYN_DIR)/gate_dedup.py
 	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
 	@mkdir -p $(GATE_WORK)
 	@echo "synthesizing the reduced top"
-	@start=$$(date +%s); \
+	@start=$$(date +%s); ulimit -v $(GATE_MEMORY_KB); \
 	$(gate_flow) -j1 do-yosys-canonicalize do-yosys > $(GATE_WORK)/yosys.log 2>&1 \
 	  || { tail -20 $(GATE_WORK)/yosys.log; exit 1; }; \
 	echo "seconds $$(( $$(date +%s) - start ))" > $(GATE_WORK)/synth_time
+	@grep -h 'Peak memory' $(GATE_WORK)/logs/asap7/sbr_top/base/1_*.log
 	@grep -A3 -m1 'Chip area' $(GATE_WORK)/reports/asap7/sbr_top/base/synth_stat.txt || true
 
 # Reset from X in Icarus, with the UDP flops and latches of the cell models
