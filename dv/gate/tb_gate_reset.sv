@@ -163,6 +163,11 @@ module tb_gate_reset;
     afe_freq
   };
 
+  // Outputs that must be low while the reset is asserted
+  wire [7:0] handshake = {
+    apb_pready, llr_tvalid, apr_tready, axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready
+  };
+
   // Data outputs, reported but not required
   wire [APB_DATA_W+STREAM_W+1+LLR_USER_W-1:0] data_out = {
     apb_prdata, llr_tdata, llr_tlast, llr_tuser
@@ -172,17 +177,35 @@ module tb_gate_reset;
   integer failures = 0;
   integer unknown_data = 0;
 
+  task automatic show_control(input string when);
+    $display("%s: pready %b pslverr %b llr_tvalid %b apr_tready %b awvalid %b wvalid %b", when,
+             apb_pready, apb_pslverr, llr_tvalid, apr_tready, axi_awvalid, axi_wvalid);
+    $display("%s: bready %b arvalid %b rready %b irq %b afe_phase %h afe_freq %h", when,
+             axi_bready, axi_arvalid, axi_rready, irq, afe_phase, afe_freq);
+  endtask
+
   initial begin
     rst_n = 1'b0;
-    for (cycle = 0; cycle < RESET_CYCLES; cycle++) @(posedge clk);
-    #(CLOCK_PERIOD / 4) rst_n = 1'b1;
+
+    // The reset is synchronous, so the outputs are checked from the second
+    // edge under reset on
+    @(posedge clk);
+    for (cycle = 1; cycle < RESET_CYCLES; cycle++) begin
+      @(posedge clk);
+      #(CLOCK_PERIOD / 4);
+      if (handshake !== '0) begin
+        if (failures < 10) show_control($sformatf("reset cycle %0d, handshake not low", cycle));
+        failures++;
+      end
+    end
+    rst_n = 1'b1;
 
     // Check each cycle from the first edge after reset on
     for (cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #(CLOCK_PERIOD / 4);
       if ($isunknown(control)) begin
-        if (failures < 10) $display("cycle %0d: control outputs unknown: %b", cycle, control);
+        if (failures < 10) show_control($sformatf("cycle %0d, control output unknown", cycle));
         failures++;
       end
       if ($isunknown(data_out)) unknown_data++;
@@ -191,10 +214,7 @@ module tb_gate_reset;
     $display("data outputs unknown in %0d of %0d cycles", unknown_data, CHECK_CYCLES);
     if (failures == 0)
       $display("GATE RESET PASS: control outputs known in %0d cycles", CHECK_CYCLES);
-    else
-      $display(
-          "GATE RESET FAIL: control outputs unknown in %0d of %0d cycles", failures, CHECK_CYCLES
-      );
+    else $display("GATE RESET FAIL: %0d failed checks", failures);
     $finish;
   end
 
