@@ -23,11 +23,20 @@ gate_flow = $(MAKE) -C $(FLOW_HOME) \
   SYNTH_HIERARCHICAL=1 \
   SYNTH_CANONICALIZE_TCL=$(GATE_SYN_DIR)/gate_canonicalize.tcl
 
+# Simulation view of the netlist
+# Every standard cell is replaced by its Liberty function and flattened into
+# the module that holds it, because Verilator does not read the UDPs of the
+# platform's cell models. The modules, flops, macros and the clock gate stay
+# as they are.
+GATE_SIM_NETLIST := $(GATE_WORK)/sbr_top_sim.v
+GATE_LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_CELL_LIBS   = $(foreach group,AO INVBUF OA SIMPLE SEQ,$(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+GATE_MACRO_LIBS  = $(wildcard $(GATE_LIB_DIR)/fakeram7_*.lib $(GATE_LIB_DIR)/fakeregfile_*.lib)
+
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_COMBINATIONAL = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_$(group)_RVT_*.v))
-GATE_SEQUENTIAL    = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_*.v)
-GATE_MACROS = $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(addprefix $(GATE_ROOT)/,$(shell sed -e 's://.*::' \
-  -e '/^\s*$$/d' $(GATE_ROOT)/dv/macros/macros.f)))
+GATE_SEQUENTIAL = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_*.v)
+GATE_MACROS = $(addprefix $(GATE_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
+  $(GATE_ROOT)/dv/macros/macros.f))
 
 .PHONY: gate gate-netlist gate-reset gate-test
 gate: gate-reset gate-test
@@ -46,20 +55,30 @@ $(GATE_NETLIST): $(gate_sources) $(GATE_SYN_DIR)/pnr_config.mk $(GATE_SYN_DIR)/u
 	@grep -h 'Peak memory' $(GATE_WORK)/logs/asap7/sbr_top/base/1_*.log
 	@grep -A3 -m1 'Chip area' $(GATE_WORK)/reports/asap7/sbr_top/base/synth_stat.txt || true
 
-# Reset from X in Icarus, with the UDP flops and latches of the cell models
-gate-reset: $(GATE_NETLIST)
+gate_sim_script = $(foreach lib,$(GATE_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+  $(foreach lib,$(GATE_MACRO_LIBS),read_liberty -lib $(lib);) \
+  read_verilog $(GATE_NETLIST); hierarchy -top sbr_top; \
+  setattr -mod -set keep_hierarchy 1 sbr_*; flatten; hierarchy -top sbr_top; \
+  select -assert-none t:*_ASAP7_75t_R t:ICGx1_ASAP7_75t_R %d; \
+  opt_clean -purge; stat; write_verilog -noattr $(GATE_SIM_NETLIST)
+
+$(GATE_SIM_NETLIST): $(GATE_NETLIST)
+	@test -n "$(GATE_CELL_LIBS)" || { echo "no ASAP7 Liberty files under $(GATE_LIB_DIR)"; exit 1; }
+	ulimit -v $(GATE_MEMORY_KB); yosys -q -l $(GATE_WORK)/sim_view.log -p '$(gate_sim_script)'
+
+# Reset from X in Icarus. The clock gate is the platform's cell model, whose
+# latch is a UDP.
+gate-reset: $(GATE_SIM_NETLIST)
 	@test -n "$(GATE_SEQUENTIAL)" || { echo "no ASAP7 cell models under $(GATE_CELL_DIR)"; exit 1; }
-	iverilog -g2012 -DSBR_SMALL -o $(GATE_WORK)/reset.vvp -s tb_gate_reset \
-	  $(GATE_ROOT)/rtl/sbr_pkg.sv $(GATE_COMBINATIONAL) $(GATE_SEQUENTIAL) $(GATE_CELL_DIR)/empty.v \
-	  $(GATE_MACROS) $(GATE_NETLIST) $(GATE_ROOT)/dv/gate/tb_gate_reset.sv \
+	ulimit -v $(GATE_MEMORY_KB); iverilog -g2012 -DSBR_SMALL -o $(GATE_WORK)/reset.vvp -s tb_gate_reset \
+	  $(GATE_ROOT)/rtl/sbr_pkg.sv $(GATE_SEQUENTIAL) $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(GATE_MACROS)) \
+	  $(GATE_SIM_NETLIST) $(GATE_ROOT)/dv/gate/tb_gate_reset.sv \
 	  > $(GATE_WORK)/reset_build.log 2>&1 || { tail -20 $(GATE_WORK)/reset_build.log; exit 1; }
-	vvp -n $(GATE_WORK)/reset.vvp | tee $(GATE_WORK)/reset.log
+	ulimit -v $(GATE_MEMORY_KB); vvp -n $(GATE_WORK)/reset.vvp | tee $(GATE_WORK)/reset.log
 	@grep -q '^GATE RESET PASS' $(GATE_WORK)/reset.log
 
-# One-track test on the netlist in Verilator. Verilator takes no UDP, so the
-# combinational models go in without theirs.
-gate-test: $(GATE_NETLIST)
-	@test -n "$(GATE_COMBINATIONAL)" || { echo "no ASAP7 cell models under $(GATE_CELL_DIR)"; exit 1; }
-	@sed '/^primitive/,/^endprimitive/d' $(GATE_COMBINATIONAL) > $(GATE_WORK)/cells_verilator.v
-	SBR_TB_SMALL=1 SBR_GATE_NETLIST=$(GATE_NETLIST) SBR_GATE_CELLS=$(GATE_WORK)/cells_verilator.v \
+# One-track test on the netlist in Verilator, with the project's clock gate and
+# macro models
+gate-test: $(GATE_SIM_NETLIST)
+	ulimit -v $(GATE_MEMORY_KB); SBR_TB_SMALL=1 SBR_GATE_NETLIST=$(GATE_SIM_NETLIST) \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider -s $(GATE_ROOT)/dv/gate/test_gate.py

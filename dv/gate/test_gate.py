@@ -14,23 +14,18 @@ import tb_run  # noqa: E402
 import test_top_onetrack as onetrack  # noqa: E402
 
 NETLIST = Path(os.environ.get("SBR_GATE_NETLIST", ""))
-CELLS = Path(os.environ.get("SBR_GATE_CELLS", ""))
-FLOW_HOME = Path(os.environ.get("FLOW_HOME", ""))
 PACKAGES = ["rtl/sbr_pkg.sv", "rtl/sbr_capture_pkg.sv", "rtl/sbr_bmu_pkg.sv",
             "rtl/sbr_equalizer_pkg.sv", "rtl/sbr_llr_pkg.sv", "rtl/sbr_sova_pkg.sv"]
 
 
 def gate_binary():
-    # The flops of the platform's Verilator models replace its UDP flops, and
-    # the project's own models stand in for the clock gate and RAM macros.
-    for path, what in ((NETLIST, "SBR_GATE_NETLIST"), (CELLS, "SBR_GATE_CELLS")):
-        assert path.is_file(), f"{what} does not name a file: '{path}'"
-    dff = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell" / "dff.v"
-    assert dff.is_file(), f"no Verilator flop models at {dff}"
-    sources = PACKAGES + [str(CELLS), str(dff), "dv/macros/macros.f", str(NETLIST), "dv/tb/tb.f"]
+    # The simulation view holds every standard cell as logic, so only the
+    # clock gate and the RAM macros need models
+    assert NETLIST.is_file(), f"SBR_GATE_NETLIST does not name a file: '{NETLIST}'"
+    sources = PACKAGES + ["dv/macros/macros.f", str(NETLIST), "dv/tb/tb.f"]
     return conftest.verilator_build("gate/vtb", sources, "tb_top",
                                     defines=("SBR_SMALL", "SBR_GATE"),
-                                    flags=("-Wno-SPECIFYIGN",))
+                                    flags=("--output-split-cfuncs", "2000"))
 
 
 @pytest.fixture
