@@ -38,7 +38,7 @@ GATE_SEQUENTIAL = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_*.v)
 GATE_MACROS = $(addprefix $(GATE_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
   $(GATE_ROOT)/dv/macros/macros.f))
 
-.PHONY: gate gate-netlist gate-reset gate-test
+.PHONY: gate gate-netlist gate-reset gate-test gate-test-engine
 gate: gate-reset gate-test
 
 gate-netlist: $(GATE_NETLIST)
@@ -81,4 +81,17 @@ gate-reset: $(GATE_SIM_NETLIST)
 # macro models
 gate-test: $(GATE_SIM_NETLIST)
 	ulimit -v $(GATE_MEMORY_KB); SBR_TB_SMALL=1 SBR_GATE_NETLIST=$(GATE_SIM_NETLIST) \
-	  $(PYTHON) -m pytest -q -p no:cacheprovider -s $(GATE_ROOT)/dv/gate/test_gate.py
+	  $(PYTHON) -m pytest -q -p no:cacheprovider -s \
+	  $(GATE_ROOT)/dv/gate/test_gate.py::test_gate_onetrack_bitexact
+
+# The same test on the RTL top with the engines' netlist, which Verilator
+# builds in far less memory than the whole netlist
+GATE_ENGINE_NETLIST := $(GATE_WORK)/sbr_sova_engine_gate.v
+
+$(GATE_ENGINE_NETLIST): $(GATE_SIM_NETLIST) $(GATE_ROOT)/dv/gate/gate_unit.py
+	$(PYTHON) $(GATE_ROOT)/dv/gate/gate_unit.py $(GATE_SIM_NETLIST) sbr_sova_engine $@
+
+gate-test-engine: $(GATE_ENGINE_NETLIST)
+	ulimit -v $(GATE_MEMORY_KB); SBR_TB_SMALL=1 SBR_GATE_ENGINE_NETLIST=$(GATE_ENGINE_NETLIST) \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider -s \
+	  $(GATE_ROOT)/dv/gate/test_gate.py::test_gate_engine_onetrack_bitexact
