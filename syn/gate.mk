@@ -38,7 +38,7 @@ GATE_SEQUENTIAL = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_*.v)
 GATE_MACROS = $(addprefix $(GATE_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
   $(GATE_ROOT)/dv/macros/macros.f))
 
-.PHONY: gate gate-netlist gate-reset gate-test gate-test-engine
+.PHONY: gate gate-netlist gate-reset gate-test gate-test-engine gate-test-ports
 gate: gate-reset gate-test
 
 gate-netlist: $(GATE_NETLIST)
@@ -84,14 +84,24 @@ gate-test: $(GATE_SIM_NETLIST)
 	  $(PYTHON) -m pytest -q -p no:cacheprovider -s \
 	  $(GATE_ROOT)/dv/gate/test_gate.py::test_gate_onetrack_bitexact
 
-# The same test on the RTL top with the engines' netlist, which Verilator
-# builds in far less memory than the whole netlist
+# The same test on the RTL top with some units from the netlist, which
+# Verilator builds in far less memory than the whole netlist. The port units
+# drive every control output but the LLR stream's.
 GATE_ENGINE_NETLIST := $(GATE_WORK)/sbr_sova_engine_gate.v
+GATE_PORTS_NETLIST  := $(GATE_WORK)/sbr_ports_gate.v
 
 $(GATE_ENGINE_NETLIST): $(GATE_SIM_NETLIST) $(GATE_ROOT)/dv/gate/gate_unit.py
-	$(PYTHON) $(GATE_ROOT)/dv/gate/gate_unit.py $(GATE_SIM_NETLIST) sbr_sova_engine $@
+	$(PYTHON) $(GATE_ROOT)/dv/gate/gate_unit.py $(GATE_SIM_NETLIST) $@ sbr_sova_engine
+
+$(GATE_PORTS_NETLIST): $(GATE_SIM_NETLIST) $(GATE_ROOT)/dv/gate/gate_unit.py
+	$(PYTHON) $(GATE_ROOT)/dv/gate/gate_unit.py $(GATE_SIM_NETLIST) $@ sbr_regs sbr_axi sbr_timing
 
 gate-test-engine: $(GATE_ENGINE_NETLIST)
 	ulimit -v $(GATE_MEMORY_KB); SBR_TB_SMALL=1 SBR_GATE_ENGINE_NETLIST=$(GATE_ENGINE_NETLIST) \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider -s \
 	  $(GATE_ROOT)/dv/gate/test_gate.py::test_gate_engine_onetrack_bitexact
+
+gate-test-ports: $(GATE_PORTS_NETLIST)
+	ulimit -v $(GATE_MEMORY_KB); SBR_TB_SMALL=1 SBR_GATE_PORTS_NETLIST=$(GATE_PORTS_NETLIST) \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider -s \
+	  $(GATE_ROOT)/dv/gate/test_gate.py::test_gate_ports_onetrack_bitexact

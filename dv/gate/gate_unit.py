@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cut one unit with its submodules out of the netlist's simulation view."""
+"""Cut units with their submodules out of the netlist's simulation view."""
 
 import argparse
 import re
@@ -29,16 +29,19 @@ def modules(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("view")
-    parser.add_argument("unit", help="RTL module name of the unit, for example sbr_sova_engine")
     parser.add_argument("target")
+    parser.add_argument("units", nargs="+", help="RTL module names, for example sbr_sova_engine")
     args = parser.parse_args()
 
     found = modules(args.view)
-    tops = [name for name in found if name.startswith(f"\\{args.unit}$")]
-    assert len(tops) == 1, f"{len(tops)} modules of {args.unit} in the view, expected one"
+    tops = {}
+    for unit in args.units:
+        names = [name for name in found if name.startswith(f"\\{unit}$")]
+        assert len(names) == 1, f"{len(names)} modules of {unit} in the view, expected one"
+        tops[names[0]] = unit
 
-    # Every module the unit instantiates, depth first
-    wanted, stack = [], [tops[0]]
+    # Every module the units instantiate, depth first
+    wanted, stack = [], list(tops)
     while stack:
         name = stack.pop()
         if name in wanted:
@@ -49,14 +52,14 @@ def main():
             if match and match.group(1) in found:
                 stack.append(match.group(1))
 
-    # The unit takes its RTL name, so the RTL top instantiates it
+    # Each unit takes its RTL name, so the RTL top instantiates it
     with open(args.target, "w") as handle:
         for name in wanted:
             text = found[name]
-            if name == tops[0]:
-                text = [text[0].replace(name, args.unit, 1)] + text[1:]
+            if name in tops:
+                text = [text[0].replace(name, tops[name], 1)] + text[1:]
             handle.writelines(text)
-    print(f"gate_unit: {args.unit} with {len(wanted) - 1} submodules")
+    print(f"gate_unit: {' '.join(args.units)} with {len(wanted) - len(tops)} submodules")
 
 
 if __name__ == "__main__":

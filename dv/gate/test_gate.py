@@ -17,6 +17,8 @@ NETLIST = Path(os.environ.get("SBR_GATE_NETLIST", ""))
 ENGINE_NETLIST = Path(os.environ.get("SBR_GATE_ENGINE_NETLIST", ""))
 ENGINE_FILES = ["rtl/sbr_sova_engine.sv", "rtl/sbr_sova_acs.sv", "rtl/sbr_sova_path.sv",
                 "rtl/sbr_sova_rel_update.sv", "rtl/sbr_sova_best.sv"]
+PORTS_NETLIST = Path(os.environ.get("SBR_GATE_PORTS_NETLIST", ""))
+PORTS_FILES = ["rtl/sbr_regs.sv", "rtl/sbr_axi.sv", "rtl/sbr_timing.sv"]
 PACKAGES = ["rtl/sbr_pkg.sv", "rtl/sbr_capture_pkg.sv", "rtl/sbr_bmu_pkg.sv",
             "rtl/sbr_equalizer_pkg.sv", "rtl/sbr_llr_pkg.sv", "rtl/sbr_sova_pkg.sv"]
 
@@ -31,15 +33,14 @@ def gate_binary():
                                     flags=("--output-split-cfuncs", "2000"))
 
 
-def engine_binary():
-    # RTL top with both engines taken from the netlist
-    assert ENGINE_NETLIST.is_file(), \
-        f"SBR_GATE_ENGINE_NETLIST does not name a file: '{ENGINE_NETLIST}'"
+def mixed_binary(name, netlist, replaced):
+    # RTL top with some units taken from the netlist
+    assert netlist.is_file(), f"no netlist of the units at '{netlist}'"
     lines = (ROOT / "rtl" / "sbr_top.f").read_text().splitlines()
     rtl = [line.split("//")[0].strip() for line in lines]
-    rtl = [path for path in rtl if path.endswith(".sv") and path not in ENGINE_FILES]
-    sources = rtl + ["dv/macros/macros.f", str(ENGINE_NETLIST), "dv/tb/tb.f"]
-    return conftest.verilator_build("gate/vtb_engine", sources, "tb_top",
+    rtl = [path for path in rtl if path.endswith(".sv") and path not in replaced]
+    sources = rtl + ["dv/macros/macros.f", str(netlist), "dv/tb/tb.f"]
+    return conftest.verilator_build(name, sources, "tb_top",
                                     defines=("SBR_SMALL", "SBR_GATE"),
                                     flags=("--output-split-cfuncs", "2000"))
 
@@ -55,7 +56,15 @@ def gate_top(monkeypatch):
 @pytest.fixture
 def gate_engine_top(monkeypatch):
     assert tb_run.SMALL, "the netlist is of the reduced top, so SBR_TB_SMALL=1 must be set"
-    binary = engine_binary()
+    binary = mixed_binary("gate/vtb_engine", ENGINE_NETLIST, ENGINE_FILES)
+    monkeypatch.setattr(tb_run, "build", lambda defines=(): binary)
+    return binary
+
+
+@pytest.fixture
+def gate_ports_top(monkeypatch):
+    assert tb_run.SMALL, "the netlist is of the reduced top, so SBR_TB_SMALL=1 must be set"
+    binary = mixed_binary("gate/vtb_ports", PORTS_NETLIST, PORTS_FILES)
     monkeypatch.setattr(tb_run, "build", lambda defines=(): binary)
     return binary
 
@@ -82,3 +91,7 @@ def test_gate_onetrack_bitexact(gate_top):
 
 def test_gate_engine_onetrack_bitexact(gate_engine_top):
     onetrack_bitexact("gate_engine_onetrack_snr24")
+
+
+def test_gate_ports_onetrack_bitexact(gate_ports_top):
+    onetrack_bitexact("gate_ports_onetrack_snr24")
