@@ -554,35 +554,124 @@ their times are long. No unit has passed sign-off yet.
 Gate-level netlist
 ------------------
 
-``make gate`` runs the synthesized reduced top (``SBR_SMALL``), which the
-flow's Yosys maps to ASAP7 cells with every module kept, so that a module
-repeated many times is mapped only once. The netlist goes to ``build/gate/``
-and is never committed. Two runs use it.
+``make gate`` checks the synthesized netlist of the reduced top
+(``SBR_SMALL``). ``make gate-netlist`` maps it to ASAP7 cells with the flow's
+Yosys and keeps every module. The slang frontend gives each instance its own
+copy of its module, so the reduced top arrives as 381 modules, 224 of them
+reliability updates. Before synthesis a canonicalize hook
+(``syn/gate_canonicalize.tcl``) passes the design through
+``syn/gate_dedup.py``, which merges copies that are equal once their internal
+names are renumbered. That leaves 80 modules and 29,471 of the 69,574 coarse
+cells to map. Yosys runs under an address-space limit (``GATE_MEMORY_KB``,
+8,000,000 KB by default), so on a crowded machine it fails on its own instead
+of drawing the out-of-memory killer. The netlist goes to ``build/gate/`` and
+is never committed.
 
-``make gate-reset`` simulates the netlist in Icarus on the platform's cell
-models, whose flip-flops and clock-gate latches are UDPs and start at X. The
-RAM macros use the project's models in ``dv/macros/``. The testbench
-(``dv/gate/tb_gate_reset.sv``) holds every input at zero, asserts the reset
-for 16 cycles and then checks for 200 cycles that every control output is
-known: the APB ready and error, the LLR stream's valid, the a-priori stream's
-ready, the five AXI valids and readies, the interrupt and the AFE phase and
-frequency codes. It also reports in how many cycles a data output still holds
-an X, which is allowed.
+Both simulations run on a simulation view of the netlist
+(``build/gate/sbr_top_sim.v``) rather than on the cell instances. Yosys reads
+the standard cells from the Liberty files the netlist was mapped with,
+replaces every instance with the cell's function and flattens it into the
+module that holds it. The modules, the flip-flops (one ``always`` block each,
+which starts at X in Icarus), the RAM macros and the clock gate cell stay as
+they are. No optimization is run, and the step fails if any other standard
+cell is left. We made the view because Verilator does not read the UDPs of
+the platform's cell models. Icarus on the cell instances passed 7 GB within
+three minutes of compiling, when the machine ran out of free memory, and we
+stopped it. On the view it finished (see below).
 
-``make gate-test`` builds the top-level testbench in Verilator with the
-netlist in place of the RTL (``dv/gate/test_gate.py``). Verilator takes no
-UDPs, so the platform's own Verilator flip-flop models (``dff.v``) are used,
-with the combinational cell models stripped of their UDP tables and the
-clock gate and RAM models of ``dv/macros/``. ``SBR_GATE`` leaves out the
-testbench's trace of internal signals. The test runs the script of
-``test_top_onetrack_noisy_bitexact`` at 24 dB, two 512-bit one-track sectors,
-and compares every LLR beat, AFE code and status word with the model.
+``make gate-reset`` simulates the view in Icarus. The clock gate is the
+platform's cell model, whose latch is a UDP, and the RAM macros are the
+models in ``dv/macros/``, whose arrays start at X. The testbench
+(``dv/gate/tb_gate_reset.sv``) holds every input at zero and asserts the reset
+for 16 cycles. From the second edge under reset it checks the rule of the
+interface document that the APB, stream and AXI handshake outputs are low.
+After the reset it checks for 200 cycles that every control output is known:
+the APB ready and error, the LLR stream's valid, the a-priori stream's ready,
+the five AXI valids and readies, the interrupt and the AFE phase and
+frequency codes. It also counts the cycles in which a data output still
+holds an X, which is allowed.
 
-Neither run has been made, because the netlist of the reduced top has not
-been made yet. Its synthesis (``make gate-netlist``) was killed with signal
-9 after 70 minutes in Yosys's coarse and fine passes, before it wrote a
-netlist. It had used 750 s of CPU and 3.9 GB at its peak, on a machine at a
-load of about 50 with little free memory. The Icarus
-setup with the platform's cell models and the macro models was tried on the
-engine's layout netlist with a small testbench of the same kind, and the
-engine's output valid was known in every one of 200 cycles after reset.
+``make gate-test`` builds the top-level testbench in Verilator with the view
+in place of the RTL (``dv/gate/test_gate.py``), with the clock gate and RAM
+models of ``dv/macros/``. ``SBR_GATE`` leaves out the testbench's trace of
+internal signals. The test runs the script of
+``test_top_onetrack_noisy_bitexact`` at 24 dB, two 512-bit one-track sectors
+(about 4,500 cycles), and compares every LLR beat, AFE code and status word
+with the model.
+
+Verilator could not build the whole view within the memory the shared
+machine had to spare (see below). Two targets therefore run the same test on
+the RTL top with some units taken from the view. ``dv/gate/gate_unit.py``
+cuts the units and their submodules out of the view and gives each unit its
+RTL name, so the RTL top instantiates it in place of the unit's RTL file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Units from the netlist
+   * - ``make gate-test-engine``
+     - ``sbr_sova_engine``, both engines, which share one module in the
+       netlist
+   * - ``make gate-test-ports``
+     - ``sbr_regs``, ``sbr_axi`` and ``sbr_timing``, which drive every
+       control output but those of the LLR unit
+
+The LLR unit cannot be swapped this way, because the synthesis flattened its
+top module into ``sbr_top``.
+
+Results
+~~~~~~~
+
+The figures below are from one run of each target on this release's RTL,
+on the 8-core machine at a load average of 20 to 30 with a layout and other
+runs beside it. Times are wall-clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Step
+     - Target
+     - Result
+   * - Synthesis
+     - ``make gate-netlist``
+     - 3,385 s in all. The canonicalize step took 119 s and 288 MB, the
+       merge of module copies included. The mapping took 3,262 s, 3,065 s of
+       CPU and 2.32 GB at its peak, most of it in ABC, where the first
+       equalizer track alone took about 8 minutes.
+   * - Netlist
+     - ``make gate-netlist``
+     - 58 module definitions holding 650,143 cell instances. Through the
+       hierarchy the reduced top is 1,080,890 standard cells and 304 RAM
+       macros, with 99,530 flip-flops (all ``DFFHQx4``) and 14 clock gates.
+   * - Simulation view
+     - ``make gate-reset``
+     - 336 s and 6.78 GB at the peak, a 108 MB file with 1.55 million
+       assignments in 58 modules.
+   * - Reset from X
+     - ``make gate-reset``
+     - Passes. The handshake outputs are low from the second edge under
+       reset, and every control output is known in each of the 200 cycles
+       after it. Some data output bit holds an X in each of the 200 cycles,
+       which is allowed. Icarus took 859 s and 7.33 GB to compile the view
+       and 112 s to run 216 cycles.
+   * - One-track test, whole netlist
+     - ``make gate-test``
+     - Not run to the end. With the limit raised to 11 GB
+       (``GATE_MEMORY_KB=11000000``), Verilator was at 10.4 GB after 517 s,
+       still in its own passes with no C++ written, when the machine's free
+       memory fell to 1.8 GB, and we stopped it. An earlier try under the
+       8 GB default reached 7.2 GB in under two minutes and was stopped to
+       make room for the Icarus run.
+   * - One-track test, engines from the netlist
+     - ``make gate-test-engine``
+     - Passes. Both sectors sync, and all 64 LLR beats, every AFE code and
+       every status word equal the model's. The build took 759 s and
+       4.38 GB in Verilator, and the run about 3 s for 4,520 cycles.
+   * - One-track test, port units from the netlist
+     - ``make gate-test-ports``
+     - Passes, with the same comparison. The build took 458 s and 1.11 GB
+       in Verilator, and the run under a second.
+

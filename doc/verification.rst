@@ -444,6 +444,25 @@ dB. With 500 errors a point the gaps are 0.07, 0.07 and 0.20 dB. Most of the
 three-track loss comes from the 7-bit ADC: without its rounding the
 three-track gap is 0.09 dB.
 
+Gate level
+----------
+
+Outside CI, ``make gate`` runs the checks below on the synthesized netlist of
+the reduced top. ``make gate-reset`` starts the netlist from X in Icarus, holds
+every input at zero and checks that the handshake outputs are low under
+reset and that every control output is known for 200 cycles after it.
+``make gate-test`` runs two 512-bit one-track sectors at 24 dB through the
+netlist in the top-level testbench and compares every LLR beat, AFE code and
+status word with the model. ``make gate-test-engine`` and
+``make gate-test-ports`` run the same test with only some units from the
+netlist and the rest from the RTL. :doc:`implementation` describes the
+netlist, the simulation view the runs use, and the results.
+
+We tried the reset check on a stand-in top whose LLR valid comes from a
+register without reset, with every other output tied low. It failed under
+reset and in each of the 200 cycles after it, and passed once that register
+was reset.
+
 Formal proofs
 -------------
 
