@@ -463,6 +463,12 @@ register without reset, with every other output tied low. It failed under
 reset and in each of the 200 cycles after it, and passed once that register
 was reset.
 
+We also ran ``make gate-test-engine``'s test on copies of the engine netlist
+with one output bit of the reliability update inverted. With the top bit of
+the first reliability, the one a one-track sector uses, the test failed at
+the first LLR beat. With the top bit of the third reliability, which a
+one-track sector does not use, it passed, as it should.
+
 Formal proofs
 -------------
 
