@@ -69,7 +69,7 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `make synth` | synthesizes the full-size design unit by unit on ASAP7, `SYNTH_JOBS` units at a time, redoing only units whose RTL digest changed, and times the top at 533 MHz through the unit models; the report fails on a unit or model of other RTL, a missing unit or a setup failure (outside CI, needs `FLOW_HOME`) |
 | `make synth-unit UNIT=<module> FILELIST=<file> [SMALL=1]` | synthesizes and times one module alone on ASAP7 (outside CI, needs `FLOW_HOME`) |
 | `make pnr`, `make pnr-unit UNIT=<module>` | lays out units on ASAP7 from `syn/pnr_config.mk` and `syn/pnr.sdc`, then `syn/pnr_report.py` fails on a missing report section, an unrouted net, a DRC violation or negative slack at either corner (outside CI, needs `FLOW_HOME`) |
-| `make gate` | Icarus reset-from-X check and one one-track top-level test on the synthesized netlist of the reduced top (outside CI, needs `FLOW_HOME`) |
+| `make gate` | synthesizes the reduced top (`make gate-netlist`), then runs the Icarus reset-from-X check and the one-track top-level test with the engines, with the register, AXI and timing units, and with the whole netlist taken from it (outside CI, needs `FLOW_HOME`) |
 | `bash .ci/run` | the test command CI runs: installs the Python packages, then lint, elab, formal, mutants and coverage side by side; the test tier runs inside `make coverage`, so the suite runs once |
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible,
@@ -205,6 +205,9 @@ register-file macros (`make synth-unit`).
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 2.60e-3 against 2.34e-3 clean (1.11 times, limit 1.5), 16 false spans in 500 clean sectors (0.39 % of their data bits erased), on the RTL before the variance floor change |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 14 runs without a bit error and equal to the model, 4 known failures (see Known issues) |
+| Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist) |
+| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model |
+| Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, equal to the model |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 4 pass and 4 are known failures (see Known issues) |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 (figures of the earlier release; the test passes on this release's RTL) |
@@ -244,10 +247,16 @@ failures, all listed below.
 * The layout's port delays refer to a virtual clock with 300 ps of latency
   (`syn/pnr.sdc`), which stands in for the clock tree of a neighbor and is
   unconfirmed until a block-level layout.
-* Gate level not run (`make gate`). The synthesis of the reduced top was
-  killed for lack of memory after 70 minutes on a machine shared with other
-  runs, so neither the Icarus reset check nor the one-track test on the
-  netlist has run.
+* The one-track test of the whole netlist (`make gate-test`, part of
+  `make gate`) has not run to the end, because Verilator passed 10.4 GB
+  building the netlist's simulation view and was stopped on the shared
+  machine, so `make gate` fails. The reset check from X on the whole netlist
+  passes, and the one-track test passes with the SOVA engines, and
+  separately with the register, AXI and timing units, taken from the
+  netlist. The LLR unit has no such test, because synthesis flattened its
+  top into `sbr_top`. The gate-level figures are of the RTL before the
+  per-track variance floor and the timing detector's change, which touch the
+  sync, register and timing units and the top.
 * Hold before placement fails by 50.0 ps in `sbr_llr` and by 7.9 to 8.0 ps
   in `sbr_regs`, `sbr_sync`, `sbr_axi` and the top (`make synth`), with an
   ideal clock and a minimum input delay of zero. Hold buffers are added in
