@@ -165,7 +165,7 @@ watch every port. A cycle watchdog fails a run that hangs.
        retries in the command's own mode without a-priori input, and
        iterations fed the written bits, judged a-posteriori. Two short seeds run in
        ``make test`` and eight longer ones in ``make test-long``, of which
-       four are known failures.
+       two are known failures.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the
