@@ -93,19 +93,22 @@ These are built and pass their own tests:
 * Register block: APB4 with PSTRB and PSLVERR, zone table in a RAM, sector
   command queue with command preparation and neighbor prefetch, status queue
   with per-sector statistics (MSE per track, erased steps, defect events, sync
-  retries, LLR quality), error counters with saturation and clear, interrupts,
-  datapath soft reset with drain.
+  retries, LLR quality), a variance floor per track in each zone, error
+  counters with saturation and clear, interrupts, datapath soft reset with
+  drain.
 * Reader front end: DC and baseline correction, AGC that acquires on the
   preamble against its own target and tracks on data, clip flags, 4-tap
   fractional-delay interpolator with integer delay.
-* Timing loop: Mueller-Muller phase detector on target values, second-order
-  loop with lower gains on data read without K, zero-phase start measured on
+* Timing loop: Mueller-Muller phase detector on target values, fed T0's
+  equalizer error on data words read with K and the equalized sample
+  otherwise, second-order loop with lower gains on data read without K, zero-phase start measured on
   the detected preamble run, hold, loss-of-lock detection.
 * Sync and sequencer: per-track preamble detection with bit-error tolerance,
   sync-mark search on sliced bits or, where the zone sets a threshold, a soft
   search that correlates T0's equalized samples with the ideal preamble end and
-  mark, preamble re-acquisition up to the zone's retry limit, sector
-  sequencing, every abort of the error table.
+  mark, preamble re-acquisition up to the zone's retry limit, each track's
+  variance at sync raised to the zone's floor, sector sequencing, every abort
+  of the error table.
 * 2-D equalizer: three tracks of 3 readers by 7 taps, look-ahead slicer with
   decision feedback, LMS, noise variance and MSE, variance seeded from T0 when
   a track becomes detected, two-reader fallback seeds.
@@ -203,8 +206,8 @@ register-file macros (`make synth-unit`).
 | Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, every a-priori answer 7,000 cycles after the first pass, the first ten sectors equal to the model; known failure for T1 bit errors (see Known issues) |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | engine occupancy 92.4 %, no overflow or abort, a-priori 3,427 to 6,923 cycles after the first pass, the first ten sectors equal to the model; the same T1 bit errors |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow |
-| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 2.60e-3 against 2.34e-3 clean (1.11 times, limit 1.5), 16 false spans in 500 clean sectors (0.39 % of their data bits erased), on the RTL before the variance floor change |
-| Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 14 runs without a bit error and equal to the model, 4 known failures (see Known issues) |
+| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
+| Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
 | Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, equal to the model |
@@ -281,22 +284,26 @@ failures, all listed below.
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* `test_top_threetrack_back_to_back`, `test_top_noiseless_short[2]`,
-  `test_top_noiseless_sweep[2-+0-k_early-0]` and `[2-+0-k_late-1]` (known
-  failures): noiseless three-track sectors have T1 bit errors, in block and
-  model alike. The first pass weighs T2 by its variance at sync, which the
-  preamble holds well below T2's error on data, where the interference of
-  the track above T2 remains. Floating-point Max-Log-MAP with the same
-  weights makes the same errors.
-* `test_top_noiseless_sweep[1--300-k_early-4]` and `[2--300-k_early-7]`
-  (known failures): T1 errors in the 4 KB sector at -300 ppm, not yet
-  analyzed.
+* `test_top_noiseless_short[2]` (known failure): the second noiseless
+  three-track sector at -300 ppm loses T1 bit 337, in block and model alike.
+  The first pass's weights are not the cause, because floating-point
+  Max-Log-MAP with the data's variances loses the same bit on the same
+  equalized samples. There the T1 and T2 misfits of the FIR are both large
+  while the timing loop is still taking up the offset.
+* `test_top_random_long[15]` and `[20]` (known failures) and the throughput
+  runs below: noiseless two-track sectors at 0 ppm have single T1 bit errors
+  on their first pass, in block and model alike (seed 20: a 4 KB and a
+  528-bit sector read with K; seed 15: a 4 KB sector read without K). T1's
+  reader also sees the track above it, which two-track mode neither detects
+  nor knows. This breaks the rule that noiseless input is detected without
+  error.
 * `test_closed_loop_4k_without_k[0-2]` and `[1-2]` (known failures): with
   fresh sync sectors every round of the closed-loop model, these two 4 KB
   sectors read without K drift at the lower gains and slip. A first sector
   without K at ±300 ppm cannot take up the offset, and in a three-track run
   at -300 ppm with K late the second sector lost its mark, so the sweep runs
-  K late at 0 ppm only.
+  K late at 0 ppm only. The frequency code drifts steadily (to -50 and -39
+  codes at 0 ppm), a detector bias rather than a random walk.
 * `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
   `test_top_throughput_random_decoder` (known failures): the noiseless
   two-track media gives isolated T1 bit errors, 34 bits in the first passes of
