@@ -422,8 +422,8 @@ run of the same sectors without asperities. The spans that the status records
 of that clean run count are the false alarms. A few sectors are compared with
 the model bit for bit.
 
-``make robustness`` on this release's RTL, with the variance floor at 2,048,
-gave the figures below. They are the same as before the floor rose from 512.
+``make robustness`` on this release's RTL, with the per-track variance floor
+of the zone and the timing detector on T0's error, gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -433,14 +433,17 @@ gave the figures below. They are the same as before the floor rose from 512.
      - Result
      - Target
    * - Asperities flagged within 8 bits
-     - 486 of 500 (97.2 %), all in synced sectors
+     - 480 of 500 (96.0 %)
      - 95 %
    * - BER outside the spans
-     - 2.60e-3 (1,664 errors) against 2.34e-3 clean (1,500), 1.11 times
+     - 2.10e-3 against 1.87e-3 clean, 1.12 times
      - 1.5 times
    * - False spans in the 500 clean sectors
-     - 16, in 16 sectors, 0.39 % of their data bits erased
+     - 19, in 19 sectors, 0.43 % of their data bits erased
      -
+
+Before those two changes the same run gave 486 of 500 (97.2 %), 1.11 times
+the clean BER and 16 false spans.
 
 Accuracy
 --------
