@@ -77,8 +77,8 @@ noiseless two-track 4 KB sector at -300 ppm read with K had a phase error of up
 to 0.26 bit and a frequency code that wandered by 6.1 codes (standard
 deviation over the last 4,096 cycles) with the sample in the sum, and lost two
 T1 bits where the moving phase met a large misfit of the FIR. With the error
-the figures are 0.11 bit and 1.8 codes, without a bit error. A word
-read without K gains nothing from the error, which then holds K's ITI as well.
+the figures are 0.11 bit and 1.8 codes, without a bit error. A word read
+without K gains nothing from the error, which then holds K's ITI as well.
 Such words keep the sample, because in the closed-loop runs with the error on
 every word two 4 KB sectors read without K that keep lock on the sample
 drifted past a quarter bit.
@@ -368,9 +368,9 @@ bits. So these runs do not show that 224 bits are too few. The figures given
 here before (the detection up to 12 words late at 22 dB, and with 224 bits one
 first sector of 16 missing its mark at 24 dB and two at 22 dB) were measured
 before the closed-loop harnesses took new sync sectors every round, and they
-did not reproduce. The detection delay has not been measured again. With a 160-bit preamble the sector reads
-its mark with the phase it had before the jump, which is only safe when that
-phase is already close.
+did not reproduce. The detection delay has not been measured again. With a
+160-bit preamble the sector reads its mark with the phase it had before the
+jump, which is only safe when that phase is already close.
 
 Sector spacing
 --------------
