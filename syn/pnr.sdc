@@ -5,16 +5,11 @@ set in_min 20
 set out_max [expr {0.25 * $clk_period}]
 set out_min 20
 
-# A unit's ports face the flip-flops of its neighbors, which hang on the same
-# block clock tree. Their delays are taken against a virtual clock that is late
-# by a typical insertion delay, because against the ideal clock every input
-# flop fails hold by its whole insertion delay once the tree is built (about
-# 330 ps in the engine, more than the hold repair can buffer).
-set io_latency 300
-
+# Port delays refer to a virtual clock for the neighbors' flip-flops. It has
+# no latency here, like the ideal core clock, and pnr_cts_post.tcl gives it the
+# insertion delay of the unit's own tree once that is built.
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 create_clock -name io_clock -period $clk_period
-set_clock_latency $io_latency [get_clocks io_clock]
 set_clock_uncertainty 20 [get_clocks {core_clock io_clock}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]

@@ -9,3 +9,7 @@ export PLACE_DENSITY      = 0.60
 
 export PRE_FLOORPLAN_TCL  = $(UNIT_SYN_DIR)/pnr_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(UNIT_SYN_DIR)/pnr_floorplan_post.tcl
+
+# The hold repair of CTS runs in the hook, after the port clock has its latency
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(UNIT_SYN_DIR)/pnr_cts_post.tcl
