@@ -462,10 +462,44 @@ for this layout only and is never simulated.
    * - ``sbr_timing``, ``sbr_frontend_lane``, ``sbr_regs``, ``sbr_axi``
      - full size
      - Whole
+   * - ``sbr_sample_buffer``
+     - ``SBR_SMALL``
+     - 8 segments of 32 words, 45,790 cells and 88 ``fakeram7_64x21`` macros
+       after synthesis, with the banks and the response pick of the full size
+   * - ``sbr_sync_soft``
+     - full size
+     - The sync unit's soft mark search, 28,839 cells after synthesis, which
+       holds the unit's worst path. The rest of the sync unit is not laid out
 
-The equalizer, sample buffer, scheduler, LLR unit, sync unit and the top are
-over the limit at full size and are not laid out. Their reduced sizes have
-not been synthesized.
+The equalizer, scheduler, LLR unit and the top are over the limit at full
+size and have no layout entry, because ``SBR_SMALL`` does not bring them near
+40,000 cells and they have no other size parameter. The table gives
+their sizes after the layout flow's synthesis (``make synth-unit UNIT=<module>
+FILELIST=<file list> SMALL=1``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 12 44
+
+   * - Module
+     - Size
+     - Cells
+     - Note
+   * - ``sbr_scheduler``
+     - ``SBR_SMALL``
+     - 84,141
+     - More than at full size, because the decision store keeps a fill count
+       for every window of a slot, and the 96-step core of the reduced size
+       gives 384 windows against 77
+   * - ``sbr_llr``
+     - ``SBR_SMALL``
+     - 85,448
+     - The two a-priori banks are 32 by 128 bits, exactly 4,096 bits each,
+       so the RAM wrapper keeps them in flip-flops
+   * - ``sbr_equalizer_track``
+     - ``SBR_SMALL``
+     - 57,496
+     - One of the three track lanes (``TRACK`` 0), 3 taps a reader
 
 Running the layout
 ------------------
@@ -493,6 +527,8 @@ configuration (``syn/pnr_config.mk``) and the same constraints
      - Clock, port delays and uncertainty
    * - ``syn/pnr_floorplan_pre.tcl``, ``syn/pnr_floorplan_post.tcl``
      - The reset's exception during the floorplan
+   * - ``syn/pnr_cts_post.tcl``
+     - Latency of the port clock after CTS, then the timing repair of CTS
    * - ``syn/pnr_signoff.tcl``
      - Timing of the routed unit with extracted parasitics, cell and net counts
    * - ``syn/pnr_report.py``
@@ -501,11 +537,22 @@ configuration (``syn/pnr_config.mk``) and the same constraints
 The clock is 1,876 ps with 20 ps of uncertainty. Every input and output,
 the reset included, has a maximum delay of a quarter of the period (469 ps)
 and a minimum delay of 20 ps. These delays refer to a virtual clock
-(``io_clock``) with a latency of 300 ps, which stands for the clock tree in
-front of a neighboring unit's flip-flops. Against the ideal clock, every input
-flip-flop of the engine failed hold by its whole insertion delay after clock
-tree synthesis (-329 ps), which was more than the hold repair could buffer.
-The 300 ps is an assumption that the block-level layout has to confirm.
+(``io_clock``) that stands for the flip-flops of the neighboring units. They
+hang on the same block clock tree as the unit's own, so once the tree is
+built, ``syn/pnr_cts_post.tcl`` gives the virtual clock the mean insertion
+delay of the unit's flip-flops as its latency. Before that it has no latency,
+like the ideal core clock. On the defect unit this latency is 143 ps.
+
+The latency is set as a source latency because clock tree synthesis marks
+every clock propagated, the virtual one too, and a propagated clock loses its
+ideal latency. An ideal latency of 300 ps, which we had before, therefore
+vanished at CTS. Every input flip-flop then failed hold by its whole
+insertion delay, as in the engine's earlier run against the ideal clock, and
+on the defect unit the hold repair gave up after 2,715 buffers. The flow's own
+repair in the CTS step is switched off (``SKIP_CTS_REPAIR_TIMING``) and run
+in the hook instead, after the latency is set, where the defect unit needs
+237 hold buffers. That a neighbor's clock arrives with ours is an assumption
+that the block-level layout has to confirm.
 
 The flow's floorplan repairs setup before anything is placed, when the reset
 is still one unbuffered net to every flip-flop. The reset is therefore given a

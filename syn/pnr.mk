@@ -6,12 +6,15 @@ PNR_WORK    ?= $(PNR_ROOT)/build/pnr
 PNR_CORES   ?= 4
 PNR_TARGET  ?= finish
 
-# Units in order of importance. Every unit is laid out whole except the SOVA
-# engine, which is over the size limit even at the reduced size and is laid out
-# with the shorter path memory of SBR_LAYOUT.
-PNR_UNITS ?= sbr_sova_engine sbr_bmu_lane sbr_defect sbr_timing sbr_frontend_lane sbr_regs sbr_axi
+# Units in order of importance. Units under about 40,000 cells are laid out
+# whole. The SOVA engine is over that even at the reduced size and is laid out
+# with the shorter path memory of SBR_LAYOUT, and the sample buffer is laid out
+# at the reduced size. Of the sync unit only the soft mark search is laid out.
+PNR_UNITS ?= sbr_sova_engine sbr_bmu_lane sbr_defect sbr_timing sbr_frontend_lane sbr_regs sbr_axi \
+  sbr_sample_buffer sbr_sync_soft
 
-PNR_DEFINES_sbr_sova_engine := -D SBR_SMALL -D SBR_LAYOUT
+PNR_DEFINES_sbr_sova_engine   := -D SBR_SMALL -D SBR_LAYOUT
+PNR_DEFINES_sbr_sample_buffer := -D SBR_SMALL
 
 # The defect unit has about 3,700 port bits for 12,000 cells, and at the
 # default utilization its die edge is too short for the pins.
@@ -19,6 +22,8 @@ PNR_UTILIZATION_sbr_defect := 20
 
 PNR_FILELIST_sbr_bmu_lane      := rtl/sbr_bmu.f
 PNR_FILELIST_sbr_frontend_lane := rtl/sbr_frontend.f
+PNR_FILELIST_sbr_sample_buffer := rtl/sbr_top.f
+PNR_FILELIST_sbr_sync_soft     := rtl/sbr_sync.f
 pnr_filelist = $(PNR_ROOT)/$(or $(PNR_FILELIST_$(1)),rtl/$(1).f)
 
 pnr_sources = $(addprefix $(PNR_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
