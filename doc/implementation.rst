@@ -541,7 +541,7 @@ and a minimum delay of 20 ps. These delays refer to a virtual clock
 hang on the same block clock tree as the unit's own, so once the tree is
 built, ``syn/pnr_cts_post.tcl`` gives the virtual clock the mean insertion
 delay of the unit's flip-flops as its latency. Before that it has no latency,
-like the ideal core clock. On the defect unit this latency is 143 ps.
+like the ideal core clock. On the defect unit this latency is 144 ps.
 
 The latency is set as a source latency because clock tree synthesis marks
 every clock propagated, the virtual one too, and a propagated clock loses its
@@ -551,7 +551,8 @@ insertion delay, as in the engine's earlier run against the ideal clock, and
 on the defect unit the hold repair gave up after 2,715 buffers. The flow's own
 repair in the CTS step is switched off (``SKIP_CTS_REPAIR_TIMING``) and run
 in the hook instead, after the latency is set, where the defect unit needs
-237 hold buffers. That a neighbor's clock arrives with ours is an assumption
+536 hold buffers. Note that the flow's own CTS metrics are taken before the
+hook, so they show the hold slack without the latency and without repair. That a neighbor's clock arrives with ours is an assumption
 that the block-level layout has to confirm.
 
 The flow's floorplan repairs setup before anything is placed, when the reset
@@ -572,31 +573,50 @@ at either corner. A missing file or figure is a failure.
 Layout results
 --------------
 
-The runs below were made on the shared machine at a load of 30 to 60, so
-their times are long. No unit has passed sign-off yet.
+The runs below were made on the shared machine at a load of 20 to 30, so
+their times are long. The figures of a finished unit are those of ``make
+pnr-unit UNIT=<module>`` (``syn/pnr_report.py``), with the worst setup slack
+at the slow corner and the worst hold slack at the fast corner.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 16 9 9 9 7 11 11 10
 
    * - Unit
-     - Result
-   * - ``sbr_sova_engine``
-     - 42,999 standard cells and 8 macros placed at 45 % utilization. After
-       detailed placement the worst setup slack at the slow corner was
-       +36.0 ps, from ``u_acs.o_ctx`` to a frozen-ring macro (``make pnr-unit
-       UNIT=sbr_sova_engine``, flow metrics). Clock tree synthesis then
-       stopped on hold at the inputs, with port delays still against the
-       ideal clock. It has not been rerun with the virtual I/O clock.
+     - Cells
+     - Nets
+     - Routed
+     - DRC
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Time (s)
    * - ``sbr_defect``
-     - 12,085 cells after synthesis, 15,081 after clock tree synthesis with
-       2,065 hold buffers. After clock tree synthesis the worst setup slack
-       was +184.8 ps at the slow corner and the worst hold slack +0.01 ps at
-       the fast corner, from ``i_clear`` (``make pnr-unit UNIT=sbr_defect``,
-       flow reports). After global routing, with parasitics estimated from
-       the global routes, setup was +121.5 ps and hold +14.4 ps, the worst of
-       both corners. Detailed routing was still running at the deadline and
-       was stopped, so the unit has no routed or extracted figures.
+     - 12,846
+     - 13,040
+     - 13,040
+     - 0
+     - +217.8
+     - +11.4
+     - 5,749
+
+``sbr_defect`` passes sign-off. It is 12,561 cells after synthesis, and the
+CTS hook set the port clock's latency to 144 ps and added 536 hold buffers.
+After global routing the worst setup slack was +165.8 ps and the worst hold
+slack +7.1 ps (flow metrics, global-route parasitics). Detailed routing
+closed in four iterations with no violation left. With extracted parasitics
+the hold slack at the slow corner is +37.0 ps and the setup slack at the fast
+corner +837.3 ps.
+
+The SOVA engine has not been routed. Its earlier run placed 42,999 standard
+cells and 8 macros at 45 % utilization, and after detailed placement the
+worst setup slack at the slow corner was +36.0 ps, from ``u_acs.o_ctx`` to a
+frozen-ring macro (flow metrics). Clock tree synthesis then stopped on hold
+at the inputs, with the port delays against the ideal clock, which is the
+failure that the CTS hook now prevents. The rerun with the hook synthesized
+41,890 cells and was stopped in placement.
+
+The BMU lane, timing, front-end lane, register, AXI, reduced sample buffer
+and soft mark search layouts have not been run.
 
 Gate-level netlist
 ------------------
