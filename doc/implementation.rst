@@ -573,7 +573,7 @@ at either corner. A missing file or figure is a failure.
 Layout results
 --------------
 
-The runs below were made on the shared machine at a load of 20 to 30, so
+The runs below were made on the shared machine at a load of 7 to 30, so
 their times are long. The figures of a finished unit are those of ``make
 pnr-unit UNIT=<module>`` (``syn/pnr_report.py``), with the worst setup slack
 at the slow corner and the worst hold slack at the fast corner.
@@ -611,9 +611,15 @@ The SOVA engine has not been routed. Its earlier run placed 42,999 standard
 cells and 8 macros at 45 % utilization, and after detailed placement the
 worst setup slack at the slow corner was +36.0 ps, from ``u_acs.o_ctx`` to a
 frozen-ring macro (flow metrics). Clock tree synthesis then stopped on hold
-at the inputs, with the port delays against the ideal clock, which is the
-failure that the CTS hook now prevents. The rerun with the hook synthesized
-41,890 cells and was stopped in placement.
+at the inputs, with the port delays against the ideal clock. The rerun with
+the CTS hook synthesized 41,890 cells and placed 42,999 at the same +36.0 ps.
+It then passed clock tree synthesis. The hook set the port clock's latency to
+237 ps (the mean of 3,295 clock pins), found hold violations at 618
+endpoints and no setup violation, and closed hold with 1,894 buffers. After
+global routing, the flow's repair left the worst setup slack at +0.4 ps, at
+a write-data pin of a frozen-ring macro, and found no hold violation. The run
+was stopped there, in the antenna repair of global routing, so the engine has
+no routed or extracted figures.
 
 The BMU lane, timing, front-end lane, register, AXI, reduced sample buffer
 and soft mark search layouts have not been run.
