@@ -462,10 +462,44 @@ for this layout only and is never simulated.
    * - ``sbr_timing``, ``sbr_frontend_lane``, ``sbr_regs``, ``sbr_axi``
      - full size
      - Whole
+   * - ``sbr_sample_buffer``
+     - ``SBR_SMALL``
+     - 8 segments of 32 words, 45,790 cells and 88 ``fakeram7_64x21`` macros
+       after synthesis, with the banks and the response pick of the full size
+   * - ``sbr_sync_soft``
+     - full size
+     - The sync unit's soft mark search, 28,839 cells after synthesis, which
+       holds the unit's worst path. The rest of the sync unit is not laid out
 
-The equalizer, sample buffer, scheduler, LLR unit, sync unit and the top are
-over the limit at full size and are not laid out. Their reduced sizes have
-not been synthesized.
+The equalizer, scheduler, LLR unit and the top are over the limit at full
+size and have no layout entry, because ``SBR_SMALL`` does not bring them near
+40,000 cells and they have no other size parameter. The table gives
+their sizes after the layout flow's synthesis (``make synth-unit UNIT=<module>
+FILELIST=<file list> SMALL=1``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 12 44
+
+   * - Module
+     - Size
+     - Cells
+     - Note
+   * - ``sbr_scheduler``
+     - ``SBR_SMALL``
+     - 84,141
+     - More than at full size, because the decision store keeps a fill count
+       for every window of a slot, and the 96-step core of the reduced size
+       gives 384 windows against 77
+   * - ``sbr_llr``
+     - ``SBR_SMALL``
+     - 85,448
+     - The two a-priori banks are 32 by 128 bits, exactly 4,096 bits each,
+       so the RAM wrapper keeps them in flip-flops
+   * - ``sbr_equalizer_track``
+     - ``SBR_SMALL``
+     - 57,496
+     - One of the three track lanes (``TRACK`` 0), 3 taps a reader
 
 Running the layout
 ------------------
@@ -493,6 +527,8 @@ configuration (``syn/pnr_config.mk``) and the same constraints
      - Clock, port delays and uncertainty
    * - ``syn/pnr_floorplan_pre.tcl``, ``syn/pnr_floorplan_post.tcl``
      - The reset's exception during the floorplan
+   * - ``syn/pnr_cts_post.tcl``
+     - Latency of the port clock after CTS, then the timing repair of CTS
    * - ``syn/pnr_signoff.tcl``
      - Timing of the routed unit with extracted parasitics, cell and net counts
    * - ``syn/pnr_report.py``
@@ -501,11 +537,23 @@ configuration (``syn/pnr_config.mk``) and the same constraints
 The clock is 1,876 ps with 20 ps of uncertainty. Every input and output,
 the reset included, has a maximum delay of a quarter of the period (469 ps)
 and a minimum delay of 20 ps. These delays refer to a virtual clock
-(``io_clock``) with a latency of 300 ps, which stands for the clock tree in
-front of a neighboring unit's flip-flops. Against the ideal clock, every input
-flip-flop of the engine failed hold by its whole insertion delay after clock
-tree synthesis (-329 ps), which was more than the hold repair could buffer.
-The 300 ps is an assumption that the block-level layout has to confirm.
+(``io_clock``) that stands for the flip-flops of the neighboring units. They
+hang on the same block clock tree as the unit's own, so once the tree is
+built, ``syn/pnr_cts_post.tcl`` gives the virtual clock the mean insertion
+delay of the unit's flip-flops as its latency. Before that it has no latency,
+like the ideal core clock. On the defect unit this latency is 144 ps.
+
+The latency is set as a source latency because clock tree synthesis marks
+every clock propagated, the virtual one too, and a propagated clock loses its
+ideal latency. An ideal latency of 300 ps, which we had before, therefore
+vanished at CTS. Every input flip-flop then failed hold by its whole
+insertion delay, as in the engine's earlier run against the ideal clock, and
+on the defect unit the hold repair gave up after 2,715 buffers. The flow's own
+repair in the CTS step is switched off (``SKIP_CTS_REPAIR_TIMING``) and run
+in the hook instead, after the latency is set, where the defect unit needs
+536 hold buffers. Note that the flow's own CTS metrics are taken before the
+hook, so they show the hold slack without the latency and without repair. That a neighbor's clock arrives with ours is an assumption
+that the block-level layout has to confirm.
 
 The flow's floorplan repairs setup before anything is placed, when the reset
 is still one unbuffered net to every flip-flop. The reset is therefore given a
@@ -525,31 +573,56 @@ at either corner. A missing file or figure is a failure.
 Layout results
 --------------
 
-The runs below were made on the shared machine at a load of 30 to 60, so
-their times are long. No unit has passed sign-off yet.
+The runs below were made on the shared machine at a load of 7 to 30, so
+their times are long. The figures of a finished unit are those of ``make
+pnr-unit UNIT=<module>`` (``syn/pnr_report.py``), with the worst setup slack
+at the slow corner and the worst hold slack at the fast corner.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 16 9 9 9 7 11 11 10
 
    * - Unit
-     - Result
-   * - ``sbr_sova_engine``
-     - 42,999 standard cells and 8 macros placed at 45 % utilization. After
-       detailed placement the worst setup slack at the slow corner was
-       +36.0 ps, from ``u_acs.o_ctx`` to a frozen-ring macro (``make pnr-unit
-       UNIT=sbr_sova_engine``, flow metrics). Clock tree synthesis then
-       stopped on hold at the inputs, with port delays still against the
-       ideal clock. It has not been rerun with the virtual I/O clock.
+     - Cells
+     - Nets
+     - Routed
+     - DRC
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Time (s)
    * - ``sbr_defect``
-     - 12,085 cells after synthesis, 15,081 after clock tree synthesis with
-       2,065 hold buffers. After clock tree synthesis the worst setup slack
-       was +184.8 ps at the slow corner and the worst hold slack +0.01 ps at
-       the fast corner, from ``i_clear`` (``make pnr-unit UNIT=sbr_defect``,
-       flow reports). After global routing, with parasitics estimated from
-       the global routes, setup was +121.5 ps and hold +14.4 ps, the worst of
-       both corners. Detailed routing was still running at the deadline and
-       was stopped, so the unit has no routed or extracted figures.
+     - 12,846
+     - 13,040
+     - 13,040
+     - 0
+     - +217.8
+     - +11.4
+     - 5,749
+
+``sbr_defect`` passes sign-off. It is 12,561 cells after synthesis, and the
+CTS hook set the port clock's latency to 144 ps and added 536 hold buffers.
+After global routing the worst setup slack was +165.8 ps and the worst hold
+slack +7.1 ps (flow metrics, global-route parasitics). Detailed routing
+closed in four iterations with no violation left. With extracted parasitics
+the hold slack at the slow corner is +37.0 ps and the setup slack at the fast
+corner +837.3 ps.
+
+The SOVA engine has not been routed. Its earlier run placed 42,999 standard
+cells and 8 macros at 45 % utilization, and after detailed placement the
+worst setup slack at the slow corner was +36.0 ps, from ``u_acs.o_ctx`` to a
+frozen-ring macro (flow metrics). Clock tree synthesis then stopped on hold
+at the inputs, with the port delays against the ideal clock. The rerun with
+the CTS hook synthesized 41,890 cells and placed 42,999 at the same +36.0 ps.
+It then passed clock tree synthesis. The hook set the port clock's latency to
+237 ps (the mean of 3,295 clock pins), found hold violations at 618
+endpoints and no setup violation, and closed hold with 1,894 buffers. After
+global routing, the flow's repair left the worst setup slack at +0.4 ps, at
+a write-data pin of a frozen-ring macro, and found no hold violation. The run
+was stopped there, in the antenna repair of global routing, so the engine has
+no routed or extracted figures.
+
+The BMU lane, timing, front-end lane, register, AXI, reduced sample buffer
+and soft mark search layouts have not been run.
 
 Gate-level netlist
 ------------------
