@@ -80,11 +80,13 @@ pytest-xdist, which `.ci/run` installs.
 Layout runs unit by unit from one config and SDC (`make pnr`). The SOVA
 engine is laid out at the reduced size set (`SBR_SMALL`) with the layout set
 on top of it (`SBR_LAYOUT`: path depth 8, reliability depth 2, one reliability
-update a state), about 42,000 cells that keep the 11-bit ACS loop, the
-reliability update and the best-state tree. One whole BMU lane and the
-defect, timing, front-end lane, register and AXI units are laid out whole.
-The sync unit, equalizer, sample buffer, scheduler and LLR unit have no layout
-entry yet (see Known issues).
+update a state), 41,890 cells that keep the 11-bit ACS loop, the reliability
+update and the best-state tree. The sample buffer is laid out at `SBR_SMALL`
+(`NUM_SEGMENTS` 8, `SEG_WORDS` 32, 45,790 cells and 88 macros), and of the
+sync unit only its soft mark search `sbr_sync_soft` (28,839 cells), which
+holds the unit's worst path. One whole BMU lane and the defect, timing,
+front-end lane, register and AXI units are laid out whole. The scheduler, LLR
+unit and equalizer have no layout entry (see Known issues).
 
 ## Features
 
@@ -208,6 +210,7 @@ register-file macros (`make synth-unit`).
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
+| `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
 | Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, equal to the model |
@@ -237,19 +240,21 @@ failures, all listed below.
 
 ## Known issues
 
-* Layout sign-off is not met (`make pnr`). No unit has been routed to the
-  end. The engine at its layout size reached detailed placement at +36.0 ps
-  setup (slow corner) and failed hold in clock-tree synthesis with the port
-  delays against the ideal clock. It has not been rerun with the virtual I/O
-  clock. `sbr_defect` reached global routing with +121.5 ps setup and
-  +14.4 ps hold (worst of both corners, global-route parasitics, no
-  overflow), and its detailed routing was stopped unfinished. The BMU lane,
-  timing, front-end lane, register and AXI layouts have not been run, and
-  the sync unit, equalizer, sample buffer, scheduler and LLR unit have no
-  reduced-size layout entry yet.
-* The layout's port delays refer to a virtual clock with 300 ps of latency
-  (`syn/pnr.sdc`), which stands in for the clock tree of a neighbor and is
-  unconfirmed until a block-level layout.
+* Layout sign-off is met only by `sbr_defect` (`make pnr`). The engine at its
+  layout size, in its second attempt, passed clock-tree synthesis with hold
+  closed (1,894 hold buffers) and global routing at +0.4 ps setup, and its
+  run was stopped in antenna repair before detailed routing, so it has no
+  routed figures. The BMU lane, timing, front-end lane, register, AXI,
+  reduced sample buffer and soft mark search layouts have not been run.
+* The scheduler (84,141 cells), LLR unit (85,448) and one equalizer track
+  (57,496) stay over the layout limit of 40,000 cells at `SBR_SMALL`, because
+  no size parameter reduces them further, so they have no layout entry. The
+  LLR unit's two a-priori banks are exactly 4,096 bits and stay in flops.
+* The layout's port delays refer to a virtual clock whose latency is set after
+  clock-tree synthesis to the mean insertion delay of the unit's own
+  flip-flops (`syn/pnr_cts_post.tcl`, 144 ps on the defect unit). That a
+  neighbor's clock arrives with ours is unconfirmed until a block-level
+  layout.
 * The one-track test of the whole netlist (`make gate-test`, part of
   `make gate`) has not run to the end, because Verilator passed 10.4 GB
   building the netlist's simulation view and was stopped on the shared
