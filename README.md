@@ -217,26 +217,31 @@ register-file macros (`make synth-unit`).
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 6 pass and 2 are known failures (see Known issues) |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 (figures of the earlier release; the test passes on this release's RTL) |
-| Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 356 s in the 8-core CI run |
-| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.1 % (918 of 945), branch points 99.1 % (1,318 of 1,330), target 90 % each; 37 of 37 cover points hit |
-| Unit and top-level tests | `make coverage` (the `make test` tier) | 259 passed, 1 known failure (`test_top_noiseless_short[2]`), long runs deselected |
+| Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 352 s in the 8-core CI run |
+| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.1 % (920 of 947), branch points 99.1 % (1,324 of 1,336), target 90 % each; 37 of 37 cover points hit |
+| Unit and top-level tests | `make coverage` (the `make test` tier) | 264 passed, 1 known failure (`test_top_noiseless_short[2]`), long runs deselected |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out. They
 were not rerun after the variance floor rose from 512 to 2048, because every
 variance of the sweep near BER 1e-3 is 4,816 or more.
 
-One run of `bash .ci/run` from a fresh clone with an empty HOME under
-`taskset -c 0,1` took 2,380 s of wall time (39.7 minutes, limit 100) and
-ended with 263 passed and 0 failed: `make formal` 13 s alone, then side by
-side `make coverage` 2,245 s (259 tests passed and 1 known failure), lint
-2,365 s, elaboration 2,126 s and mutants 1,785 s. An earlier run on all 8
-cores, before the proofs were moved ahead of the rest, took 718 s (coverage
-629 s, lint 718 s, elaboration 563 s, formal 360 s, mutants 356 s side by
-side) while a full-size synthesis shared the machine. The long tier was run
-on this release's RTL with pytest, file by file, except the throughput runs,
-the robustness target and the accuracy sweep: 101 passed and 8 known
-failures, all listed below.
+One run of `bash .ci/run` on this release, from a fresh clone with an empty
+HOME on all 8 cores, took 989 s of wall time and ended with 268 passed and 0
+failed: `make formal` 110 s alone, then side by side `make coverage` 797 s
+(264 tests passed and 1 known failure), lint 879 s, elaboration 723 s and
+mutants 352 s, while a full-size synthesis and long simulations shared the
+machine. The earlier release's run under `taskset -c 0,1` took 2,380 s (39.7
+minutes, limit 100), with `make formal` at 13 s; the four proofs of this
+release take about 4 minutes of CPU more.
+
+The long tier was not rerun as a whole on this release's RTL. These long runs
+were made on it: the 18 runs of the noiseless sweep (all pass), the
+three-track back-to-back run (passes), the eight long random seeds (6 pass, 2
+known failures), the 10-sector throughput run (known failure), the context
+budget runs (pass) and the timing unit's closed-loop runs (4 pass, 2 known
+failures). The 200-sector throughput runs were made before the per-track
+variance floor and the timing detector's change.
 
 ## Known issues
 
