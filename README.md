@@ -238,10 +238,10 @@ release take about 4 minutes of CPU more.
 The long tier was not rerun as a whole on this release's RTL. These long runs
 were made on it: the 18 runs of the noiseless sweep (all pass), the
 three-track back-to-back run (passes), the eight long random seeds (6 pass, 2
-known failures), the 10-sector throughput run (known failure) and the
-timing unit's closed-loop runs (4 pass, 2 known failures). The 200-sector
-throughput runs and the context budget runs were made before the per-track
-variance floor and the timing detector's change.
+known failures), the 10-sector throughput run (known failure), the two
+context budget runs (pass) and the timing unit's closed-loop runs (4 pass, 2
+known failures). The 200-sector throughput runs were made before the
+per-track variance floor and the timing detector's change.
 
 ## Known issues
 
