@@ -207,13 +207,13 @@ register-file macros (`make synth-unit`).
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
 | Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, every a-priori answer 7,000 cycles after the first pass, the first ten sectors equal to the model; known failure for T1 bit errors (see Known issues) |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | engine occupancy 92.4 %, no overflow or abort, a-priori 3,427 to 6,923 cycles after the first pass, the first ten sectors equal to the model; the same T1 bit errors |
-| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow |
+| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow (figures of the RTL before the per-track variance floor; both tests pass on this release's RTL) |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
-| Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist) |
-| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model |
-| Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, equal to the model |
+| Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, RTL before the per-track variance floor and the timing detector's change) |
+| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model (the same earlier RTL) |
+| Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, equal to the model (the same earlier RTL) |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 6 pass and 2 are known failures (see Known issues) |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 (figures of the earlier release; the test passes on this release's RTL) |
