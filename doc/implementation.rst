@@ -178,12 +178,9 @@ Results
 -------
 
 The figures below are from one ``make synth`` run on this release's RTL,
-three units at a time on an 8-core machine that CI and simulations shared.
-The report checked each unit against the digest of its RTL. The run took
-2,970 s of wall time, and 69 s more to redo the front end and the top after
-the flow's two synthesis goals had run side by side (now fixed with
-``-j1``), and 155 s more to redo the defect monitor and the top after a
-comment change in the defect monitor, which left their figures as they were.
+three units at a time on an 8-core machine that CI, a layout and
+simulations shared. The report checked each unit against the digest of its
+RTL. The run took 3,298 s of wall time.
 Cells are standard cells and exclude the RAM macros, which are
 counted apart. Setup slack is the worst at the slow corner and hold slack the
 worst at the fast corner, both before placement. The run time is synthesis
@@ -207,100 +204,100 @@ through the top.
      - 8
      - +347.2
      - +15.6
-     - 2,621
+     - 2,955
    * - ``sbr_equalizer``
      - 1
      - 365,570
      - 0
      - +186.0
      - +1.1
-     - 2,856
+     - 3,159
    * - ``sbr_llr``
      - 1
      - 177,646
      - 54
      - +235.2
      - -50.0
-     - 1,245
+     - 898
    * - ``sbr_sample_buffer``
      - 1
      - 219,756
      - 280
      - +743.7
      - +8.3
-     - 412
+     - 1,249
    * - ``sbr_scheduler``
      - 1
      - 72,067
      - 144
      - +109.3
      - +3.0
-     - 304
+     - 356
    * - ``sbr_bmu_lane``
      - 10
      - 44,167
      - 0
      - +585.0
      - +4.7
-     - 270
+     - 243
    * - ``sbr_sync``
      - 1
-     - 85,237
+     - 85,442
      - 0
      - +461.9
      - -7.9
-     - 434
+     - 334
    * - ``sbr_axi``
      - 1
      - 36,770
      - 40
      - +635.3
      - -7.9
-     - 195
+     - 148
    * - ``sbr_regs``
      - 1
-     - 27,123
+     - 27,207
      - 8
-     - +661.7
+     - +689.0
      - -8.0
-     - 143
+     - 91
    * - ``sbr_frontend_lane``
      - 3
      - 23,541
      - 0
      - +83.8
      - +1.1
-     - 154
+     - 134
    * - ``sbr_timing``
      - 1
-     - 17,996
+     - 17,992
      - 0
-     - +543.8
+     - +514.9
      - +1.1
-     - 127
+     - 108
    * - ``sbr_defect``
      - 1
      - 15,287
      - 0
      - +510.5
      - +1.1
-     - 110
+     - 79
    * - ``sbr_frontend``
      - 1
      - 149
      - 0
      - +83.8
      - +1.1
-     - 29
+     - 21
    * - ``sbr_top``
      - 1
      - 0
      - 0
-     - +227.1
+     - +225.4
      - -8.0
-     - 43
+     - 30
 
-The block is 4,848,704 standard cells and 606 macros, 735,748 um2 in all.
+The block is 4,848,989 standard cells and 606 macros, 735,802 um2 in all.
 No unit has a failing setup endpoint.
 
 Five units fail hold at the fast corner. In the LLR unit the worst is
@@ -316,7 +313,7 @@ Top level
 
 The top has no cells of its own. It is timed through the models of all twelve
 units, the ten engines and the equalizer included, and every path between
-them meets timing. The worst path (+227.1 ps) runs from the sync unit's
+them meets timing. The worst path (+225.4 ps) runs from the sync unit's
 sequencer flags (``u_sync/o_seq[21]``) into the front end's AGC gating, the
 path that failed by 122.1 ps before the flag came from a flop. Next come the
 BMU lanes' a-priori read requests into the LLR unit's grant (+301.9 ps and
@@ -378,8 +375,8 @@ cells. Every unit meets timing.
      - ``i_stream_start``
      - ``u_buffer/read_b_r[75]``
    * - ``sbr_regs``
-     - +661.7
-     - 7
+     - +689.0
+     - 8
      - ``i_penable``
      - ``u_prep/u_zone_ram ... u_ram/addr_in[0]``
    * - ``sbr_frontend_lane``
@@ -388,10 +385,10 @@ cells. Every unit meets timing.
      - ``i_agc_shift[1]``
      - ``gain_acc_r[22]``
    * - ``sbr_timing``
-     - +543.8
+     - +514.9
      - 22
-     - ``i_zone[3110]``
-     - ``ideal_table_r[9][9]``
+     - ``i_zone[3141]``
+     - ``ideal_table_r[3][9]``
    * - ``sbr_defect``
      - +510.5
      - 31

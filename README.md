@@ -168,11 +168,11 @@ digest of its RTL.
 
 | Unit | Instances | Cells | Macros | Setup slack | Hold slack |
 | --- | --- | --- | --- | --- | --- |
-| `sbr_regs` | 1 | 27,123 | 8 | +661.7 ps | -8.0 ps |
+| `sbr_regs` | 1 | 27,207 | 8 | +689.0 ps | -8.0 ps |
 | `sbr_axi` with capture | 1 | 36,770 | 40 | +635.3 ps | -7.9 ps |
 | `sbr_frontend` | 1 | 149 + 3 x 23,541 | 0 | +83.8 ps | +1.1 ps |
-| `sbr_timing` | 1 | 17,996 | 0 | +543.8 ps | +1.1 ps |
-| `sbr_sync` | 1 | 85,237 | 0 | +461.9 ps | -7.9 ps |
+| `sbr_timing` | 1 | 17,992 | 0 | +514.9 ps | +1.1 ps |
+| `sbr_sync` | 1 | 85,442 | 0 | +461.9 ps | -7.9 ps |
 | `sbr_equalizer` | 1 | 365,570 | 0 | +186.0 ps | +1.1 ps |
 | `sbr_defect` | 1 | 15,287 | 0 | +510.5 ps | +1.1 ps |
 | `sbr_sample_buffer` | 1 | 219,756 | 280 | +743.7 ps | +8.3 ps |
@@ -180,15 +180,13 @@ digest of its RTL.
 | `sbr_llr` | 1 | 177,646 | 54 | +235.2 ps | -50.0 ps |
 | `sbr_bmu_lane` | 10 | 44,167 | 0 | +585.0 ps | +4.7 ps |
 | `sbr_sova_engine` | 10 | 331,881 | 8 | +347.2 ps | +15.6 ps |
-| `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +227.1 ps | -8.0 ps |
+| `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +225.4 ps | -8.0 ps |
 
-The block is 4,848,704 cells and 606 macros, of which the ten engines are
+The block is 4,848,989 cells and 606 macros, of which the ten engines are
 3.3 million cells. The plan's figure for the whole block is about two million
-(see Known issues). The run took 2,970 s of wall time with three units at a
-time on an 8-core machine, while CI and simulations shared it, and 69 s more
-to redo the front end and the top after a fault in `syn/synth.mk` that is now
-fixed, then 155 s to redo the defect monitor and the top after a comment
-change, with the same figures. The LLR unit was 281,389 cells before its lanes' side queues moved into
+(see Known issues). The run took 3,298 s of wall time with three units at a
+time on an 8-core machine, while CI, a layout and simulations shared it. The
+LLR unit was 281,389 cells before its lanes' side queues moved into
 register-file macros (`make synth-unit`).
 
 | Check | Make target | Result |
