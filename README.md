@@ -237,8 +237,9 @@ The long tier was not rerun as a whole on this release's RTL. These long runs
 were made on it: the 18 runs of the noiseless sweep (all pass), the
 three-track back-to-back run (passes), the eight long random seeds (6 pass, 2
 known failures), the 10-sector throughput run (known failure), the two
-context budget runs (pass) and the timing unit's closed-loop runs (4 pass, 2
-known failures). The 200-sector throughput runs were made before the
+context budget runs (pass), the decoder at every bound and inside it (pass),
+`make latency` (1,011 cycles) and the timing unit's closed-loop runs (4 pass,
+2 known failures). The 200-sector throughput runs were made before the
 per-track variance floor and the timing detector's change.
 
 ## Known issues
