@@ -229,9 +229,10 @@ HOME on all 8 cores, took 989 s of wall time and ended with 268 passed and 0
 failed: `make formal` 110 s alone, then side by side `make coverage` 797 s
 (264 tests passed and 1 known failure), lint 879 s, elaboration 723 s and
 mutants 352 s, while a full-size synthesis and long simulations shared the
-machine. The earlier release's run under `taskset -c 0,1` took 2,380 s (39.7
-minutes, limit 100), with `make formal` at 13 s; the four proofs of this
-release take about 4 minutes of CPU more.
+machine. A second run of the same tree under `taskset -c 0,1` took 2,295 s
+(38.3 minutes, limit 100) and ended with 268 passed and 0 failed: `make
+formal` 127 s alone, then side by side `make coverage` 2,084 s, lint
+2,168 s, elaboration 1,971 s and mutants 1,562 s.
 
 The long tier was not rerun as a whole on this release's RTL. These long runs
 were made on it: the 18 runs of the noiseless sweep (all pass), the
