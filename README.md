@@ -221,8 +221,9 @@ register-file macros (`make synth-unit`).
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out. They
-were not rerun after the variance floor rose from 512 to 2048, because every
-variance of the sweep near BER 1e-3 is 4,816 or more.
+were rerun after the variance floor rose from 512 to 2048 and did not change.
+The sweep sets the variances itself, so the zone's per-track floor does not
+enter it.
 
 One run of `bash .ci/run` on this release, from a fresh clone with an empty
 HOME on all 8 cores, took 989 s of wall time and ended with 268 passed and 0
