@@ -301,11 +301,47 @@ def sequence_gap_bits(previous_len, data_len, fmt=Format()):
     is 24 cycles after this sector's read gate rises, and the pop of the next
     one comes as long after its own rise. So the rises must be a zone load and
     K's fetch apart. At least two words of gap are left so that read gate falls.
+    The gap is counted from the previous sector's end only when it is set
+    through lay_sectors.
     """
     beats = -(-data_len // BEAT_BITS)
     rises = 4 * (ZONE_LOAD_CYCLES + beats * BEAT_CYCLES)
     span = fmt.preamble_len + fmt.sync_len + previous_len + fmt.postamble_len
     return max(rises - span, 8)
+
+
+def lay_sectors(script, sectors, fmt=Format(), first_preamble=FIRST_SECTOR_PREAMBLE,
+               push_writes=COMMAND_WRITES):
+    """Lay sectors in one go, ahead of commands that are pushed after them with
+    one CTRL write. sectors holds (data_len, nbr_addr) pairs. The first sector
+    gets the prepare gap, with push_writes APB writes for each later command,
+    and every later one the sequence gap after the sector before it. Returns
+    those gaps.
+
+    The media counts a gap from the AFE's position while the track ends before
+    that position plus the gap, and from the track's end otherwise. A sequence
+    gap longer than what was laid before it would therefore be counted from the
+    AFE and the sector would come too early, which starves a long sector after
+    short ones. So every gap is set from the AFE's position, past all that the
+    batch has laid. The batch must start on a track that ends before its first
+    gap, as it does once earlier sectors have passed the heads.
+    """
+    gaps = []
+    laid = 0
+    for index, (length, address) in enumerate(sectors):
+        if index == 0:
+            gap = prepare_gap_bits(length) + 4 * APB_CYCLES * push_writes * (len(sectors) - 1)
+            preamble = first_preamble
+        else:
+            gap = sequence_gap_bits(sectors[index - 1][0], length, fmt)
+            preamble = fmt.preamble_len
+        script.set("data_len", length).set("nbr_addr", f"{address:x}")
+        script.set("gap", laid + gap).set("preamble", preamble)
+        script.add("sector")
+        gaps.append(gap)
+        laid += gap + preamble + fmt.sync_len + length + fmt.postamble_len
+    script.set("nbr_addr", -1)
+    return gaps
 
 
 def media_format(script, fmt, data_len):

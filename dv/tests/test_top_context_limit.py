@@ -10,8 +10,7 @@ from test_top_threetrack import track_packets
 from test_top_latency import LATENCY_LIMIT
 from test_top_occupancy import data_cycles
 from test_top_throughput import busy_contexts
-from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
-                    Script, prepare_gap_bits, sequence_gap_bits)
+from tb_run import Format, Script
 
 ONE_TRACK, TWO_TRACKS, THREE_TRACKS = range(3)
 ZONES = (0, 1, 2)
@@ -44,16 +43,7 @@ def context_limit_script(sectors, seed=81):
     for mode in sorted({mode for _, mode, _ in sectors}):
         tb_run.program_zone(s, ZONES[mode], tb_run.zone_words(mode, fmt))
 
-    for index, (tag, _, _) in enumerate(sectors):
-        if index == 0:
-            gap = prepare_gap_bits(DATA_LEN) + 4 * APB_CYCLES * COMMAND_WRITES * (len(sectors) - 1)
-        else:
-            gap = sequence_gap_bits(DATA_LEN, DATA_LEN, fmt)
-        s.set("nbr_addr", f"{nbr_addr(tag):x}").set("data_len", DATA_LEN).set("gap", gap)
-        s.set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
-        s.add("sector")
-    s.set("nbr_addr", -1)
-
+    tb_run.lay_sectors(s, [(DATA_LEN, nbr_addr(tag)) for tag, _, _ in sectors], fmt)
     for index, (tag, mode, iterations) in enumerate(sectors):
         tb_run.push_command(s, tag, DATA_LEN, mode=mode, zone=ZONES[mode], iterations=iterations,
                             nbr_addr=nbr_addr(tag))

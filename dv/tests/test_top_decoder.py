@@ -10,8 +10,7 @@ from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr
 from test_top_twotrack import (PASS_FIRST, PASS_ITER, RUN_TIMEOUT, TWO_TRACKS, ZONES,
                                back_to_back, beats, check_signs, check_status, check_with_model,
                                model_decisions, sector, setup, tb_run)
-from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
-                    prepare_gap_bits, sequence_gap_bits)
+from tb_run import FIRST_SECTOR_PREAMBLE, Format
 
 IRQ_STATUS = 0x0020
 STATUS_AVAILABLE = 1 << 0
@@ -67,15 +66,7 @@ def lay_full_sectors(s, count):
     """Lay count 4 KB sectors back to back, push their commands and start. The
     script goes on at once, so the decoder can answer each sector as its first
     pass leaves."""
-    for index in range(count):
-        if index == 0:
-            gap = prepare_gap_bits(FULL_SECTOR) + 4 * APB_CYCLES * COMMAND_WRITES * (count - 1)
-        else:
-            gap = sequence_gap_bits(FULL_SECTOR, FULL_SECTOR)
-        s.set("nbr_addr", f"{nbr_addr(tag_of(index)):x}").set("data_len", FULL_SECTOR)
-        s.set("gap", gap).set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
-        s.add("sector")
-    s.set("nbr_addr", -1)
+    tb_run.lay_sectors(s, [(FULL_SECTOR, nbr_addr(tag_of(index))) for index in range(count)])
     for index in range(count):
         tb_run.push_command(s, tag_of(index), FULL_SECTOR, mode=TWO_TRACKS,
                             zone=ZONES[TWO_TRACKS], iterations=1,

@@ -7,8 +7,7 @@ from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, compare_
 from test_top_latency import LATENCY_LIMIT, last_data_sample
 from test_top_threetrack import THREE_TRACKS, ZONES, check_status, track_packets
 from test_top_throughput import busy_contexts, occupancy
-from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
-                    Script, prepare_gap_bits, sequence_gap_bits)
+from tb_run import Format, Script
 
 CONTEXTS = 20
 SECTORS = 3
@@ -28,16 +27,7 @@ def stream_script(tags, data_len, seed):
     tb_run.media_format(s, fmt, data_len)
     tb_run.program_zone(s, ZONES[THREE_TRACKS], tb_run.zone_words(THREE_TRACKS, fmt))
 
-    for index, tag in enumerate(tags):
-        if index == 0:
-            gap = prepare_gap_bits(data_len) + 4 * APB_CYCLES * COMMAND_WRITES * (len(tags) - 1)
-        else:
-            gap = sequence_gap_bits(data_len, data_len, fmt)
-        s.set("nbr_addr", f"{nbr_addr(tag):x}").set("data_len", data_len).set("gap", gap)
-        s.set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
-        s.add("sector")
-    s.set("nbr_addr", -1)
-
+    tb_run.lay_sectors(s, [(data_len, nbr_addr(tag)) for tag in tags], fmt)
     for tag in tags:
         tb_run.push_command(s, tag, data_len, mode=THREE_TRACKS, zone=ZONES[THREE_TRACKS],
                             nbr_addr=nbr_addr(tag))

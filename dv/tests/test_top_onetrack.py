@@ -9,8 +9,7 @@ from conftest import ROOT
 
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 import tb_run  # noqa: E402
-from tb_run import APB_CYCLES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script  # noqa: E402
-from tb_run import prepare_gap_bits, sequence_gap_bits  # noqa: E402
+from tb_run import COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script  # noqa: E402
 
 BLOCK_STATUS = 0x0018
 CTRL = 0x0000
@@ -48,17 +47,34 @@ def sector(s, tag, data_len, wait=True, first=False):
     so K must be in memory first, and the sector is laid far enough ahead for
     the zone load and the fetch to finish before read gate. The one-track
     target carries K's ITI, so every sector fetches K."""
-    s.set("nbr_addr", f"{nbr_addr(tag):x}")
-    s.set("data_len", data_len)
-    s.set("gap", prepare_gap_bits(data_len))
-    s.set("preamble", FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
-    s.add("sector")
+    lay_one(s, tag, data_len, FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
     tb_run.push_command(s, tag, data_len, nbr_addr=nbr_addr(tag))
     s.write_expect(CTRL, 0x1)
     s.poll(BLOCK_STATUS, PREPARED, PREPARED)
     if wait:
         s.add("wait_gate", 40000)
-    s.set("nbr_addr", -1)
+
+
+def lay_one(s, tag, data_len, preamble):
+    """Lay one sector with K's bits at nbr_addr(tag), far enough ahead for its
+    command to be pushed and prepared."""
+    tb_run.lay_sectors(s, [(data_len, nbr_addr(tag))], first_preamble=preamble)
+
+
+def back_to_back(s, sectors, push_writes=COMMAND_WRITES):
+    """Lay every sector first so that each K is in memory before its fetch,
+    then push their commands, start the block and wait for the first read
+    gate. sectors holds (tag, data_len, mode), or (tag, data_len, mode,
+    iterations), and a command names the zone of its mode."""
+    tb_run.lay_sectors(s, [(length, nbr_addr(tag)) for tag, length, *_ in sectors],
+                       push_writes=push_writes)
+    for tag, length, mode, *rest in sectors:
+        iterations = rest[0] if rest else 0
+        tb_run.push_command(s, tag, length, mode=mode, zone=mode, iterations=iterations,
+                            nbr_addr=nbr_addr(tag))
+    s.write_expect(CTRL, 0x1)
+    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+    s.add("wait_gate", 40000)
 
 
 # Command word 0 flags that tb_run.push_command does not set
@@ -86,15 +102,10 @@ def lay_sector(s, tag, data_len, first=False, mode=0, zone=0, iterations=0, llr_
                flags=NBR_ENABLE, ctrl=CTRL_ENABLE, preamble=None):
     """Lay a sector with K in memory, push its command with the given flags and
     wait until it is prepared, without waiting for the read gate."""
-    s.set("nbr_addr", f"{nbr_addr(tag):x}")
-    s.set("data_len", data_len)
-    s.set("gap", prepare_gap_bits(data_len))
-    s.set("preamble", preamble or (FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE))
-    s.add("sector")
+    lay_one(s, tag, data_len, preamble or (FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE))
     push_sector_command(s, tag, data_len, mode, zone, iterations, llr_scale, flags)
     s.write_expect(CTRL, ctrl)
     s.poll(BLOCK_STATUS, PREPARED, PREPARED)
-    s.set("nbr_addr", -1)
 
 
 def finish_sectors(s, beats, status_count, limit=60000, tag=None):
@@ -225,21 +236,9 @@ def test_top_onetrack_back_to_back_short():
     lengths = [64, 16, 128, 48, 256]
     s = setup(data_len=64)
 
-    # Lay every sector first so that each K is in memory before its fetch. The
-    # first gap also covers the other commands' pushes.
-    for index, length in enumerate(lengths):
-        if index == 0:
-            gap = prepare_gap_bits(length) + 4 * APB_CYCLES * 5 * (len(lengths) - 1)
-        else:
-            gap = sequence_gap_bits(lengths[index - 1], length)
-        s.set("data_len", length).set("nbr_addr", f"{nbr_addr(0x80 + index):x}")
-        s.set("gap", gap).set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
-        s.add("sector")
-    for index, length in enumerate(lengths):
-        tb_run.push_command(s, 0x80 + index, length, nbr_addr=nbr_addr(0x80 + index))
-    s.write_expect(CTRL, 0x1)
-    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
-    s.add("wait_gate", 40000)
+    # The first gap counts the five writes of each later push, without CTRL
+    back_to_back(s, [(0x80 + index, length, 0) for index, length in enumerate(lengths)],
+                 push_writes=5)
     finish_sectors(s, sum(lengths) // 16, len(lengths))
     records = tb_run.run(s, "onetrack_back_to_back")
     for index, length in enumerate(lengths):

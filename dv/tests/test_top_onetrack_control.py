@@ -3,10 +3,10 @@ timing, sync failure, an empty command queue, resets in mid-traffic."""
 
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_IN_TIME, PREPARED,
+from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_IN_TIME,
                                check_sector, check_status, compare_with_model, finish_sectors,
-                               long_run, nbr_addr, sector, setup, tb_run)
-from tb_run import Format, prepare_gap_bits
+                               lay_sector, long_run, nbr_addr, sector, setup, tb_run)
+from tb_run import Format
 
 IRQ_STATUS = 0x0020
 IRQ_ENABLE = 0x0024
@@ -51,20 +51,6 @@ def check_event_interrupt(s, bit):
     s.expect(IRQ_STATUS, 0, bit)
 
 
-def lay_sector(s, tag, data_len, preamble):
-    """A sector with K in memory and its command pushed and prepared, as in the
-    one-track helper, but with the given preamble and without waiting for it."""
-    s.set("nbr_addr", f"{nbr_addr(tag):x}")
-    s.set("data_len", data_len)
-    s.set("gap", prepare_gap_bits(data_len))
-    s.set("preamble", preamble)
-    s.add("sector")
-    tb_run.push_command(s, tag, data_len, nbr_addr=nbr_addr(tag))
-    s.write_expect(CTRL, 0x1)
-    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
-    s.set("nbr_addr", -1)
-
-
 @long_run
 def test_top_onetrack_llr_backpressure():
     fmt = BACKPRESSURE_FORMAT
@@ -79,7 +65,7 @@ def test_top_onetrack_llr_backpressure():
         s = setup(fmt=fmt, data_len=1008, snr=18, seed=21)
         if name != "hold" and ready:
             s.add("llr_ready", *ready)
-        lay_sector(s, 0x51, 1008, fmt.preamble_len)
+        lay_sector(s, 0x51, 1008, preamble=fmt.preamble_len)
 
         # The hold starts once the first beat has left, with a packet open
         if name == "hold":

@@ -9,8 +9,7 @@ import pytest
 from test_top_onetrack import BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr, tb_run
 from test_top_threetrack import upper_windows
 from test_top_twotrack import applied_apriori, check_signs, model_decisions
-from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
-                    Script, prepare_gap_bits, sequence_gap_bits)
+from tb_run import FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script
 
 ONE_TRACK, TWO_TRACKS, THREE_TRACKS = range(3)
 PASS_FIRST, PASS_ITER, PASS_RETRY = range(3)
@@ -211,26 +210,6 @@ def pop_records(s, count):
         tb_run.read_status(s, 1)
 
 
-def lay_group(s, group, first_group):
-    """Lay a group's sectors in one go. The media counts a gap from the AFE's
-    position while the track ends before it, so each gap is given from there,
-    past the sectors laid before it in the group."""
-    fmt = Format()
-    laid = 0
-    for position, sector in enumerate(group):
-        if position == 0:
-            need = (prepare_gap_bits(sector.length)
-                    + 4 * APB_CYCLES * COMMAND_WRITES * (len(group) - 1))
-        else:
-            need = sequence_gap_bits(group[position - 1].length, sector.length)
-        preamble = FIRST_SECTOR_PREAMBLE if first_group and position == 0 else MIN_PREAMBLE
-        s.set("data_len", sector.length).set("nbr_addr", f"{nbr_addr(sector.tag):x}")
-        s.set("gap", laid + need).set("preamble", preamble)
-        s.add("sector")
-        laid += need + preamble + fmt.sync_len + sector.length + fmt.postamble_len
-    s.set("nbr_addr", -1)
-
-
 def push_group(s, group):
     for sector in group:
         address = nbr_addr(sector.tag)
@@ -279,7 +258,8 @@ def build_script(plan, seed):
 
     limit = 60000 + 2 * sum(sector.length for sector in plan.sectors())
     for number, group in enumerate(plan.groups):
-        lay_group(s, group, number == 0)
+        tb_run.lay_sectors(s, [(sector.length, nbr_addr(sector.tag)) for sector in group],
+                           first_preamble=FIRST_SECTOR_PREAMBLE if number == 0 else MIN_PREAMBLE)
         push_group(s, group)
         for sector in group:
             if sector.iterations:

@@ -4,9 +4,8 @@ T2 detected as a pair on T0's final decisions."""
 import pytest
 
 from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_IN_TIME, PREPARED,
-                               compare_with_model, nbr_addr, tb_run)
-from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
-                    Script, prepare_gap_bits, sequence_gap_bits)
+                               back_to_back, compare_with_model, lay_one, nbr_addr, tb_run)
+from tb_run import FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script, sequence_gap_bits
 
 ONE_TRACK, TWO_TRACKS, THREE_TRACKS = 0, 1, 2
 # Zone m is designed for mode m
@@ -52,37 +51,12 @@ def push(s, tag, data_len, mode=THREE_TRACKS):
 def sector(s, tag, data_len, mode=THREE_TRACKS, first=False, wait=True):
     """Lay a sector with K in memory, push its command and wait until it is
     prepared, then for the read gate to pass."""
-    s.set("nbr_addr", f"{nbr_addr(tag):x}")
-    s.set("data_len", data_len)
-    s.set("gap", prepare_gap_bits(data_len))
-    s.set("preamble", FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
-    s.add("sector")
+    lay_one(s, tag, data_len, FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
     push(s, tag, data_len, mode)
     s.write_expect(CTRL, 0x1)
     s.poll(BLOCK_STATUS, PREPARED, PREPARED)
     if wait:
         s.add("wait_gate", 40000)
-    s.set("nbr_addr", -1)
-
-
-def back_to_back(s, sectors):
-    """Lay every sector, then push their commands, so each K is in memory
-    before its fetch. sectors holds (tag, data_len, mode)."""
-    for index, (tag, length, _) in enumerate(sectors):
-        if index == 0:
-            gap = (prepare_gap_bits(length)
-                   + 4 * APB_CYCLES * COMMAND_WRITES * (len(sectors) - 1))
-        else:
-            gap = sequence_gap_bits(sectors[index - 1][1], length)
-        s.set("data_len", length).set("nbr_addr", f"{nbr_addr(tag):x}")
-        s.set("gap", gap).set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
-        s.add("sector")
-    s.set("nbr_addr", -1)
-    for tag, length, mode in sectors:
-        push(s, tag, length, mode)
-    s.write_expect(CTRL, 0x1)
-    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
-    s.add("wait_gate", 40000)
 
 
 def beats(data_len, mode=THREE_TRACKS):

@@ -5,9 +5,9 @@ from contextlib import contextmanager
 import numpy as np
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, PREPARED, compare_with_model, nbr_addr, tb_run)
-from tb_run import (APB_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format,
-                    Script, prepare_gap_bits, sequence_gap_bits)
+from test_top_onetrack import (BLOCK_STATUS, CTRL, PREPARED, back_to_back, compare_with_model,
+                               lay_one, nbr_addr, tb_run)
+from tb_run import FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script
 
 ONE_TRACK, TWO_TRACKS = 0, 1
 # Zone z is designed for mode z, so a command names the zone of its mode
@@ -37,36 +37,9 @@ def setup(data_len=512, snr=99, seed=7, modes=(TWO_TRACKS,)):
 def sector(s, tag, data_len, mode=TWO_TRACKS, iterations=0, first=False):
     """Lay a sector with K in memory, push its command and wait for the read gate
     to pass. Every sector fetches K, which both targets carry."""
-    s.set("nbr_addr", f"{nbr_addr(tag):x}")
-    s.set("data_len", data_len)
-    s.set("gap", prepare_gap_bits(data_len))
-    s.set("preamble", FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
-    s.add("sector")
+    lay_one(s, tag, data_len, FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
     tb_run.push_command(s, tag, data_len, mode=mode, zone=ZONES[mode], iterations=iterations,
                         nbr_addr=nbr_addr(tag))
-    s.write_expect(CTRL, 0x1)
-    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
-    s.add("wait_gate", 40000)
-    s.set("nbr_addr", -1)
-
-
-def back_to_back(s, sectors):
-    """Lay every sector first, then push their commands, so each K is in memory
-    before its fetch. sectors holds (tag, data_len, mode, iterations). The first
-    gap also covers the later pushes."""
-    for index, (tag, length, _, _) in enumerate(sectors):
-        if index == 0:
-            gap = (prepare_gap_bits(length)
-                   + 4 * APB_CYCLES * COMMAND_WRITES * (len(sectors) - 1))
-        else:
-            gap = sequence_gap_bits(sectors[index - 1][1], length)
-        s.set("data_len", length).set("nbr_addr", f"{nbr_addr(tag):x}")
-        s.set("gap", gap).set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
-        s.add("sector")
-    s.set("nbr_addr", -1)
-    for tag, length, mode, iterations in sectors:
-        tb_run.push_command(s, tag, length, mode=mode, zone=ZONES[mode], iterations=iterations,
-                            nbr_addr=nbr_addr(tag))
     s.write_expect(CTRL, 0x1)
     s.poll(BLOCK_STATUS, PREPARED, PREPARED)
     s.add("wait_gate", 40000)
