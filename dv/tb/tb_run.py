@@ -376,14 +376,30 @@ def status_records(records):
     return [tuple(r.data for r in reads[i:i + 6]) for i in range(0, len(reads) - 5, 6)]
 
 
-def core_windows(data_len):
-    """Core step ranges of the single-track windows of a sector."""
-    ranges = []
-    first = 0
+def core_windows(data_len, first_core=WIN_CORE):
+    """Core step ranges of the single-track windows of a sector, or with a
+    longer first core those of the upper windows."""
+    ranges = [(0, min(first_core, data_len) - 1)]
+    first = first_core
     while first < data_len:
         ranges.append((first, min(first + WIN_CORE, data_len) - 1))
         first += WIN_CORE
     return ranges
+
+
+# Upper windows of three-track mode lie 48 steps behind the lower ones, so
+# their first core is 48 steps longer
+UPPER_FIRST_CORE = WIN_CORE + 48
+
+
+def upper_windows(data_len):
+    return core_windows(data_len, UPPER_FIRST_CORE)
+
+
+def track_windows(data_len, mode, track):
+    """Window tiling of one track: upper windows for the tracks above T0 in
+    three-track mode, single-track windows otherwise."""
+    return upper_windows(data_len) if mode == 2 and track > 0 else core_windows(data_len)
 
 
 def packets(beats):
@@ -398,24 +414,26 @@ def packets(beats):
     return groups, open_packets
 
 
-def check_packets(beats, tag, epoch, track, data_len, pass_=0, iteration=0):
-    """Packet structure of one track and pass against the window tiling. Returns
-    the LLRs of the data steps in order."""
+def check_packets(beats, tag, epoch, track, data_len, pass_=0, iteration=0, windows=None):
+    """Packet structure of one track and pass against the window tiling, the
+    single-track one unless windows gives another. Returns the LLRs of the data
+    steps in order."""
     groups, left_open = packets(beats)
     key = (tag, epoch, track, pass_, iteration)
     assert key not in left_open, f"packet of {key} without TLAST"
     assert key in groups, f"no packets for {key}"
-    windows = core_windows(data_len)
+    windows = windows or core_windows(data_len)
     got = groups[key]
-    assert len(got) == len(windows), f"{len(got)} packets for {len(windows)} windows"
+    assert len(got) == len(windows), f"{key}: {len(got)} packets for {len(windows)} windows"
     llrs = []
     for index, (packet, (first, last)) in enumerate(zip(got, windows)):
         steps = [b.step for b in packet]
-        assert steps == list(range(first, last + 1, 16)), f"window {index} steps {steps}"
-        assert [b.first for b in packet] == [1] + [0] * (len(packet) - 1)
-        assert all(b.abort == 0 for b in packet)
+        assert steps == list(range(first, last + 1, 16)), f"{key} window {index} steps {steps}"
+        assert [b.first for b in packet] == [1] + [0] * (len(packet) - 1), \
+            f"{key} window {index} first flags"
+        assert all(b.abort == 0 for b in packet), f"{key} window {index} aborted"
         final = 1 if index == len(windows) - 1 else 0
-        assert all(b.final == final for b in packet), f"final_packet in window {index}"
+        assert all(b.final == final for b in packet), f"{key} final_packet in window {index}"
         for b in packet:
             llrs += b.llrs
     return llrs

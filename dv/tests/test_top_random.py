@@ -7,7 +7,6 @@ from dataclasses import dataclass, field
 import pytest
 
 from test_top_onetrack import BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr, tb_run
-from test_top_threetrack import upper_windows
 from test_top_twotrack import applied_apriori, check_signs, model_decisions
 from tb_run import FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script
 
@@ -288,25 +287,8 @@ def build_script(plan, seed):
 def pass_llrs(beats, tag, track, length, mode, pass_, iteration):
     """LLRs of one track and pass in step order, after checking its packets
     against the window tiling of the track's window kind."""
-    groups, left_open = tb_run.packets(beats)
-    key = (tag, 0, track, pass_, iteration)
-    assert key not in left_open, f"packet of {key} without TLAST"
-    assert key in groups, f"no packets for {key}"
-    upper = mode == THREE_TRACKS and track > 0
-    windows = upper_windows(length) if upper else tb_run.core_windows(length)
-    got = groups[key]
-    assert len(got) == len(windows), f"{key}: {len(got)} packets for {len(windows)} windows"
-    llrs = []
-    for number, (packet, (first, last)) in enumerate(zip(got, windows)):
-        assert [b.step for b in packet] == list(range(first, last + 1, 16)), \
-            f"{key} window {number} steps"
-        assert [b.first for b in packet] == [1] + [0] * (len(packet) - 1)
-        final = int(number == len(windows) - 1)
-        assert all(b.final == final and b.abort == 0 for b in packet), \
-            f"{key} window {number} flags"
-        for b in packet:
-            llrs += b.llrs
-    return llrs
+    return tb_run.check_packets(beats, tag, 0, track, length, pass_, iteration,
+                                windows=tb_run.track_windows(length, mode, track))
 
 
 def sign_errors(llrs, bits, allow_zero):

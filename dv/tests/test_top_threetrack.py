@@ -16,7 +16,6 @@ ABORT_BITS = 0xF << 17
 SYNC_MISS = 0x7 << 24
 READER_FAILED = 0x7 << 28
 NBR_ERROR_COUNT = ERR_COUNT[4]
-UPPER_FIRST_CORE = tb_run.WIN_CORE + 48
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
 TREADY_MARGIN = 16
 RUN_TIMEOUT = 1800
@@ -69,40 +68,11 @@ def finish(s, count, records, limit=30000):
     tb_run.read_status(s, records)
 
 
-def upper_windows(data_len):
-    """Core data-step ranges of the upper windows: a first core 48 steps
-    longer, then the lower tiling 48 steps behind."""
-    ranges = [(0, min(UPPER_FIRST_CORE, data_len) - 1)]
-    first = UPPER_FIRST_CORE
-    while first < data_len:
-        ranges.append((first, min(first + tb_run.WIN_CORE, data_len) - 1))
-        first += tb_run.WIN_CORE
-    return ranges
-
-
 def track_packets(beats_, tag, epoch, track, data_len, pass_=PASS_FIRST, mode=THREE_TRACKS):
     """LLRs of one track and pass in step order, after checking the packets
     against the tiling of the track's window kind."""
-    if track == 0 or mode != THREE_TRACKS:
-        return tb_run.check_packets(beats_, tag, epoch, track, data_len, pass_)
-    groups, left_open = tb_run.packets(beats_)
-    key = (tag, epoch, track, pass_, 0)
-    assert key not in left_open, f"packet of {key} without TLAST"
-    assert key in groups, f"no packets for {key}"
-    windows = upper_windows(data_len)
-    got = groups[key]
-    assert len(got) == len(windows), f"T{track}: {len(got)} packets for {len(windows)} windows"
-    llrs = []
-    for index, (packet, (first, last)) in enumerate(zip(got, windows)):
-        assert [b.step for b in packet] == list(range(first, last + 1, 16)), \
-            f"T{track} window {index}"
-        assert [b.first for b in packet] == [1] + [0] * (len(packet) - 1)
-        final = 1 if index == len(windows) - 1 else 0
-        assert all(b.final == final and b.abort == 0 for b in packet), \
-            f"T{track} window {index} flags"
-        for b in packet:
-            llrs += b.llrs
-    return llrs
+    return tb_run.check_packets(beats_, tag, epoch, track, data_len, pass_,
+                                windows=tb_run.track_windows(data_len, mode, track))
 
 
 def track_errors(records, index, tag, data_len, mode=THREE_TRACKS, epoch=0):
