@@ -344,6 +344,18 @@ def lay_sectors(script, sectors, fmt=Format(), first_preamble=FIRST_SECTOR_PREAM
     return gaps
 
 
+# The decoder contract keeps TREADY low for fewer cycles a sector than the
+# non-data time less this margin
+TREADY_MARGIN = 16
+
+
+def tready_allowance(fmt=Format(), gate_low_bits=0):
+    """Most cycles a sector may hold TREADY low under the decoder contract,
+    with gate_low_bits of low read gate before the next sector."""
+    non_data = (fmt.preamble_len + fmt.sync_len + fmt.postamble_len + gate_low_bits) // 4
+    return non_data - TREADY_MARGIN - 1
+
+
 def media_format(script, fmt, data_len):
     script.set("preamble", fmt.preamble_len).set("sync_pattern", f"{fmt.sync_pattern:x}")
     script.set("sync_len", fmt.sync_len).set("postamble", fmt.postamble_len)

@@ -9,8 +9,8 @@ from conftest import ROOT
 
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 import tb_run  # noqa: E402
-from tb_run import (APB_CYCLES, BEAT_BITS, BEAT_CYCLES, COMMAND_WRITES, FIRST_SECTOR_PREAMBLE,  # noqa: E402
-                    MIN_PREAMBLE, ZONE_LOAD_CYCLES, Format, Script)
+from tb_run import (APB_CYCLES, BEAT_BITS, BEAT_CYCLES, COMMAND_WRITES,  # noqa: E402
+                    FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, ZONE_LOAD_CYCLES, Format, Script)
 
 FULL_SECTOR = 36864
 # start_sector lays a sector after the AFE's position plus 8 bits

@@ -28,7 +28,6 @@ APR_BOUND = 7000
 APR_AT_BOUND = 6995
 # One two-track beat every second cycle is 8 LLRs a cycle
 APR_PERIOD_AT_BOUND = 2
-TREADY_MARGIN = 16
 # Two ADC words of low read gate between the tests' back-to-back sectors
 GATE_LOW_WORDS = 2
 
@@ -50,12 +49,6 @@ HOLD_BEATS_LEFT = 60
 OVERFLOWING = 2
 
 long_run = pytest.mark.long
-
-
-def tready_allowance(fmt=Format(), gate_low_words=GATE_LOW_WORDS):
-    """Longest TREADY-low stretch a sector that the contract allows."""
-    non_data = (fmt.preamble_len + fmt.sync_len + fmt.postamble_len) // 4 + gate_low_words
-    return non_data - TREADY_MARGIN - 1
 
 
 def tag_of(index):
@@ -150,7 +143,7 @@ def test_top_decoder_at_bounds():
     s = setup(data_len=FULL_SECTOR, snr=99, seed=600)
     s.set("max_cycles", 200000).set("apr_period", APR_PERIOD_AT_BOUND)
     lay_full_sectors(s, FULL_SECTORS)
-    hold = tready_allowance()
+    hold = tb_run.tready_allowance(gate_low_bits=4 * GATE_LOW_WORDS)
     for index in range(FULL_SECTORS):
         s.add("wait_llr", beats(FULL_SECTOR), 40000, tag_of(index))
         s.add("apr", index, tag_of(index), 0, BOTH_TRACKS, APR_AT_BOUND, APR_RANDOM, 60)
@@ -281,7 +274,7 @@ def test_top_decoder_llr_backpressure_in_iteration():
     s.add("wait_llr", beats(data_len) + 40, 30000, tag)
 
     # One sector and nothing behind it, so no low read gate counts
-    hold = tready_allowance(Format(preamble_len=FIRST_SECTOR_PREAMBLE), gate_low_words=0)
+    hold = tb_run.tready_allowance(Format(preamble_len=FIRST_SECTOR_PREAMBLE))
     s.add("llr_ready", READY_HOLD, hold, 0)
     s.add("wait_llr", 2 * beats(data_len), 30000, tag)
     s.idle(200)

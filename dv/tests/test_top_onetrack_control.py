@@ -14,20 +14,11 @@ IRQ_CLEAR = 0x0028
 IRQ_EVENT = [1 << (1 + e) for e in range(8)]
 IRQ_SOFT_RESET_DONE = 1 << 9
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
-TREADY_MARGIN = 16
 APB_RECORD_DELAY = 3
 
 # A 1024-bit preamble gives the decoder a TREADY-low allowance of 259 cycles,
 # far more than the 160-bit minimum format
 BACKPRESSURE_FORMAT = Format(preamble_len=1024)
-
-
-def tready_low_allowance(fmt):
-    """Most cycles a sector that the decoder contract lets TREADY stay low. The
-    low read gate before the next sector also counts, but no sector follows
-    here, so only the format's non-data time is taken."""
-    non_data_bits = fmt.preamble_len + fmt.sync_len + fmt.postamble_len
-    return non_data_bits // 4 - TREADY_MARGIN - 1
 
 
 def first_word_cycle(records, bit):
@@ -53,12 +44,13 @@ def check_event_interrupt(s, bit):
 
 @long_run
 def test_top_onetrack_llr_backpressure():
+    # No sector follows, so no low read gate adds to the allowance
     fmt = BACKPRESSURE_FORMAT
     patterns = {
         "free": (),
         "random": (READY_RANDOM, 30, 0),
         "periodic": (READY_PERIODIC, 3, 17),
-        "hold": (READY_HOLD, tready_low_allowance(fmt), 0),
+        "hold": (READY_HOLD, tb_run.tready_allowance(fmt), 0),
     }
     runs = {}
     for name, ready in patterns.items():
@@ -76,7 +68,7 @@ def test_top_onetrack_llr_backpressure():
 
     # The hold stopped an open packet for the whole allowance
     cycles = [b.cycle for b in runs["hold"].llr()]
-    assert max(b - a for a, b in zip(cycles, cycles[1:])) > tready_low_allowance(fmt)
+    assert max(b - a for a, b in zip(cycles, cycles[1:])) > tb_run.tready_allowance(fmt)
 
     # Stalls change timing and never values. The random and periodic patterns
     # go far past the contract's allowance, which one track can absorb.

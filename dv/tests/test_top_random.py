@@ -37,7 +37,6 @@ STATUS_DEPTH = 8
 NUM_SLOTS = 4
 # Two ADC words of low read gate at the least between back-to-back sectors
 GATE_LOW_WORDS = 2
-TREADY_MARGIN = 16
 # Inside the contract's 7,000 cycles with room for the script's view of the
 # last first-pass beat
 APR_DELAY_MAX = 1500
@@ -196,13 +195,6 @@ def zone_with_policy(mode, policy):
     return words
 
 
-def tready_allowance(fmt=Format()):
-    """Low TREADY cycles a sector may take under the decoder contract, for the
-    shortest sector spacing of these runs."""
-    non_data = (fmt.preamble_len + fmt.sync_len + fmt.postamble_len) // 4 + GATE_LOW_WORDS
-    return non_data - TREADY_MARGIN - 1
-
-
 def pop_records(s, count):
     for _ in range(count):
         s.poll(IRQ_STATUS, STATUS_AVAILABLE, STATUS_AVAILABLE, reads=30000)
@@ -253,7 +245,8 @@ def build_script(plan, seed):
     s.set("axi_ready", plan.axi_ready)
     s.set("axi_lat_min", plan.axi_latency[0]).set("axi_lat_max", plan.axi_latency[1])
     s.set("apr_period", 1).set("apr_deadline", 2).set("apr_gap", plan.apr_gap)
-    s.add("llr_ready", READY_SECTOR_RANDOM, plan.ready_span, tready_allowance())
+    allowance = tb_run.tready_allowance(gate_low_bits=4 * GATE_LOW_WORDS)
+    s.add("llr_ready", READY_SECTOR_RANDOM, plan.ready_span, allowance)
 
     limit = 60000 + 2 * sum(sector.length for sector in plan.sectors())
     for number, group in enumerate(plan.groups):

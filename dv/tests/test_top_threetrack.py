@@ -17,7 +17,6 @@ SYNC_MISS = 0x7 << 24
 READER_FAILED = 0x7 << 28
 NBR_ERROR_COUNT = ERR_COUNT[4]
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
-TREADY_MARGIN = 16
 RUN_TIMEOUT = 1800
 # Three-track operating point of the accuracy run (BER 1e-3 at 26.07 dB)
 ACCURACY_SNR = 26
@@ -103,14 +102,6 @@ def check_status(record, tag, data_len, noiseless=False):
     assert record[1] & 0xFFFF == tb_run.STEP_BIAS + data_len + 32
 
 
-def tready_low_allowance(fmt, gap_bits):
-    """Cycles a sector that the decoder contract lets TREADY stay low: the
-    non-data time, with the low read gate before the next sector, less the
-    margin."""
-    non_data = (fmt.preamble_len + fmt.sync_len + fmt.postamble_len + gap_bits) // 4
-    return non_data - TREADY_MARGIN - 1
-
-
 def test_top_threetrack_noiseless():
     s = setup(data_len=1008)
     sector(s, 0x14, 1008, first=True)
@@ -176,7 +167,7 @@ def test_top_threetrack_llr_backpressure():
     fmt = Format()
     lengths = [1008, 1008, 1008]
     sectors = [(0xB0 + index, length, THREE_TRACKS) for index, length in enumerate(lengths)]
-    hold = tready_low_allowance(fmt, sequence_gap_bits(1008, 1008))
+    hold = tb_run.tready_allowance(fmt, sequence_gap_bits(1008, 1008))
     runs = {}
     for name in ("free", "hold"):
         s = setup(data_len=1008, snr=24, seed=52)
