@@ -3,19 +3,9 @@
 import numpy as np
 import pytest
 
-from conftest import run_sim, verilator_build
+from conftest import run_sim
 from sbr_model import defect, stimulus
-
-SOURCES = ["rtl/sbr_defect.f", "dv/units/defect/sbr_defect_tb.sv"]
-NAMES = ("loop_hold", "erase", "reader_failed", "fallback", "defect_event", "ev_reader_fail")
-
-ZONE = {"ta_threshold": 1000, "dropout_threshold": 20, "dropout_len": 16, "erase_pre": 8,
-        "erase_post": 16, "fail_len": 300}
-
-
-@pytest.fixture(scope="module")
-def harness():
-    return verilator_build("vmodel/defect", SOURCES, "sbr_defect_tb")
+from test_defect import NAMES, ZONE, harness  # noqa: F401
 
 
 def stick(entries, rng, reader, first, last, level):

@@ -17,7 +17,7 @@ ADC_LEAD = 7
 
 @pytest.fixture(scope="module")
 def defect():
-    return verilator_build("front/defect", SOURCES, "sbr_defect_tb")
+    return verilator_build("vmodel/defect", SOURCES, "sbr_defect_tb")
 
 
 def make_stimulus(rng, cycles, dying_reader, fail_clear_cycle):
