@@ -89,6 +89,11 @@ watch every port. A cycle watchdog fails a run that hangs.
 
    * - Test file
      - What it checks
+   * - ``test_tb_layout.py``
+     - The testbench's own sector layout, in Python without a build: placed
+       by the media's rule, each back-to-back sector lies its prepare gap
+       past the AFE or its sequence gap past the sector before, including a
+       4 KB sector after short ones.
    * - ``test_top_regs.py``
      - Reset values, read and write, PSTRB, PSLVERR, back-to-back transfers,
        queue full and empty, status order, counters and interrupts, soft reset,
