@@ -464,6 +464,21 @@ def model_top():
     return top
 
 
+def start_cycles(records):
+    """Cycle of each tag's start record, the cycle before its first buffer write."""
+    return {int(r[3]): int(r[1]) for r in _rows(records.folder / "sector.txt") if r[0] == "S"}
+
+
+def check_buffer_shared(records, tags):
+    """Each sector starts to write the buffer before the sector ahead of it has
+    sent its last LLR beat, so the buffer still holds that one."""
+    starts = start_cycles(records)
+    for tag, following in zip(tags, tags[1:]):
+        last = max(b.cycle for b in records.llr() if b.tag == tag)
+        assert starts[following] < last, \
+            f"tag {tag:#x} had left the buffer when {following:#x} started"
+
+
 def positions(records):
     return [(int(r[0]), float(r[1])) for r in _rows(records.folder / "position.txt")]
 

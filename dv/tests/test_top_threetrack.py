@@ -263,6 +263,7 @@ def test_top_threetrack_mode_change():
         check_tracks(records, index, tag, length, mode)
         assert not [b for b in records.llr() if b.tag == tag and b.track > mode], \
             f"LLRs of an undetected track in sector {index}"
+    tb_run.check_buffer_shared(records, [tag for tag, *_ in sectors])
     compare_with_model(records)
 
 

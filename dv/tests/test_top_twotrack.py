@@ -279,6 +279,7 @@ def test_top_twotrack_mode_change():
     check_tracks(records, 1, iterating, 512, TWO_TRACKS, PASS_ITER, 1)
     assert not [b for b in records.llr() if b.track == 1 and b.tag != iterating], \
         "T1 LLRs from a one-track sector"
+    tb_run.check_buffer_shared(records, [tag for tag, *_ in sectors])
     last_one_track = max(b.cycle for b in records.llr() if b.tag == sectors[2][0])
     assert min(b.cycle for b in records.llr() if b.pass_ == PASS_ITER) > last_one_track
     check_with_model(records)
