@@ -382,7 +382,10 @@ and the sector must sync with T0 in ``sync_miss`` and zero LLRs on every
 track over the span.
 
 Both late-K tests require that no LLR beat leaves before the AXI beat that
-carries K under its last step.
+carries K under its last step. Both mode-change tests require each sector's
+start record, which comes the cycle before its first buffer write, to come
+before the last LLR beat of the sector ahead of it, so every change is made
+with the buffer occupied.
 
 Every test in the table was run at full size on the current RTL and passes.
 
