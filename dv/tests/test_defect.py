@@ -19,8 +19,13 @@ def harness():
 
 
 def run(harness, tmp_path, seed, zone, skip=(), **options):
-    rng = np.random.default_rng(seed)
-    entries = stimulus.defect_run(rng, **options)
+    entries = stimulus.defect_run(np.random.default_rng(seed), **options)
+    return compare(harness, tmp_path, seed, entries, zone, skip)
+
+
+def compare(harness, tmp_path, seed, entries, zone, skip=()):
+    """Every output of the harness against the model in every cycle but those
+    in skip. Returns the model's outputs."""
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stimulus.write_defect_stimulus(stim, entries, zone)

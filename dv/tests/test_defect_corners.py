@@ -3,9 +3,8 @@
 import numpy as np
 import pytest
 
-from conftest import run_sim
 from sbr_model import defect, stimulus
-from test_defect import NAMES, ZONE, harness  # noqa: F401
+from test_defect import ZONE, compare, harness  # noqa: F401
 
 
 def stick(entries, rng, reader, first, last, level):
@@ -13,23 +12,6 @@ def stick(entries, rng, reader, first, last, level):
     for step in range(first, last):
         cycle, lane = divmod(step, 4)
         entries[cycle]["samples"][reader][lane] = level + int(rng.integers(-2, 3))
-
-
-def compare(harness, tmp_path, seed, entries, zone):
-    stim = tmp_path / "stim.txt"
-    out = tmp_path / "out.txt"
-    stimulus.write_defect_stimulus(stim, entries, zone)
-    run_sim(harness, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
-                      f"+verilator+seed+{seed}"], timeout=120)
-    actual = [tuple(int(value) for value in line.split()) for line in out.read_text().splitlines()]
-    expected = defect.run_defect(entries, zone)
-    assert len(actual) == len(expected)
-    for cycle, (want, got) in enumerate(zip(expected, actual)):
-        if got[1:] != want:
-            fields = [f"{name} expected {w}, RTL {g}"
-                      for name, w, g in zip(NAMES, want, got[1:]) if w != g]
-            raise AssertionError(f"cycle {cycle}: " + "; ".join(fields))
-    return expected
 
 
 def test_stuck_far_from_zero(harness, tmp_path):
