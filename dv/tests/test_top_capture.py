@@ -2,17 +2,12 @@
 
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CAPTURE, CTRL, CTRL_CAPTURE_ENABLE, CTRL_ENABLE,
-                               NBR_ENABLE, compare_with_model, lay_sector, long_run, tb_run)
+from test_top_onetrack import compare_with_model, lay_sector, long_run, tb_run
 from tb_run import Format, Script
+from tb_regs import (BLOCK_STATUS, CAPTURE, CAPTURE_ADDR_HI, CAPTURE_ADDR_LO, CAPTURE_BEATS,
+                     CAPTURE_CFG, CAPTURE_STATUS, CAPTURE_WRITTEN, CTRL, CTRL_CAPTURE_ENABLE,
+                     CTRL_ENABLE, NBR_ENABLE, STATUS_LEVEL)
 
-CAPTURE_ADDR_LO = 0x0008
-CAPTURE_ADDR_HI = 0x000C
-CAPTURE_BEATS = 0x0010
-CAPTURE_CFG = 0x0030
-CAPTURE_STATUS = 0x0034
-CAPTURE_WRITTEN = 0x0038
-STATUS_LEVEL = 0xF << 8
 SOFT_RESET = 0x2
 
 BUSY, DONE, OVERRUN, ABORTED, VALID = (1 << bit for bit in range(5))

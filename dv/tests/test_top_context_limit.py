@@ -3,23 +3,20 @@ together need more engine contexts than the block has."""
 
 import pytest
 
-from test_top_onetrack import BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr, \
-    tb_run
+from test_top_onetrack import nbr_addr, tb_run
 from test_top_retry import compare
 from test_top_threetrack import track_packets
 from test_top_latency import LATENCY_LIMIT
 from test_top_occupancy import data_cycles
 from test_top_throughput import busy_contexts
 from tb_run import Format, Script
+from tb_regs import (ABORT_BITS, BLOCK_STATUS, CTRL, OVERFLOW_COUNT, PREPARED, STATUS_LEVEL,
+                     SYNC_FAIL)
 
 ONE_TRACK, TWO_TRACKS, THREE_TRACKS = range(3)
 ZONES = (0, 1, 2)
 PASS_FIRST, PASS_ITER = 0, 1
 DATA_LEN = 36864
-STATUS_LEVEL = 0xF << 8
-SYNC_FAIL = 1 << 16
-ABORT_BITS = 0xF << 17
-OVERFLOW_COUNT = ERR_COUNT[3]
 CONTEXTS = 20
 
 # Decoder at the contract's bounds: the first a-priori beat 7,000 cycles after

@@ -6,18 +6,14 @@ from collections import defaultdict
 
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr)
+from test_top_onetrack import nbr_addr
 from test_top_twotrack import (PASS_FIRST, PASS_ITER, RUN_TIMEOUT, TWO_TRACKS, ZONES,
                                back_to_back, beats, check_signs, check_status, check_with_model,
                                model_decisions, sector, setup, tb_run)
 from tb_run import FIRST_SECTOR_PREAMBLE, Format
+from tb_regs import (ABORT_BITS, ABORT_OVERFLOW, APR_DISCARD, BLOCK_STATUS, CTRL, IRQ_STATUS,
+                     OVERFLOW_COUNT, PREPARED, STATUS_AVAILABLE)
 
-IRQ_STATUS = 0x0020
-STATUS_AVAILABLE = 1 << 0
-ABORT_BITS = 0xF << 17
-ABORT_OVERFLOW = 1 << 19
-OVERFLOW_COUNT = ERR_COUNT[3]
-APR_DISCARD = ERR_COUNT[5]
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
 APR_WRITTEN, APR_WRONG, APR_ZERO, APR_RANDOM = range(4)
 BOTH_TRACKS = 0x3

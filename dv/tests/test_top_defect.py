@@ -8,9 +8,8 @@ from test_top_onetrack import compare_with_model, tb_run
 from test_top_threetrack import (RUN_TIMEOUT, THREE_TRACKS, ZONES, beats, finish, sector,
                                  track_packets)
 from tb_run import Format, Script
+from tb_regs import READER_FAIL, SYNC_FAIL
 
-READER_FAIL = 0x0014
-SYNC_FAIL = 1 << 16
 READER_FAILED_SHIFT = 28
 
 # Defect fields of the tests' zones. On the study's channel, with the AGC at

@@ -6,8 +6,8 @@ from test_top_defect import (FLAG_LIMIT_BITS, asperity, check_llrs_zero_on_span,
                              check_status_counts, flag_latencies, onset, setup)
 from test_top_onetrack import compare_with_model, tb_run
 from test_top_threetrack import sector
+from tb_regs import SYNC_FAIL
 
-SYNC_FAIL = 1 << 16
 SYNC_MISS_SHIFT = 24
 ASPERITY_AT = -12
 ASPERITY_LEN = 32

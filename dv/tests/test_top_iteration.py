@@ -3,12 +3,12 @@ iteration pass over the buffered samples, extrinsic LLRs out."""
 
 import pytest
 
-from test_top_onetrack import ERR_COUNT, tb_run
+from test_top_onetrack import tb_run
 from test_top_twotrack import (ONE_TRACK, PASS_FIRST, PASS_ITER, RUN_TIMEOUT, TWO_TRACKS,
                                back_to_back, beats, check_status, check_tracks,
                                check_with_model, finish, long_run, sector, setup)
+from tb_regs import APR_DISCARD
 
-APR_DISCARD = ERR_COUNT[5]
 # A-priori clip per trellis, one track and two tracks
 A_MAX = {ONE_TRACK: 50, TWO_TRACKS: 48}
 # Decoder stand-in values: the written bits, the wrong sign, random

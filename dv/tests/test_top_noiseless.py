@@ -2,9 +2,10 @@
 
 import pytest
 
-from test_top_onetrack import NBR_IN_TIME, compare_with_model, tb_run
+from test_top_onetrack import compare_with_model, tb_run
 from test_top_threetrack import (THREE_TRACKS, back_to_back, beats, check_status, check_tracks,
                                  finish, setup)
+from tb_regs import NBR_IN_TIME
 
 MODES = (0, 1, 2)
 OFFSETS = (0, 300, -300)

@@ -2,16 +2,15 @@
 
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, compare_with_model,
-                               nbr_addr, tb_run)
+from test_top_onetrack import compare_with_model, nbr_addr, tb_run
 from test_top_latency import LATENCY_LIMIT, last_data_sample
 from test_top_threetrack import THREE_TRACKS, ZONES, check_status, track_packets
 from test_top_throughput import busy_contexts, occupancy
 from tb_run import Format, Script
+from tb_regs import BLOCK_STATUS, CTRL, OVERFLOW_COUNT, PREPARED
 
 CONTEXTS = 20
 SECTORS = 3
-OVERFLOW_COUNT = ERR_COUNT[3]
 
 # The lower and the upper windows need 9.07 contexts each at the media rate,
 # and the BMU's table set-up adds about 1.6 %. A steady three-track stream

@@ -10,13 +10,9 @@ from conftest import ROOT
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 import tb_run  # noqa: E402
 from tb_run import COMMAND_WRITES, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script  # noqa: E402
+from tb_regs import (BLOCK_STATUS, CTRL, CTRL_ENABLE, ERR_COUNT, NBR_ENABLE, PREPARED,  # noqa: E402
+                     SYNC_FAIL)
 
-BLOCK_STATUS = 0x0018
-CTRL = 0x0000
-ERR_COUNT = [0x00C0 + 4 * i for i in range(8)]
-PREPARED = 1 << 12
-SYNC_FAIL = 1 << 16
-NBR_IN_TIME = 1 << 21
 NBR_ADDR = 0x8_0000_1000
 
 
@@ -75,14 +71,6 @@ def back_to_back(s, sectors, push_writes=COMMAND_WRITES):
     s.write_expect(CTRL, 0x1)
     s.poll(BLOCK_STATUS, PREPARED, PREPARED)
     s.add("wait_gate", 40000)
-
-
-# Command word 0 flags that tb_run.push_command does not set
-HOLD = 1 << 20
-NBR_ENABLE = 1 << 21
-CAPTURE = 1 << 22
-CTRL_ENABLE = 0x1
-CTRL_CAPTURE_ENABLE = 0x4
 
 
 def push_sector_command(s, tag, data_len, mode=0, zone=0, iterations=0, llr_scale=8,

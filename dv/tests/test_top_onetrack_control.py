@@ -3,16 +3,13 @@ timing, sync failure, an empty command queue, resets in mid-traffic."""
 
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_IN_TIME,
-                               check_sector, check_status, compare_with_model, finish_sectors,
+from test_top_onetrack import (check_sector, check_status, compare_with_model, finish_sectors,
                                lay_sector, long_run, nbr_addr, sector, setup, tb_run)
 from tb_run import Format
+from tb_regs import (BLOCK_STATUS, CTRL, ERR_COUNT, IRQ_CLEAR, IRQ_ENABLE, IRQ_SOFT_RESET_DONE,
+                     IRQ_STATUS, NBR_IN_TIME)
 
-IRQ_STATUS = 0x0020
-IRQ_ENABLE = 0x0024
-IRQ_CLEAR = 0x0028
 IRQ_EVENT = [1 << (1 + e) for e in range(8)]
-IRQ_SOFT_RESET_DONE = 1 << 9
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
 APB_RECORD_DELAY = 3
 

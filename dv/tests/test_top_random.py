@@ -6,28 +6,18 @@ from dataclasses import dataclass, field
 
 import pytest
 
-from test_top_onetrack import BLOCK_STATUS, CTRL, ERR_COUNT, PREPARED, nbr_addr, tb_run
+from test_top_onetrack import nbr_addr, tb_run
 from test_top_twotrack import applied_apriori, check_signs, model_decisions
 from tb_run import FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script
+from tb_regs import (ABORT_BITS, APR_DISCARD, BLOCK_STATUS, CTRL, HOLD, IRQ_STATUS, NBR_ENABLE,
+                     OVERFLOW_COUNT, PREPARED, READER_FAILED, RETRY, RETRY_PENDING,
+                     RETRY_REJECT_COUNT, STATUS_AVAILABLE, SYNC_FAIL)
 
 ONE_TRACK, TWO_TRACKS, THREE_TRACKS = range(3)
 PASS_FIRST, PASS_ITER, PASS_RETRY = range(3)
 COMMANDED, THREE, SCALE, APRIORI = range(4)
 APR_WRITTEN, APR_WRONG, APR_ZERO, APR_RANDOM = range(4)
 READY_SECTOR_RANDOM = 5
-
-HOLD = 1 << 20
-NBR_ENABLE = 1 << 21
-RETRY = 0x0060
-RETRY_PENDING = 1 << 14
-IRQ_STATUS = 0x0020
-STATUS_AVAILABLE = 1 << 0
-SYNC_FAIL = 1 << 16
-ABORT_BITS = 0xF << 17
-READER_FAILED = 0x7 << 28
-OVERFLOW_COUNT = ERR_COUNT[3]
-APR_DISCARD = ERR_COUNT[5]
-RETRY_REJECT_COUNT = ERR_COUNT[6]
 
 FULL_SECTOR = 36864
 GAIN_ONE = 8

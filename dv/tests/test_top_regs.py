@@ -8,30 +8,14 @@ from conftest import ROOT
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 import tb_run  # noqa: E402
 from tb_run import Script  # noqa: E402
+from tb_regs import (AXI_CFG, BLOCK_STATUS, CAPTURE_ADDR_HI, CAPTURE_ADDR_LO,  # noqa: E402
+                     CAPTURE_BEATS, CAPTURE_CFG, CAPTURE_STATUS, CAPTURE_WRITTEN, CMD_DROPPED,
+                     CMD_PUSH, CMD_WORD, CTRL, ERR_COUNT, IRQ_CLEAR, IRQ_ENABLE, IRQ_STATUS,
+                     READER_FAIL, RETRY, STATUS_POP, STATUS_WORD)
 
-# Register map of the interface document: offset, reset value, writable bits
-CTRL = 0x0000
-AXI_CFG = 0x0004
-CAPTURE_ADDR_LO = 0x0008
-CAPTURE_ADDR_HI = 0x000C
-CAPTURE_BEATS = 0x0010
-READER_FAIL = 0x0014
-BLOCK_STATUS = 0x0018
-IRQ_STATUS = 0x0020
-IRQ_ENABLE = 0x0024
-IRQ_CLEAR = 0x0028
-CAPTURE_CFG = 0x0030
-CAPTURE_STATUS = 0x0034
-CAPTURE_WRITTEN = 0x0038
-CMD_WORD = [0x0040, 0x0044, 0x0048, 0x004C]
-CMD_PUSH = 0x0050
-CMD_DROPPED = 0x0054
-RETRY = 0x0060
-STATUS_WORD = [0x0080 + 4 * i for i in range(6)]
-STATUS_POP = 0x0098
-ERR_COUNT = [0x00C0 + 4 * i for i in range(8)]
 ZONE = 0x2000
 
+# Reset value and writable bits of each read-write register
 RW = {
     CTRL: (0x0, 0x5),
     AXI_CFG: (0x403, 0xF7F),

@@ -2,14 +2,12 @@
 
 import pytest
 
-from test_top_onetrack import (HOLD, NBR_ENABLE, lay_sector, long_run,
-                               tb_run)
+from test_top_onetrack import lay_sector, long_run, tb_run
 from test_top_retry import PASS_FIRST, PASS_RETRY, compare, passes, retry, wait_record
 from tb_run import Format, Script
+from tb_regs import ABORT_BITS, HOLD, NBR_ENABLE, SYNC_FAIL
 
 ONE_TRACK, TWO_TRACKS, THREE_TRACKS = range(3)
-SYNC_FAIL = 1 << 16
-ABORT_BITS = 0xF << 17
 SYNC_RETRY_LIMIT_SHIFT = 28
 RETRY_SCALE = 12
 
@@ -19,7 +17,6 @@ RETRY_SCALE = 12
 # still lies in the preamble, so exactly one re-acquisition finds the mark.
 ZONE_FORMAT = Format(sync_window=16)
 MEDIA_PREAMBLE = 384
-
 
 
 def resync_script(mode, data_len, seed):

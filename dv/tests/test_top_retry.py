@@ -2,16 +2,12 @@
 
 from collections import defaultdict
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, HOLD, NBR_ENABLE, lay_sector,
-                               long_run, tb_run)
+from test_top_onetrack import lay_sector, long_run, tb_run
 from tb_run import Format, Script
+from tb_regs import (ABORT_OVERFLOW, BLOCK_STATUS, CTRL, ERR_COUNT, HOLD, IRQ_STATUS, NBR_ENABLE,
+                     RETRY, RETRY_PENDING, STATUS_LEVEL)
 
-RETRY = 0x0060
-IRQ_STATUS = 0x0020
-RETRY_PENDING = 1 << 14
-STATUS_LEVEL = 0xF << 8
 SOFT_RESET = 0x2
-ABORT_OVERFLOW = 1 << 19
 EV_APR_DISCARD, EV_RETRY_REJECT = 5, 6
 IRQ_RETRY_REJECT = 1 << (1 + EV_RETRY_REJECT)
 COMMANDED, THREE, SCALE, APRIORI = range(4)

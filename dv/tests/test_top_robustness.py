@@ -11,6 +11,7 @@ from test_top_defect import (DEFECT_ZONE, FLAG_LIMIT_BITS, FULL_SCALE, asperity,
                              flag_latencies, sector_writes, setup)
 from test_top_onetrack import compare_with_model, tb_run
 from test_top_threetrack import ACCURACY_SNR, RUN_TIMEOUT, sector, track_packets
+from tb_regs import IRQ_STATUS, STATUS_AVAILABLE, SYNC_FAIL
 
 EVENTS = 500
 DATA_LEN = 512
@@ -37,9 +38,6 @@ MODEL_SECTORS = 3
 SLOTS = 4
 # Cycles from a record's pop until its slot is surely free again
 SLOT_RELEASE = 40
-IRQ_STATUS = 0x0020
-STATUS_AVAILABLE = 1 << 0
-SYNC_FAIL = 1 << 16
 
 
 def draw_events(count, seed=71):

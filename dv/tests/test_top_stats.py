@@ -1,12 +1,9 @@
 """Per-sector statistics in the status record and the block's error counters."""
 
-from test_top_onetrack import (BLOCK_STATUS, ERR_COUNT, NBR_ENABLE, compare_with_model,
-                               lay_sector, long_run, tb_run)
+from test_top_onetrack import compare_with_model, lay_sector, long_run, tb_run
 from tb_run import Format, Script
+from tb_regs import BLOCK_STATUS, ERR_COUNT, IRQ_STATUS, NBR_ENABLE, STATUS_LEVEL, SYNC_FAIL
 
-IRQ_STATUS = 0x0020
-STATUS_LEVEL = 0xF << 8
-SYNC_FAIL = 1 << 16
 SYNC_MISS_SHIFT = 24
 (EV_CMD_EMPTY, EV_SYNC_FAIL, EV_ABORT, EV_OVERFLOW, EV_NBR_ERROR, EV_APR_DISCARD,
  EV_RETRY_REJECT, EV_READER_FAIL) = range(8)

@@ -3,19 +3,15 @@ T2 detected as a pair on T0's final decisions."""
 
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, ERR_COUNT, NBR_IN_TIME, PREPARED,
-                               back_to_back, compare_with_model, lay_one, nbr_addr, tb_run)
+from test_top_onetrack import back_to_back, compare_with_model, lay_one, nbr_addr, tb_run
 from tb_run import FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script, sequence_gap_bits
+from tb_regs import (ABORT_BITS, BLOCK_STATUS, CTRL, NBR_ERROR_COUNT, NBR_IN_TIME, PREPARED,
+                     READER_FAILED, SYNC_FAIL, SYNC_MISS)
 
 ONE_TRACK, TWO_TRACKS, THREE_TRACKS = 0, 1, 2
 # Zone m is designed for mode m
 ZONES = (0, 1, 2)
 PASS_FIRST = 0
-SYNC_FAIL = 1 << 16
-ABORT_BITS = 0xF << 17
-SYNC_MISS = 0x7 << 24
-READER_FAILED = 0x7 << 28
-NBR_ERROR_COUNT = ERR_COUNT[4]
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
 RUN_TIMEOUT = 1800
 # Three-track operating point of the accuracy run (BER 1e-3 at 26.07 dB)

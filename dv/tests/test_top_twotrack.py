@@ -5,18 +5,14 @@ from contextlib import contextmanager
 import numpy as np
 import pytest
 
-from test_top_onetrack import (BLOCK_STATUS, CTRL, PREPARED, back_to_back, compare_with_model,
-                               lay_one, nbr_addr, tb_run)
+from test_top_onetrack import back_to_back, compare_with_model, lay_one, nbr_addr, tb_run
 from tb_run import FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script
+from tb_regs import ABORT_BITS, BLOCK_STATUS, CTRL, PREPARED, READER_FAILED, SYNC_FAIL, SYNC_MISS
 
 ONE_TRACK, TWO_TRACKS = 0, 1
 # Zone z is designed for mode z, so a command names the zone of its mode
 ZONES = (ONE_TRACK, TWO_TRACKS)
 PASS_FIRST, PASS_ITER = 0, 1
-SYNC_FAIL = 1 << 16
-ABORT_BITS = 0xF << 17
-SYNC_MISS = 0x7 << 24
-READER_FAILED = 0x7 << 28
 
 long_run = pytest.mark.long
 # Seconds of simulation allowed a run. The full-size top runs a few hundred
