@@ -37,14 +37,16 @@ def nbr_addr(tag):
     return NBR_ADDR + 0x2000 * tag
 
 
-def sector(s, tag, data_len, wait=True, first=False):
+def sector(s, tag, data_len, wait=True, first=False, mode=0, iterations=0):
     """Lay a sector with K's bits in memory, then push its command and wait
     until it is prepared. The block fetches K while it prepares the command,
     so K must be in memory first, and the sector is laid far enough ahead for
-    the zone load and the fetch to finish before read gate. The one-track
-    target carries K's ITI, so every sector fetches K."""
+    the zone load and the fetch to finish before read gate. Every target
+    carries K's ITI, so every sector fetches K. A command names the zone of
+    its mode."""
     lay_one(s, tag, data_len, FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
-    tb_run.push_command(s, tag, data_len, nbr_addr=nbr_addr(tag))
+    tb_run.push_command(s, tag, data_len, mode=mode, zone=mode, iterations=iterations,
+                        nbr_addr=nbr_addr(tag))
     s.write_expect(CTRL, 0x1)
     s.poll(BLOCK_STATUS, PREPARED, PREPARED)
     if wait:

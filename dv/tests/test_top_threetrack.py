@@ -3,10 +3,11 @@ T2 detected as a pair on T0's final decisions."""
 
 import pytest
 
-from test_top_onetrack import back_to_back, compare_with_model, lay_one, nbr_addr, tb_run
-from tb_run import FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script, sequence_gap_bits
-from tb_regs import (ABORT_BITS, BLOCK_STATUS, CTRL, NBR_ERROR_COUNT, NBR_IN_TIME, PREPARED,
-                     READER_FAILED, SYNC_FAIL, SYNC_MISS)
+from test_top_onetrack import back_to_back, compare_with_model, tb_run
+from test_top_onetrack import sector as one_sector
+from tb_run import Format, Script, sequence_gap_bits
+from tb_regs import (ABORT_BITS, NBR_ERROR_COUNT, NBR_IN_TIME, READER_FAILED, SYNC_FAIL,
+                     SYNC_MISS)
 
 ONE_TRACK, TWO_TRACKS, THREE_TRACKS = 0, 1, 2
 # Zone m is designed for mode m
@@ -38,19 +39,10 @@ def setup(data_len=512, snr=99, seed=7, modes=(THREE_TRACKS,), fmt=Format(), des
     return s
 
 
-def push(s, tag, data_len, mode=THREE_TRACKS):
-    tb_run.push_command(s, tag, data_len, mode=mode, zone=ZONES[mode], nbr_addr=nbr_addr(tag))
-
-
 def sector(s, tag, data_len, mode=THREE_TRACKS, first=False, wait=True):
-    """Lay a sector with K in memory, push its command and wait until it is
-    prepared, then for the read gate to pass."""
-    lay_one(s, tag, data_len, FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
-    push(s, tag, data_len, mode)
-    s.write_expect(CTRL, 0x1)
-    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
-    if wait:
-        s.add("wait_gate", 40000)
+    """Lay a sector, push its command and wait until it is prepared, then for
+    the read gate to pass."""
+    one_sector(s, tag, data_len, wait=wait, first=first, mode=mode)
 
 
 def beats(data_len, mode=THREE_TRACKS):

@@ -5,9 +5,10 @@ from contextlib import contextmanager
 import numpy as np
 import pytest
 
-from test_top_onetrack import back_to_back, compare_with_model, lay_one, nbr_addr, tb_run
-from tb_run import FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE, Format, Script
-from tb_regs import ABORT_BITS, BLOCK_STATUS, CTRL, PREPARED, READER_FAILED, SYNC_FAIL, SYNC_MISS
+from test_top_onetrack import back_to_back, compare_with_model, tb_run
+from test_top_onetrack import sector as one_sector
+from tb_run import Format, Script
+from tb_regs import ABORT_BITS, READER_FAILED, SYNC_FAIL, SYNC_MISS
 
 ONE_TRACK, TWO_TRACKS = 0, 1
 # Zone z is designed for mode z, so a command names the zone of its mode
@@ -31,14 +32,8 @@ def setup(data_len=512, snr=99, seed=7, modes=(TWO_TRACKS,)):
 
 
 def sector(s, tag, data_len, mode=TWO_TRACKS, iterations=0, first=False):
-    """Lay a sector with K in memory, push its command and wait for the read gate
-    to pass. Every sector fetches K, which both targets carry."""
-    lay_one(s, tag, data_len, FIRST_SECTOR_PREAMBLE if first else MIN_PREAMBLE)
-    tb_run.push_command(s, tag, data_len, mode=mode, zone=ZONES[mode], iterations=iterations,
-                        nbr_addr=nbr_addr(tag))
-    s.write_expect(CTRL, 0x1)
-    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
-    s.add("wait_gate", 40000)
+    """Lay a sector, push its command and wait for the read gate to pass."""
+    one_sector(s, tag, data_len, first=first, mode=mode, iterations=iterations)
 
 
 def beats(data_len, mode=TWO_TRACKS):
