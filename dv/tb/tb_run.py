@@ -312,19 +312,17 @@ def sequence_gap_bits(previous_len, data_len, fmt=Format()):
 
 def lay_sectors(script, sectors, fmt=Format(), first_preamble=FIRST_SECTOR_PREAMBLE,
                push_writes=COMMAND_WRITES):
-    """Lay sectors in one go, ahead of commands that are pushed after them with
-    one CTRL write. sectors holds (data_len, nbr_addr) pairs. The first sector
-    gets the prepare gap, with push_writes APB writes for each later command,
-    and every later one the sequence gap after the sector before it. Returns
-    those gaps.
+    """Lay sectors in one go for commands pushed after them, and return the
+    gaps they were given. sectors holds (data_len, nbr_addr) pairs. The first
+    sector gets the prepare gap plus push_writes APB writes for each later
+    command, and every later one the sequence gap after the sector before it.
 
-    The media counts a gap from the AFE's position while the track ends before
-    that position plus the gap, and from the track's end otherwise. A sequence
-    gap longer than what was laid before it would therefore be counted from the
-    AFE and the sector would come too early, which starves a long sector after
-    short ones. So every gap is set from the AFE's position, past all that the
-    batch has laid. The batch must start on a track that ends before its first
-    gap, as it does once earlier sectors have passed the heads.
+    The media counts a gap from the AFE's position unless the track already
+    reaches past it, so a sequence gap longer than what the batch has laid
+    would put its sector too early (a long sector after short ones). We
+    therefore set every gap from the AFE's position, past all that the batch
+    has laid. The batch must start on a track that ends before its first gap,
+    as it does once earlier sectors have passed the heads.
     """
     gaps = []
     laid = 0

@@ -38,10 +38,10 @@ class Media:
         self.sectors.append((first, self.track_end))
 
 
-def place(script, position, fmt=Format(), track_end=None):
+def place(script, position, fmt=Format()):
     """Run a script's set and sector lines through the media at one AFE
     position. Returns (first bit, end bit) of every sector laid."""
-    media = Media(track_end if track_end is not None else int(position) + TRACK_AHEAD)
+    media = Media(int(position) + TRACK_AHEAD)
     settings = {}
     for line in script.lines:
         words = line.split()
@@ -54,8 +54,8 @@ def place(script, position, fmt=Format(), track_end=None):
 
 
 def rise_spacing(data_len):
-    """Bits the read gate rises of two queued sectors must be apart: a zone
-    load and K's fetch of the later sector at the memory's default latency."""
+    """Least distance between the read gate rises of two queued sectors: a zone
+    load and the later sector's K fetch at the memory's default latency."""
     return 4 * (ZONE_LOAD_CYCLES + -(-data_len // BEAT_BITS) * BEAT_CYCLES)
 
 
@@ -67,13 +67,12 @@ def check_layout(lengths, position=1234.25, fmt=Format(), first_preamble=FIRST_S
     placed = place(s, position, fmt)
     assert len(placed) == len(lengths)
 
-    # The first sector is the prepare gap and the later pushes past the AFE
+    # First sector at the prepare gap and the later pushes past the AFE
     lead = placed[0][0] - (math.ceil(position + LAY_OFFSET))
     pushes = 4 * APB_CYCLES * push_writes * (len(lengths) - 1)
     assert lead == tb_run.prepare_gap_bits(lengths[0]) + pushes == gaps[0]
 
-    # Every later sector is exactly its sequence gap after the one before, and
-    # its read gate rises a zone load and K's fetch after the previous rise
+    # Later sectors at their sequence gaps, with the rises far enough apart
     for index in range(1, len(lengths)):
         gap = placed[index][0] - placed[index - 1][1]
         assert gap == gaps[index], f"sector {index}: {gap} bits of gap, {gaps[index]} set"
@@ -115,36 +114,33 @@ def test_layout_minimum_format():
     check_layout([64, 2048, FULL_SECTOR], fmt=Format(postamble_len=32))
 
 
+def plain_script(lengths):
+    """Each gap set as it is, without the helper."""
+    s = Script()
+    for index, length in enumerate(lengths):
+        if index == 0:
+            pushes = 4 * APB_CYCLES * COMMAND_WRITES * (len(lengths) - 1)
+            gap = tb_run.prepare_gap_bits(length) + pushes
+        else:
+            gap = tb_run.sequence_gap_bits(lengths[index - 1], length)
+        s.set("data_len", length).set("gap", gap)
+        s.set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
+        s.add("sector")
+    return s
+
+
 def test_layout_unchanged_where_gaps_fit():
     # Where each sequence gap fits in what was laid before it, the media puts
-    # the sectors where the gaps set alone would, so those tests' media is
-    # the same as before the helper counted from the AFE
+    # the sectors where the plain gaps would, so the media of the tests that
+    # never hit the trap is the same as before
     lengths = [256, 64, 512, 1008]
     s = Script()
     tb_run.lay_sectors(s, [(length, 0) for length in lengths])
-    plain = Script()
-    for index, length in enumerate(lengths):
-        if index == 0:
-            gap = tb_run.prepare_gap_bits(length) + 4 * APB_CYCLES * COMMAND_WRITES * 3
-        else:
-            gap = tb_run.sequence_gap_bits(lengths[index - 1], length)
-        plain.set("data_len", length).set("gap", gap)
-        plain.set("preamble", FIRST_SECTOR_PREAMBLE if index == 0 else MIN_PREAMBLE)
-        plain.add("sector")
-    assert place(s, 500.0) == place(plain, 500.0)
+    assert place(s, 500.0) == place(plain_script(lengths), 500.0)
 
 
 def test_plain_sequence_gap_starves_long_sector():
     # The media counts a gap longer than the track ahead from the AFE, so a
-    # sequence gap set as it is puts a 4 KB sector after short ones too early
-    lengths = [64, 64, FULL_SECTOR]
-    plain = Script()
-    for index, length in enumerate(lengths):
-        if index == 0:
-            gap = tb_run.prepare_gap_bits(length) + 4 * APB_CYCLES * COMMAND_WRITES * 2
-        else:
-            gap = tb_run.sequence_gap_bits(lengths[index - 1], length)
-        plain.set("data_len", length).set("gap", gap).set("preamble", MIN_PREAMBLE)
-        plain.add("sector")
-    placed = place(plain, 0.0)
+    # plain sequence gap puts a 4 KB sector after short ones too early
+    placed = place(plain_script([64, 64, FULL_SECTOR]), 0.0)
     assert placed[2][0] - placed[1][0] < rise_spacing(FULL_SECTOR)
