@@ -1,4 +1,4 @@
-"""Sector gaps of the shared layout helper, placed as the testbench media places them."""
+"""Sector gaps that tb_run.lay_sectors sets, placed as the testbench media places them."""
 
 import math
 import sys
@@ -115,7 +115,7 @@ def test_layout_minimum_format():
 
 
 def plain_script(lengths):
-    """Each gap set as it is, without the helper."""
+    """Each gap set as it is, without lay_sectors."""
     s = Script()
     for index, length in enumerate(lengths):
         if index == 0:
