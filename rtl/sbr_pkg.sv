@@ -6,23 +6,34 @@ package sbr_pkg;
   // formal, fast unit tests and the layout run. Both keep every field width of
   // the ports and the 11-bit ACS and reliability loops.
 `ifdef SBR_SMALL
+`ifdef SBR_LAYOUT_LLR
+  // The LLR unit's layout has one lane. The scheduler's decision store has no
+  // one-lane form, so this define is kept apart from SBR_LAYOUT.
+  localparam int NUM_ENGINES = 1;
+`else
   localparam int NUM_ENGINES = 2;
+`endif
 `ifdef SBR_LAYOUT
-  // The engine's layout keeps one reliability update per state, so that the
-  // engine fits one layout run (about 40,000 cells). It is never simulated
-  // with the rest of the block.
+  // Layout set, never simulated with the rest of the block. It fits the
+  // engine, scheduler, LLR unit and an equalizer track into one layout run
+  // each (about 40,000 cells) and is described with the layout.
   localparam int PATH_DEPTH = 8;
   localparam int REL_DEPTH = 2;
+  localparam int FIR_TAPS = 1;
+  localparam int WIN_CORE = 480;
+  localparam int APR_RING_WORDS = 256;
+  localparam int MAX_DATA_STEPS = 9216;
 `else
   localparam int PATH_DEPTH = 16;
   localparam int REL_DEPTH = 8;
-`endif
   localparam int FIR_TAPS = 3;
   localparam int WIN_CORE = 96;
+  localparam int APR_RING_WORDS = 64;
+  localparam int MAX_DATA_STEPS = 36864;
+`endif
   localparam int NUM_SEGMENTS = 8;
   localparam int SEG_WORDS = 32;
   localparam int RETIRE_SLOTS = 6;
-  localparam int APR_RING_WORDS = 64;
 `else
   localparam int NUM_ENGINES = 10;
   localparam int PATH_DEPTH = 32;
@@ -33,6 +44,7 @@ package sbr_pkg;
   localparam int SEG_WORDS = 128;
   localparam int RETIRE_SLOTS = 24;
   localparam int APR_RING_WORDS = 1024;
+  localparam int MAX_DATA_STEPS = 36864;
 `endif
 
   // Readers, tracks and samples
@@ -71,7 +83,6 @@ package sbr_pkg;
   localparam int STEP_BIAS = 64;
   localparam int EDGE_STEPS = 32;
   localparam int NBR_EDGE_PRE = 34;
-  localparam int MAX_DATA_STEPS = 36864;
   localparam int MIN_POSTAMBLE = 32;
   localparam int SYNC_MAX = 32;
   localparam int WORD_STEPS = 16;

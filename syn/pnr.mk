@@ -7,23 +7,29 @@ PNR_CORES   ?= 4
 PNR_TARGET  ?= finish
 
 # Units in order of importance. Units under about 40,000 cells are laid out
-# whole. The SOVA engine is over that even at the reduced size and is laid out
-# with the shorter path memory of SBR_LAYOUT, and the sample buffer is laid out
-# at the reduced size. Of the sync unit only the soft mark search is laid out.
+# whole. The SOVA engine, scheduler, LLR unit and equalizer track are over that
+# even at the reduced size and are laid out with the layout set of SBR_LAYOUT
+# on top of it, the LLR unit with one lane. The sample buffer is laid out at
+# the reduced size. Of the sync unit only the soft mark search is laid out.
 PNR_UNITS ?= sbr_sova_engine sbr_bmu_lane sbr_defect sbr_timing sbr_frontend_lane sbr_regs sbr_axi \
-  sbr_sample_buffer sbr_sync_soft
+  sbr_sample_buffer sbr_sync_soft sbr_scheduler sbr_llr sbr_equalizer_track
 
-PNR_DEFINES_sbr_sova_engine   := -D SBR_SMALL -D SBR_LAYOUT
-PNR_DEFINES_sbr_sample_buffer := -D SBR_SMALL
+PNR_DEFINES_sbr_sova_engine     := -D SBR_SMALL -D SBR_LAYOUT
+PNR_DEFINES_sbr_scheduler       := -D SBR_SMALL -D SBR_LAYOUT
+PNR_DEFINES_sbr_equalizer_track := -D SBR_SMALL -D SBR_LAYOUT
+PNR_DEFINES_sbr_llr             := -D SBR_SMALL -D SBR_LAYOUT -D SBR_LAYOUT_LLR
+PNR_DEFINES_sbr_sample_buffer   := -D SBR_SMALL
 
 # The defect unit has about 3,700 port bits for 12,000 cells, and at the
 # default utilization its die edge is too short for the pins.
 PNR_UTILIZATION_sbr_defect := 20
 
-PNR_FILELIST_sbr_bmu_lane      := rtl/sbr_bmu.f
-PNR_FILELIST_sbr_frontend_lane := rtl/sbr_frontend.f
-PNR_FILELIST_sbr_sample_buffer := rtl/sbr_top.f
-PNR_FILELIST_sbr_sync_soft     := rtl/sbr_sync.f
+PNR_FILELIST_sbr_bmu_lane        := rtl/sbr_bmu.f
+PNR_FILELIST_sbr_frontend_lane   := rtl/sbr_frontend.f
+PNR_FILELIST_sbr_sample_buffer   := rtl/sbr_top.f
+PNR_FILELIST_sbr_sync_soft       := rtl/sbr_sync.f
+PNR_FILELIST_sbr_scheduler       := rtl/sbr_top.f
+PNR_FILELIST_sbr_equalizer_track := rtl/sbr_equalizer.f
 pnr_filelist = $(PNR_ROOT)/$(or $(PNR_FILELIST_$(1)),rtl/$(1).f)
 
 pnr_sources = $(addprefix $(PNR_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \

@@ -1,9 +1,15 @@
-# Synthesis and timing of one unit alone: make synth-unit UNIT=<module> FILELIST=<file> [SMALL=1]
+# Synthesis and timing of one unit alone:
+# make synth-unit UNIT=<module> FILELIST=<file> [SMALL=1 [LAYOUT=1]] [HIER=1] [DEFINES=...]
+# HIER=1 keeps every module, so that the report counts cells module by module.
 
 UNIT_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 UNIT_ROOT    := $(abspath $(UNIT_SYN_DIR)/..)
 SMALL        ?= 0
-UNIT_WORK    ?= $(UNIT_ROOT)/build/syn/$(UNIT)$(if $(filter 1,$(SMALL)),_small)
+LAYOUT       ?= 0
+HIER         ?= 0
+DEFINES      ?=
+UNIT_WORK    ?= $(UNIT_ROOT)/build/syn/$(UNIT)$(if $(filter 1,$(SMALL)),_small)$(if \
+  $(filter 1,$(LAYOUT)),_layout)$(if $(filter 1,$(HIER)),_hier)
 
 unit_sources = $(addprefix $(UNIT_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d' \
   -e '/^[-+]/d' $(FILELIST)))
@@ -14,7 +20,8 @@ unit_flow = $(MAKE) -C $(FLOW_HOME) \
   UNIT=$(UNIT) \
   UNIT_SYN_DIR=$(UNIT_SYN_DIR) \
   UNIT_FILES="$(unit_sources)" \
-  UNIT_DEFINES="$(if $(filter 1,$(SMALL)),-D SBR_SMALL)"
+  UNIT_DEFINES="$(if $(filter 1,$(SMALL)),-D SBR_SMALL)$(if $(filter 1,$(LAYOUT)), -D SBR_LAYOUT) $(DEFINES)" \
+  $(if $(filter 1,$(HIER)),SYNTH_HIERARCHICAL=1)
 
 .PHONY: synth-unit
 synth-unit:
