@@ -16,17 +16,17 @@ include syn/unit.mk
 include syn/pnr.mk
 include syn/gate.mk
 
-.PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-slang \
-        lint-slang-full lint-slang-small format-check test test-long coverage tb-build latency throughput robustness accuracy \
+.PHONY: all lint lint-verilator lint-verilator-full lint-verilator-small lint-verilator-layout \
+        lint-slang lint-slang-full lint-slang-small lint-slang-layout format-check test test-long coverage tb-build latency throughput robustness accuracy \
         elab elab-full elab-small formal formal-open mutants clean
 
 all: lint test elab
 
-# Lint: both shipped builds, full size and reduced. The parts are independent,
-# so make -j runs them side by side.
+# Lint: both shipped builds, full size and reduced, and the layout builds. The
+# parts are independent, so make -j runs them side by side.
 lint: lint-verilator lint-slang format-check
 
-lint-verilator: lint-verilator-full lint-verilator-small
+lint-verilator: lint-verilator-full lint-verilator-small lint-verilator-layout
 
 lint-verilator-full:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/sbr_lint.vlt -f $(FILELIST)
@@ -35,13 +35,29 @@ lint-verilator-small:
 	verilator --lint-only -Wall --top-module $(TOP) +define+SBR_SMALL rtl/sbr_lint.vlt -f $(FILELIST)
 
 # slang at its default warning level, every warning an error
-lint-slang: lint-slang-full lint-slang-small
+lint-slang: lint-slang-full lint-slang-small lint-slang-layout
 
 lint-slang-full:
 	slang --top $(TOP) -f $(FILELIST) -Werror
 
 lint-slang-small:
 	slang --top $(TOP) -DSBR_SMALL -f $(FILELIST) -Werror
+
+# The layout builds are never simulated, so each unit that syn/pnr.mk lays out
+# with SBR_LAYOUT is linted alone with the defines and file list of its entry.
+# The per-unit targets stay out of .PHONY, like those of elab.
+LAYOUT_UNITS := $(foreach unit,$(PNR_UNITS),$(if $(findstring SBR_LAYOUT,$(PNR_DEFINES_$(unit))),$(unit)))
+
+lint-verilator-layout: $(addprefix lint-verilator-layout-,$(LAYOUT_UNITS))
+
+lint-verilator-layout-%:
+	verilator --lint-only -Wall --top-module $* $(subst -D ,+define+,$(PNR_DEFINES_$*)) \
+	  rtl/sbr_lint.vlt -f $(call pnr_filelist,$*)
+
+lint-slang-layout: $(addprefix lint-slang-layout-,$(LAYOUT_UNITS))
+
+lint-slang-layout-%:
+	slang --top $* $(PNR_DEFINES_$*) -f $(call pnr_filelist,$*) -Werror
 
 format-check:
 	@for file in $$(sed -e 's://.*::' -e '/^\s*$$/d' -e '/^[-+]/d' $(FILELIST)); do \

@@ -14,9 +14,9 @@ package sbr_pkg;
   localparam int NUM_ENGINES = 2;
 `endif
 `ifdef SBR_LAYOUT
-  // Layout set, never simulated with the rest of the block. It fits the
-  // engine, scheduler, LLR unit and an equalizer track into one layout run
-  // each (about 40,000 cells) and is described with the layout.
+  // Layout set, never simulated. It brings the engine, the scheduler, the LLR
+  // unit and an equalizer track under about 40,000 cells each, so that each
+  // fits one layout run.
   localparam int PATH_DEPTH = 8;
   localparam int REL_DEPTH = 2;
   localparam int FIR_TAPS = 1;
