@@ -429,16 +429,147 @@ We lay out single units with the stock OpenROAD flow on ASAP7 (``make
 pnr``), from placement to detailed routing and extraction. One layout of
 about 30,000 cells routes in an hour on our machines, and 60,000 cells need
 18 GB, so the block is never laid out whole. A unit is laid out whole when it
-is under about 40,000 cells. The SOVA engine is over that even at the
-reduced size of ``SBR_SMALL``, where it still has 112 reliability updates of
-about 1,270 cells each, so it is laid out with ``SBR_LAYOUT`` defined on top
-of ``SBR_SMALL``. That sets ``PATH_DEPTH`` to 8 and ``REL_DEPTH`` to 2, which
-leaves one reliability update per state and a shorter frozen-column ring in
-the same RTL, 41,890 cells after synthesis. The
-two-stage ACS with its 11-bit metric loop, the reliability update and the
-best-state tree are those of the full-size engine, so its critical paths are
-all there, and the ring still sits in register-file macros. ``SBR_LAYOUT`` is
-for this layout only and is never simulated.
+is under about 40,000 cells. The SOVA engine, scheduler, LLR unit and one
+equalizer track are over that even at the reduced size of ``SBR_SMALL``, so
+they are laid out with ``SBR_LAYOUT`` defined on top of it. That define
+selects a layout set of sizes in ``sbr_pkg`` for the same RTL. Each size of
+the set removes copies of a repeated structure or moves a store out of
+flip-flops, and leaves the paths that set the unit's timing as they are.
+``SBR_LAYOUT`` is for layout only and is never simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 48
+
+   * - Parameter
+     - ``SBR_SMALL``
+     - Layout set
+     - Unit it is set for
+   * - ``PATH_DEPTH``, ``REL_DEPTH``
+     - 16, 8
+     - 8, 2
+     - SOVA engine
+   * - ``WIN_CORE``
+     - 96
+     - 480
+     - Scheduler (the full-size window core)
+   * - ``MAX_DATA_STEPS``
+     - 36,864
+     - 9,216
+     - Scheduler
+   * - ``APR_RING_WORDS``
+     - 64
+     - 256
+     - LLR unit
+   * - ``NUM_ENGINES``
+     - 2
+     - 1 (``SBR_LAYOUT_LLR``)
+     - LLR unit
+   * - ``FIR_TAPS``
+     - 3
+     - 1
+     - Equalizer track
+
+The cell counts below are from ``make synth-unit UNIT=<module> FILELIST=<file
+list> SMALL=1``, with ``LAYOUT=1`` for the layout set and, for the LLR unit,
+``DEFINES="-D SBR_LAYOUT_LLR"``. The slack is the worst setup slack at the
+slow corner of the same run. The split by module below is from a second run
+with the hierarchy kept (``HIER=1``), whose totals differ by about 1 %.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 16 16 28
+
+   * - Module
+     - ``SBR_SMALL``
+     - Layout set
+     - Setup slack
+     - Macros of the layout set
+   * - ``sbr_scheduler``
+     - 84,141
+     - 32,593
+     - +349.9 ps
+     - 37 ``fakeram7_64x21``
+   * - ``sbr_llr``
+     - 85,448
+     - 28,187
+     - +118.4 ps
+     - 12 ``fakeregfile_128x64``, 1 ``fakeregfile_32x46``
+   * - ``sbr_equalizer_track``
+     - 57,496
+     - 27,699
+     - +407.4 ps
+     - none
+
+SOVA engine
+~~~~~~~~~~~
+
+At ``SBR_SMALL`` the engine still has 112 reliability updates of about 1,270
+cells each. ``PATH_DEPTH`` 8 and ``REL_DEPTH`` 2 leave one reliability update
+per state and a shorter frozen-column ring, 41,890 cells after the layout
+flow's synthesis. The two-stage ACS with its 11-bit metric loop, the
+reliability update and the best-state tree are those of the full-size engine,
+so its critical paths are all there, and the ring still sits in eight
+``fakeregfile_32x46`` macros.
+
+Scheduler
+~~~~~~~~~
+
+The scheduler is larger at ``SBR_SMALL`` than at full size (72,067 cells in
+``make synth``), because its decision store keeps a fill count for every
+lower window of a slot, and the 96-step core of the reduced size gives 384
+windows a slot against 77. With the hierarchy kept, the decision store is 52,910 of the
+83,059 cells, the sector table 12,949, the store's RAM wrappers 6,835, the
+eight tilers 4,265 and the issue stage 4,100.
+
+The layout set takes the full-size core of 480 steps and sectors of up to
+9,216 data steps, a quarter of the longest. That leaves 20 windows a slot
+(400 fill bits against 4,608) and a store of 2,328 words in three banks,
+all in macros. We did not go shorter because under 2,049 words the store's
+address no longer covers the 12-bit word index. The issue stage, the
+retirement-slot free list, the sector table and the tilers are those of
+``SBR_SMALL``. The worst path after synthesis runs from a tiler's issue count
+through the issue stage's dependency check into ``ready_r``, which is also
+the worst path of the full-size scheduler alone (+217.7 ps, 69,540 cells in
+``make synth-unit`` without ``SMALL``).
+
+LLR unit
+~~~~~~~~
+
+At ``SBR_SMALL`` the two a-priori ring banks are 32 by 128 bits, exactly
+4,096 bits each, and the RAM wrapper only maps larger arrays to macros, so
+the ring sits in flip-flops. With the hierarchy kept the banks are 44,572 of
+the unit's 85,372 cells. The rest is two conversion lanes of about 7,100
+cells, four a-priori response FIFOs of 2,280, the ring logic (6,723), the
+retirement (6,712) and its output FIFO (3,608).
+
+The layout set gives the ring 256 words, which puts it into
+``fakeregfile_128x64`` macros as at full size and holds the 183 beats of a
+three-track window range with the 480-step core. With two lanes that is
+still 41,624 cells. ``SBR_LAYOUT_LLR`` then takes one engine lane, which
+leaves 28,187 cells: one whole conversion lane, the retirement with its write
+arbiter and sender, and the ring with two requesters. Its worst path after
+synthesis runs from ``i_apr_rd_word`` through the a-priori read grant to
+``o_apr_rd_ready``. The scheduler's decision store has no one-lane form (its
+lane index would have no bits), which is why this is a define of its own and
+only the LLR unit's entry sets it.
+
+As a check, the three parts of the two-lane layout set synthesize alone to
+16,883 cells (``sbr_llr_apr``), 11,267 (``sbr_llr_retire``) and 7,038
+(``sbr_llr_lane``).
+
+Equalizer track
+~~~~~~~~~~~~~~~
+
+One track (``TRACK`` 0) is 57,496 cells at three taps a reader and 43,397 at
+two. Almost all of a tap is its twelve FIR products of 12 by 10 bits (four
+lanes by three readers) and its three LMS gradient products, about 14,100
+cells a tap. The layout set has one tap a reader, 27,699 cells. Every
+product is full width, and the first stage of the sum tree still adds three
+products at the full 27 bits, as every stage does at full size. The second
+and third stages pass a single sum on. The worst path after synthesis runs
+from ``i_window`` into a product register. Note that the LMS error and the
+step size fan out to three gradient products here against 21 at full size.
 
 .. list-table::
    :header-rows: 1
@@ -448,8 +579,8 @@ for this layout only and is never simulated.
      - Size
      - Note
    * - ``sbr_sova_engine``
-     - ``SBR_SMALL`` and ``SBR_LAYOUT``
-     - One reliability update per state, 8 ``fakeregfile_32x46`` macros
+     - Layout set
+     - One reliability update per state
    * - ``sbr_bmu_lane``
      - full size
      - One whole lane of the ten
@@ -467,36 +598,15 @@ for this layout only and is never simulated.
      - full size
      - The sync unit's soft mark search, 28,839 cells after synthesis, which
        holds the unit's worst path. The rest of the sync unit is not laid out
-
-The equalizer, scheduler, LLR unit and the top are over the limit at full
-size and have no layout entry, because ``SBR_SMALL`` does not bring them near
-40,000 cells and they have no other size parameter. The table gives
-their sizes after the layout flow's synthesis (``make synth-unit UNIT=<module>
-FILELIST=<file list> SMALL=1``).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 16 12 44
-
-   * - Module
-     - Size
-     - Cells
-     - Note
    * - ``sbr_scheduler``
-     - ``SBR_SMALL``
-     - 84,141
-     - More than at full size, because the decision store keeps a fill count
-       for every window of a slot, and the 96-step core of the reduced size
-       gives 384 windows against 77
+     - Layout set
+     - 20 windows a slot and three decision-store banks
    * - ``sbr_llr``
-     - ``SBR_SMALL``
-     - 85,448
-     - The two a-priori banks are 32 by 128 bits, exactly 4,096 bits each,
-       so the RAM wrapper keeps them in flip-flops
+     - Layout set and ``SBR_LAYOUT_LLR``
+     - One lane, the a-priori ring in macros
    * - ``sbr_equalizer_track``
-     - ``SBR_SMALL``
-     - 57,496
-     - One of the three track lanes (``TRACK`` 0), 3 taps a reader
+     - Layout set
+     - Track 0 with one tap a reader
 
 Running the layout
 ------------------
@@ -504,7 +614,9 @@ Running the layout
 ``make pnr`` needs ``FLOW_HOME`` and lays out the units of ``PNR_UNITS`` in
 ``syn/pnr.mk`` one after another, in the order of the table, and then prints
 the sign-off table of ``make pnr-report``. A unit alone is run with ``make
-pnr-unit UNIT=<module>``. Only one layout should run at a time on a shared
+pnr-unit UNIT=<module>``, and ``PNR_TARGET=floorplan`` stops it after the
+floorplan, where the sign-off step that follows fails for want of a routed
+database. Only one layout should run at a time on a shared
 machine, because of its memory. Each unit works in ``build/pnr/<module>/``,
 with four threads (``PNR_CORES``). Every unit reads the same flow
 configuration (``syn/pnr_config.mk``) and the same constraints
@@ -617,6 +729,62 @@ global routing, the flow's repair left the worst setup slack at +0.4 ps, at
 a write-data pin of a frozen-ring macro, and found no hold violation. The run
 was stopped there, in the antenna repair of global routing, so the engine has
 no routed or extracted figures.
+
+The layout builds of the scheduler, LLR unit and equalizer track have been
+synthesized and floorplanned (``make -f syn/pnr.mk pnr-unit UNIT=<module>
+PNR_TARGET=floorplan PNR_CORES=1``), and nothing after the floorplan has run.
+The slacks below are the flow's floorplan report, with an ideal clock and no
+placement. The pins were checked by running ``place_pins`` on each floorplan
+alone, as the flow does after global placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 12 11 11 16 10
+
+   * - Unit
+     - Cells
+     - Macros
+     - Die (um)
+     - Setup (ps)
+     - Hold (ps)
+     - Ports, slots
+     - Time (s)
+   * - ``sbr_scheduler``
+     - 32,593
+     - 37
+     - 122.7
+     - +299.9
+     - -9.5
+     - 2,778 of 5,052
+     - 1,337
+   * - ``sbr_llr``
+     - 28,187
+     - 13
+     - 130.3
+     - -32.4
+     - -50.0
+     - 2,663 of 5,364
+     - 1,072
+   * - ``sbr_equalizer_track``
+     - 27,699
+     - 0
+     - 92.1
+     - +293.6
+     - +1.1
+     - 913 of 3,776
+     - 167
+
+The die is square at 45 % utilization. The hold figures of the scheduler and
+the LLR unit are paths into macros, from a bank address register and from
+``i_engine_out`` into a side-queue macro. Hold is repaired only in the CTS
+hook, once the port clock has its latency.
+
+The LLR unit fails setup after the floorplan on the path from
+``i_apr_rd_word`` through the a-priori read grant to ``o_apr_rd_ready``. That
+path runs from port to port without a register. The layout's constraints give
+each end a quarter period and add 20 ps of uncertainty, which leaves 918 ps,
+against 1,126 ps under the constraints of ``make synth-unit``, where the same
+path has +118.4 ps. The floorplan's repair took it from -89.2 ps to -32.4 ps.
 
 The BMU lane, timing, front-end lane, register, AXI, reduced sample buffer
 and soft mark search layouts have not been run.

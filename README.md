@@ -54,7 +54,7 @@ formats and the decoder contract are in `doc/interface.rst`.
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang (warnings as errors) on the full-size and reduced builds, Verible format check |
+| `make lint` | Verilator `-Wall` and slang (warnings as errors) on the full-size and reduced builds and on each unit of the layout set alone, Verible format check |
 | `make test` | self-checking unit and top-level tests (pytest on xdist workers, the full-size top built once and shared) |
 | `make coverage` | the `make test` tier once on builds with Verilator line, branch and cover-point counters, then the merged report: line and branch figures of `rtl/` (target 90 % each) and each test-plan cover point hit or missed; fails on a failed test, a figure under target or a missed point |
 | `make test-long` | the long top-level runs and the full accuracy sweep (outside CI) |
@@ -67,7 +67,7 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `make robustness` | 500 three-track sectors with full-scale asperities, prints the share flagged within 8 bits, the BER outside the spans against clean sectors and the false alarms on clean sectors (outside CI) |
 | `make accuracy` | fixed-point model against floating-point Max-Log-MAP on the study's channel, every mode, prints the SNR at BER 1e-3 and the gap |
 | `make synth` | synthesizes the full-size design unit by unit on ASAP7, `SYNTH_JOBS` units at a time, redoing only units whose RTL digest changed, and times the top at 533 MHz through the unit models; the report fails on a unit or model of other RTL, a missing unit or a setup failure (outside CI, needs `FLOW_HOME`) |
-| `make synth-unit UNIT=<module> FILELIST=<file> [SMALL=1]` | synthesizes and times one module alone on ASAP7 (outside CI, needs `FLOW_HOME`) |
+| `make synth-unit UNIT=<module> FILELIST=<file> [SMALL=1 [LAYOUT=1]] [HIER=1] [DEFINES=...]` | synthesizes and times one module alone on ASAP7, at the layout set with `LAYOUT=1`, with further defines from `DEFINES` and with its modules kept with `HIER=1` (outside CI, needs `FLOW_HOME`) |
 | `make pnr`, `make pnr-unit UNIT=<module>` | lays out units on ASAP7 from `syn/pnr_config.mk` and `syn/pnr.sdc`, then `syn/pnr_report.py` fails on a missing report section, an unrouted net, a DRC violation or negative slack at either corner (outside CI, needs `FLOW_HOME`) |
 | `make gate` | synthesizes the reduced top (`make gate-netlist`), then runs the Icarus reset-from-X check and the one-track top-level test with the engines, with the register, AXI and timing units, and with the whole netlist taken from it (outside CI, needs `FLOW_HOME`) |
 | `bash .ci/run` | the test command CI runs: installs the Python packages, then lint, elab, formal, mutants and coverage side by side; the test tier runs inside `make coverage`, so the suite runs once |
@@ -77,16 +77,27 @@ SymbiYosys with Yices, eqy, Icarus Verilog and the OpenROAD flow scripts, as
 found on the project's machines, and Python 3 with NumPy, SciPy, pytest and
 pytest-xdist, which `.ci/run` installs.
 
-Layout runs unit by unit from one config and SDC (`make pnr`). The SOVA
-engine is laid out at the reduced size set (`SBR_SMALL`) with the layout set
-on top of it (`SBR_LAYOUT`: path depth 8, reliability depth 2, one reliability
-update a state), 41,890 cells that keep the 11-bit ACS loop, the reliability
-update and the best-state tree. The sample buffer is laid out at `SBR_SMALL`
-(`NUM_SEGMENTS` 8, `SEG_WORDS` 32, 45,790 cells and 88 macros), and of the
-sync unit only its soft mark search `sbr_sync_soft` (28,839 cells), which
-holds the unit's worst path. One whole BMU lane and the defect, timing,
-front-end lane, register and AXI units are laid out whole. The scheduler, LLR
-unit and equalizer have no layout entry (see Known issues).
+Layout runs unit by unit from one config and SDC (`make pnr`). Units over
+about 40,000 cells are laid out at the reduced size set (`SBR_SMALL`) with
+the layout set of `SBR_LAYOUT` on top of it. The cell counts below are from
+`make synth-unit` with `SMALL=1 LAYOUT=1` (for the LLR unit also
+`DEFINES="-D SBR_LAYOUT_LLR"`), except the engine's, which is from the layout
+flow's own synthesis.
+
+| Unit | Layout size | Cells | What the reduction keeps |
+| --- | --- | --- | --- |
+| `sbr_sova_engine` | path depth 8, reliability depth 2 | 41,890 | one reliability update a state, the 11-bit ACS loop, the reliability update and the best-state tree |
+| `sbr_scheduler` | window core 480 steps, sectors of up to 9,216 data steps | 32,593 | 20 windows a slot, the issue stage, the retirement-slot free list and the sector table of `SBR_SMALL` |
+| `sbr_llr` | a-priori ring of 256 words, one lane (`SBR_LAYOUT_LLR`) | 28,187 | one whole conversion lane, the retirement and the ring in register-file macros as at full size |
+| `sbr_equalizer_track` | one tap a reader (`FIR_TAPS` 1) | 27,699 | the full-width FIR and LMS multiplies and the three-input adder of the sum tree |
+
+The sample buffer is laid out at `SBR_SMALL` (`NUM_SEGMENTS` 8, `SEG_WORDS`
+32, 45,790 cells and 88 macros), and of the sync unit only its soft mark
+search `sbr_sync_soft` (28,839 cells), which holds the unit's worst path. One
+whole BMU lane and the defect, timing, front-end lane, register and AXI units
+are laid out whole. At `SBR_SMALL` the scheduler is 84,141 cells, the LLR unit
+85,448 and an equalizer track 57,496, and `doc/implementation.rst` says
+where those cells go.
 
 ## Features
 
@@ -252,10 +263,20 @@ per-track variance floor and the timing detector's change.
   run was stopped in antenna repair before detailed routing, so it has no
   routed figures. The BMU lane, timing, front-end lane, register, AXI,
   reduced sample buffer and soft mark search layouts have not been run.
-* The scheduler (84,141 cells), LLR unit (85,448) and one equalizer track
-  (57,496) stay over the layout limit of 40,000 cells at `SBR_SMALL`, because
-  no size parameter reduces them further, so they have no layout entry. The
-  LLR unit's two a-priori banks are exactly 4,096 bits and stay in flops.
+* The scheduler, LLR unit and equalizer track layouts have not been run.
+  Their layout builds were synthesized and floorplanned only (`make pnr-unit
+  PNR_TARGET=floorplan`). The LLR unit is over 40,000 cells at the layout set
+  with its two lanes (41,624), so it is laid out with one lane, and the
+  equalizer track is 43,397 cells at two taps a reader, so it is laid out with
+  one, where the LMS error and step size reach 3 gradient products against 21
+  at full size.
+* The LLR unit's layout build fails setup by 32.4 ps after the floorplan, on
+  the combinational path from `i_apr_rd_word` through the a-priori read grant
+  to `o_apr_rd_ready`. The layout SDC leaves 918 ps for a path from port to
+  port (a quarter period at each end and 20 ps of uncertainty), against
+  1,126 ps in `make synth-unit`, where the path has +118.4 ps. The full-size
+  unit, with 20 requesters on that grant, has not been timed against the
+  layout SDC.
 * The layout's port delays refer to a virtual clock whose latency is set after
   clock-tree synthesis to the mean insertion delay of the unit's own
   flip-flops (`syn/pnr_cts_post.tcl`, 144 ps on the defect unit). That a
