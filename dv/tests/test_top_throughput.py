@@ -1,7 +1,14 @@
 """Sustained two-track throughput with one global iteration a sector."""
 
+import filecmp
+import gc
+import os
 import random
+import shutil
+import subprocess
+import time
 from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
 
 import numpy as np
 import pytest
@@ -26,6 +33,7 @@ TRACKS = 0b011
 MODEL_SECTORS = 10
 CUT_TAIL = 256
 APR_MAGNITUDE = 20
+POLL_SECONDS = 30
 
 # Minimum sector format of the decoder contract
 FORMAT = Format(postamble_len=32)
@@ -115,17 +123,21 @@ def throughput_script(sectors, decoder="bounds", seed=500):
     return s
 
 
-def busy_contexts(records):
+def busy_contexts(records, problems):
     """(issue, done) cycles of every window an engine context ran."""
     issued, spans = {}, []
     for row in tb_run._rows(records.folder / "engine.txt"):
         cycle, kind, lane, context = int(row[0]), row[1], int(row[2]), int(row[3])
         if kind == "I":
-            assert (lane, context) not in issued, f"context {lane}.{context} issued while busy"
+            if (lane, context) in issued:
+                problems.append(f"context {lane}.{context} issued while busy in cycle {cycle}")
             issued[(lane, context)] = cycle
-        else:
+        elif (lane, context) in issued:
             spans.append((issued.pop((lane, context)), cycle))
-    assert not issued, f"contexts still busy at the end: {sorted(issued)}"
+        else:
+            problems.append(f"context {lane}.{context} done in cycle {cycle} without an issue")
+    if issued:
+        problems.append(f"contexts still busy at the end: {sorted(issued)}")
     return spans
 
 
@@ -158,84 +170,157 @@ def apriori_delays(records):
     return {key: first_apr[key] - last_llr[key] for key in first_apr if key in last_llr}
 
 
+def check_apriori(records, sectors, decoder):
+    """The stand-in offers every answer at the bound. The block can take one
+    later only while the a-priori ring is full."""
+    delays = apriori_delays(records)
+    problems = []
+    if len(delays) != sectors:
+        problems.append(f"a-priori for {len(delays)} of {sectors} sectors")
+    if not delays:
+        return problems, "no a-priori beat"
+    late = sorted(key for key, value in delays.items() if value > APR_DELAY)
+    summary = (f"{min(delays.values())} to {max(delays.values())} cycles after the first pass, "
+               f"{len(late)} sectors later than {APR_DELAY}")
+    if late:
+        summary += f" (tags {late[:10]})"
+    if decoder == "bounds" and min(delays.values()) != APR_DELAY:
+        problems.append(f"first a-priori beat {min(delays.values())} cycles after the first "
+                        f"pass, offered at {APR_DELAY}")
+    return problems, summary
+
+
 def check_records(records, sectors):
     """Both passes' status records, with no abort, sync failure or overflow."""
     status = tb_run.status_records(records)
-    assert len(status) == 2 * sectors, f"{len(status)} status records"
-    bad = [r for r in status if r[0] & (ABORT_BITS | SYNC_FAIL)]
-    assert not bad, f"{len(bad)} records with abort or sync failure, first {bad[0]}"
-    assert records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF == 0, "EV_OVERFLOW counted"
+    problems = []
+    if len(status) != 2 * sectors:
+        problems.append(f"{len(status)} status records for {2 * sectors}")
+    aborted = [r for r in status if r[0] & ABORT_BITS]
+    failed_sync = [r for r in status if r[0] & SYNC_FAIL]
+    for what, bad in (("abort", aborted), ("sync failure", failed_sync)):
+        if bad:
+            problems.append(f"{len(bad)} records with {what}, tags "
+                            f"{sorted({r[0] & 0xFF for r in bad})[:10]}, first {bad[0]}")
+    overflow = records.reads(OVERFLOW_COUNT)
+    if not overflow:
+        problems.append("EV_OVERFLOW count not read")
+    elif overflow[-1].data & 0xFFFF:
+        problems.append(f"EV_OVERFLOW counted {overflow[-1].data & 0xFFFF} times")
     passes = sorted((r[0] & 0xFF, (r[0] >> 10) & 0x3) for r in status)
-    assert passes == sorted((tag(i), p) for i in range(sectors) for p in (0, 1))
+    wanted = sorted((tag(i), p) for i in range(sectors) for p in (0, 1))
+    if passes != wanted:
+        missing = sorted(set(wanted) - set(passes))
+        extra = sorted(set(passes) - set(wanted))
+        problems.append(f"passes of the records: missing {missing[:10]}, unexpected {extra[:10]}")
+    summary = (f"{len(status)} records, {len(aborted)} aborted, {len(failed_sync)} sync failures, "
+               f"EV_OVERFLOW {overflow[-1].data & 0xFFFF if overflow else 'not read'}")
+    return problems, summary
 
 
 def check_bits(records, sectors):
     """Every LLR of both passes carries its written bit's sign. The media is
-    noiseless, and a zero LLR counts as an error. Every sector is checked
-    before the first error is reported."""
+    noiseless, and a zero LLR counts as an error. Every pass with an error is
+    printed, by sector and track."""
     llrs = stream_llrs(records)
     media = records.media()
-    errors = []
+    problems, lines = [], []
+    totals = defaultdict(int)
     for index in range(sectors):
         for track in range(2):
             bits = np.array(media[(index, track + 1)]["bits"], dtype=np.int8)
             for pass_ in (0, 1):
                 got = llrs.get((tag(index), track, pass_), np.zeros(0, np.int8))
-                assert len(got) == DATA_LEN, f"sector {index} T{track} pass {pass_}: {len(got)}"
+                if len(got) != DATA_LEN:
+                    problems.append(f"sector {index} T{track} pass {pass_}: {len(got)} LLRs")
+                    continue
                 wrong = np.flatnonzero((got == 0) | ((got < 0) != (bits == 1)))
                 if len(wrong):
-                    errors.append(f"sector {index} T{track} pass {pass_}: {len(wrong)} at "
-                                  f"{wrong[:4].tolist()}")
-    assert not errors, f"bit errors in {len(errors)} passes: {'; '.join(errors[:8])}"
+                    totals[(track, pass_)] += len(wrong)
+                    lines.append(f"sector {index} T{track} pass {pass_}: {len(wrong)} at "
+                                 f"{wrong[:8].tolist()}")
+    for line in lines:
+        print(f"bit errors {line}")
+    if lines:
+        problems.append(f"bit errors in {len(lines)} passes: {'; '.join(lines[:8])}")
+    summary = ", ".join(f"T{track} pass {pass_} {totals[(track, pass_)]}"
+                        for track in range(2) for pass_ in (0, 1))
+    return problems, f"bit errors {summary}, {len(lines)} passes with an error"
 
 
-def cut_recording(records, last_cycle, folder):
-    """Copy of the model's inputs up to a cycle, as a recording of its own.
+# The model's inputs, and what the block's side of a comparison reads
+MODEL_PORTS = ("adc.txt", "apb.txt", "axi_ar.txt", "axi_r.txt", "apr.txt", "clear.txt")
+BLOCK_PORTS = ("llr.txt", "afe.txt")
+# Files written on every cycle or all through a run. clear.txt is written
+# only at a clear, so a copy made while the run goes is checked afterwards.
+STEADY_PORTS = ("adc.txt", "afe.txt", "apb.txt", "axi_ar.txt", "axi_r.txt", "apr.txt")
+
+
+def cut_recording(folder, last_cycle, target):
+    """Copy of the model's inputs and the compared outputs up to a cycle, as a
+    recording of its own.
 
     The model cannot end a recording inside a sector, so the ADC words go on
     for CUT_TAIL cycles with read gate low, which ends the sector in progress
-    there as the block would end it. Nothing of the tail is compared."""
-    folder.mkdir(exist_ok=True)
-    for name in ("adc.txt", "apb.txt", "axi_ar.txt", "axi_r.txt", "apr.txt", "clear.txt"):
-        with open(records.folder / name) as source, open(folder / name, "w") as target:
+    there as the block would end it. Nothing of the tail is compared. A line
+    without its newline is still being written and is left out."""
+    target.mkdir(exist_ok=True)
+    for name in MODEL_PORTS + BLOCK_PORTS:
+        with open(folder / name) as source, open(target / name, "w") as copy:
             for line in source:
+                if not line.endswith("\n"):
+                    break
                 if line.startswith("#"):
-                    target.write(line)
+                    copy.write(line)
                     continue
                 fields = line.split()
                 cycle = int(fields[0])
                 if cycle <= last_cycle:
-                    target.write(line)
+                    copy.write(line)
                 elif name == "adc.txt" and cycle <= last_cycle + CUT_TAIL:
                     fields[2] = "0"
-                    target.write(" ".join(fields) + "\n")
+                    copy.write(" ".join(fields) + "\n")
+
+
+def same_cut(first, second):
+    return all(filecmp.cmp(first / name, second / name, shallow=False)
+               for name in MODEL_PORTS + BLOCK_PORTS)
 
 
 def compared_sectors(sectors):
     """Groups of sectors compared with the model, each on its own cut of the
-    recording: the first ones and, in a long run, one in the middle. The
-    first group is reported long before the model gets to the middle."""
+    recording: the first ones and, in a long run, one in the middle."""
     groups = [list(range(min(MODEL_SECTORS, sectors)))]
     if sectors > 2 * MODEL_SECTORS:
         groups.append([sectors // 2])
     return groups
 
 
-def compare_sectors(records, indices):
-    """Every LLR beat of both passes of the chosen sectors, and every AFE code
-    and status record until their last beat, against the model. The model
-    runs on the recording cut after that beat and keeps the beats of the
-    chosen sectors only, because the whole run would take it hours."""
-    tags = {tag(index) for index in indices}
+def group_name(group):
+    return f"model, sectors {group[0]} to {group[-1]}"
+
+
+def last_beat(folder, tags):
+    """Cycle of the last LLR beat of the tags, and their beat count."""
+    last, count = None, 0
+    for row in tb_run._rows(folder / "llr.txt"):
+        if int(row[1]) in tags:
+            last, count = int(row[0]), count + 1
+    return last, count
+
+
+def compare_cut(cut, tags):
+    """Every LLR beat of both passes of the tags, and every AFE code and
+    status record of the cut, against the model run on the cut. The model
+    keeps the beats of the tags only, to save memory."""
+    block = tb_run.Records(cut, "")
     got = defaultdict(list)
     last_cycle = 0
-    for row in tb_run._rows(records.folder / "llr.txt"):
+    for row in tb_run._rows(cut / "llr.txt"):
         if int(row[1]) in tags:
             beat = [int(x) for x in row[:11]] + [int(row[11], 16)]
             got[tuple(beat[1:6])].append(tuple(beat[1:]))
             last_cycle = beat[0]
-    cut = records.folder / "model_cut"
-    cut_recording(records, last_cycle, cut)
     model = tb_run.model_top()
     result = model.run(cut, beat_tags=tags)
 
@@ -243,62 +328,194 @@ def compare_sectors(records, indices):
     for beat in result.llr:
         data = sum((value & 0xFF) << (8 * i) for i, value in enumerate(beat[10]))
         want[tuple(beat[:5])].append(tuple(beat[:10]) + (data,))
+    problems = []
     passes = {(key[0], key[3]) for key in want}
-    assert passes == {(value, p) for value in tags for p in (0, 1)}, \
-        f"passes of the model's cut recording: {sorted(passes)}"
-    assert got.keys() == want.keys(), f"passes: block {sorted(got)}, model {sorted(want)}"
-    for key in want:
-        for index, (g, w) in enumerate(zip(got[key], want[key])):
-            assert g == w, f"{key} beat {index}: block {g}, model {w}"
-        assert len(got[key]) == len(want[key]), f"{key}: beat count"
+    if passes != {(value, p) for value in tags for p in (0, 1)}:
+        problems.append(f"passes of the model's cut recording: {sorted(passes)}")
+    if got.keys() != want.keys():
+        problems.append(f"passes: block {sorted(got)}, model {sorted(want)}")
+    beats = 0
+    for key in sorted(want.keys() & got.keys()):
+        differ = [index for index, (g, w) in enumerate(zip(got[key], want[key])) if g != w]
+        beats += min(len(got[key]), len(want[key]))
+        if differ:
+            index = differ[0]
+            problems.append(f"{key}: {len(differ)} beats differ, first beat {index} block "
+                            f"{got[key][index]}, model {want[key][index]}")
+        if len(got[key]) != len(want[key]):
+            problems.append(f"{key}: block {len(got[key])} beats, model {len(want[key])}")
 
-    reads = [r for r in records.reads() if 0x0080 <= r.addr <= 0x0094 and r.cycle <= last_cycle]
+    reads = [r for r in block.reads() if 0x0080 <= r.addr <= 0x0094]
     got_status = [tuple(r.data for r in reads[i:i + 6]) for i in range(0, len(reads) - 5, 6)]
-    assert model.same_records(got_status, result.status, partial=True), "status records"
-    afe = {int(r[0]): (int(r[1]), int(r[2])) for r in tb_run._rows(records.folder / "afe.txt")
-           if int(r[0]) <= last_cycle}
-    for cycle, phase, freq in result.afe:
-        if tb_run.FIRST_COMPARED_CYCLE <= cycle <= last_cycle:
-            assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
-    return len(got_status)
+    if not model.same_records(got_status, result.status, partial=True):
+        expected = defaultdict(list)
+        for words in result.status:
+            expected[model.sector_key(words)].append(tuple(words))
+        seen = defaultdict(list)
+        for words in got_status:
+            seen[model.sector_key(words)].append(words)
+        differ = [key for key, value in seen.items() if expected.get(key, [])[:len(value)] != value]
+        key = differ[0]
+        problems.append(f"status records of {len(differ)} sectors differ, first tag {key & 0xFF} "
+                        f"block {seen[key]}, model {expected.get(key, [])[:len(seen[key])]}")
+    afe = {cycle: (phase, freq) for cycle, phase, freq in block.afe()}
+    wrong_afe = [cycle for cycle, phase, freq in result.afe
+                 if tb_run.FIRST_COMPARED_CYCLE <= cycle <= last_cycle
+                 and afe.get(cycle) != (phase, freq)]
+    if wrong_afe:
+        problems.append(f"AFE codes differ in {len(wrong_afe)} cycles, first {wrong_afe[0]}")
+    return problems, f"{beats} beats, {len(got_status)} status records"
+
+
+class Growing:
+    """Complete lines a running simulation has added to a file since the last call."""
+
+    def __init__(self, path):
+        self.path, self.offset, self.rest = path, 0, b""
+
+    def lines(self):
+        if not self.path.exists():
+            return []
+        with open(self.path, "rb") as handle:
+            handle.seek(self.offset)
+            data = handle.read()
+        self.offset += len(data)
+        *complete, self.rest = (self.rest + data).split(b"\n")
+        return [line.decode() for line in complete if line and not line.startswith(b"#")]
+
+
+def last_written_cycle(path):
+    """Cycle of the last complete line of a file, or -1."""
+    if not path.exists():
+        return -1
+    with open(path, "rb") as handle:
+        handle.seek(0, 2)
+        handle.seek(max(0, handle.tell() - 4096))
+        complete = handle.read().split(b"\n")[:-1]
+    rows = [line for line in complete[1:] if line and not line.startswith(b"#")]
+    return int(rows[-1].split()[0]) if rows else -1
+
+
+def compare_while_running(folder, groups, simulation, per_sector):
+    """Model comparisons of the groups whose beats are all out, made while the
+    simulation goes on. The model takes about an hour on the middle sector's
+    cut, as long as half the run, so it is started as soon as the recording
+    passes that sector. Returns {group index: (cut, last cycle, outcome)}."""
+    llr = Growing(folder / "llr.txt")
+    tags = [{tag(index) for index in group} for group in groups]
+    counts = [0] * len(groups)
+    last = [None] * len(groups)
+    done = {}
+    while not simulation.done() and len(done) < len(groups):
+        for line in llr.lines():
+            fields = line.split()
+            beat_tag = int(fields[1])
+            for number, group_tags in enumerate(tags):
+                if beat_tag in group_tags:
+                    counts[number] += 1
+                    last[number] = int(fields[0])
+        for number, group in enumerate(groups):
+            if number in done or counts[number] != per_sector * len(group):
+                continue
+            if any(last_written_cycle(folder / name) <= last[number] + CUT_TAIL
+                   for name in STEADY_PORTS):
+                continue
+            cut = folder / f"model_cut_{group[0]}"
+            cut_recording(folder, last[number], cut)
+            outcome = run_check(f"{group_name(group)} while running",
+                                lambda: compare_cut(cut, tags[number]))
+            ran = not any(NOT_RUN in problem for problem in outcome)
+            done[number] = (cut, last[number], outcome, ran)
+            gc.collect()
+        time.sleep(POLL_SECONDS)
+    return done
+
+
+def recheck_group(folder, group, early):
+    """A comparison made while the run went stands only if the finished
+    recording gives the same cut, else the cut is made and compared again."""
+    tags = {tag(index) for index in group}
+    last_cycle, _ = last_beat(folder, tags)
+    if last_cycle is None:
+        return ["no LLR beat of the sectors"], "not compared"
+    final = folder / f"model_cut_{group[0]}_final"
+    cut_recording(folder, last_cycle, final)
+    try:
+        if early is not None and early[3] and early[1] == last_cycle and same_cut(early[0], final):
+            return early[2], "same cut as the comparison made while running"
+        return compare_cut(final, tags)
+    finally:
+        shutil.rmtree(final)
+
+
+NOT_RUN = "did not run"
+
+
+def run_check(name, check):
+    """Runs one check and prints its outcome. Returns the problems, where an
+    exception of the check counts as one, because a check that cannot run
+    fails."""
+    try:
+        problems, summary = check()
+    except Exception as error:  # noqa: BLE001
+        problems, summary = [f"{NOT_RUN}: {error!r}"], "not run"
+    print(f"{name}: {'passed' if not problems else 'failed'}, {summary}", flush=True)
+    for problem in problems:
+        print(f"{name}: {problem}", flush=True)
+    return [f"{name}: {problem}" for problem in problems]
 
 
 def run_throughput(sectors, decoder, name, target=True):
-    """One run, its figure printed before the checks. A short run fills and
-    drains the engines in a large part of its time, so its occupancy is not
-    held to the target."""
-    records = tb_run.run(throughput_script(sectors, decoder), name, timeout=8 * 3600,
-                         plusargs=("trace_engines",), trace=False)
-    figure = occupancy(busy_contexts(records))
-    delays = apriori_delays(records)
-    print(f"throughput {sectors} sectors, decoder {decoder}: engine occupancy "
-          f"{100 * figure:.1f} %")
-
-    # The stand-in offers every answer at the bound. The block can take one
-    # later only while the a-priori ring is full.
-    assert len(delays) == sectors, f"a-priori for {len(delays)} of {sectors} sectors"
-    print(f"a-priori {min(delays.values())} to {max(delays.values())} cycles after the "
-          f"first pass")
-    if decoder == "bounds":
-        assert min(delays.values()) == APR_DELAY
-
-    # Every check runs and prints its outcome before the first failure is raised
+    """One run, every check of it made and printed before the failures are
+    raised together. A short run fills and drains the engines in a large part
+    of its time, so its occupancy is not held to the target."""
+    folder = tb_run.RUNS / name
+    script = throughput_script(sectors, decoder)
+    groups = compared_sectors(sectors)
     failures = []
-    checks = [("records", lambda: check_records(records, sectors)),
-              ("bits", lambda: check_bits(records, sectors))]
-    for group in compared_sectors(sectors):
-        checks.append((f"model, sectors {group[0]} to {group[-1]}",
-                       lambda group=group: compare_sectors(records, group)))
-    for name, check in checks:
+
+    if os.environ.get("SBR_TB_RECORDED") == "1":
+        return check_throughput(tb_run.Records(folder, ""), sectors, decoder, groups, {},
+                                [], target)
+    # The simulation goes on in a thread while the model compares the groups
+    # whose sectors are out. Stale files would pass for this run's.
+    folder.mkdir(parents=True, exist_ok=True)
+    for old in folder.glob("*.txt"):
+        old.unlink()
+    with ThreadPoolExecutor(max_workers=1) as pool:
+        simulation = pool.submit(tb_run.run, script, name, timeout=8 * 3600,
+                                 plusargs=("trace_engines",), trace=False)
+        early = compare_while_running(folder, groups, simulation, 2 * beats(DATA_LEN))
         try:
-            outcome = check()
-            print(f"{name}: passed" + (f", {outcome} status records equal" if outcome else ""),
-                  flush=True)
-        except AssertionError as error:
-            print(f"{name}: failed, {error}", flush=True)
-            failures.append(f"{name}: {error}")
-    if target and figure < OCCUPANCY_TARGET:
-        failures.append(f"occupancy {100 * figure:.1f} % under the target")
+            records = simulation.result()
+        except (AssertionError, RuntimeError, subprocess.TimeoutExpired) as error:
+            failures.append(f"simulation: {str(error)[-2000:]}")
+            print(f"simulation: failed, {str(error)[-2000:]}", flush=True)
+            records = tb_run.Records(folder, "")
+    return check_throughput(records, sectors, decoder, groups, early, failures, target)
+
+
+def check_throughput(records, sectors, decoder, groups, early, failures, target):
+    folder = records.folder
+
+    def check_occupancy():
+        problems = []
+        figure = occupancy(busy_contexts(records, problems))
+        print(f"throughput {sectors} sectors, decoder {decoder}: engine occupancy "
+              f"{100 * figure:.1f} %", flush=True)
+        if target and figure < OCCUPANCY_TARGET:
+            problems.append(f"{100 * figure:.1f} % under the target")
+        return problems, f"{100 * figure:.1f} %"
+
+    failures += run_check("occupancy", check_occupancy)
+    failures += run_check("a-priori", lambda: check_apriori(records, sectors, decoder))
+    failures += run_check("records", lambda: check_records(records, sectors))
+    failures += run_check("bits", lambda: check_bits(records, sectors))
+
+    for number, group in enumerate(groups):
+        failures += run_check(f"{group_name(group)} on the finished recording",
+                              lambda: recheck_group(folder, group, early.get(number)))
+
     assert not failures, "; ".join(failures)
     return records
 
