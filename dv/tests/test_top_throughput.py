@@ -485,7 +485,11 @@ def run_throughput(sectors, decoder, name, target=True):
     with ThreadPoolExecutor(max_workers=1) as pool:
         simulation = pool.submit(tb_run.run, script, name, timeout=8 * 3600,
                                  plusargs=("trace_engines",), trace=False)
-        early = compare_while_running(folder, groups, simulation, 2 * beats(DATA_LEN))
+        try:
+            early = compare_while_running(folder, groups, simulation, 2 * beats(DATA_LEN))
+        except Exception as error:  # noqa: BLE001
+            print(f"comparisons while running: stopped, {error!r}", flush=True)
+            early = {}
         try:
             records = simulation.result()
         except (AssertionError, RuntimeError, subprocess.TimeoutExpired) as error:
