@@ -168,6 +168,19 @@ module tb_monitor
       $fdisplay(b_file, "%0d %0d %0d", cycle, i_bid, i_bresp);
     end
 
+    if (cycle % tb_pkg::FLUSH_CYCLES == 0) begin
+      $fflush(adc_file);
+      $fflush(afe_file);
+      $fflush(apb_file);
+      $fflush(llr_file);
+      $fflush(apr_file);
+      $fflush(ar_file);
+      $fflush(r_file);
+      $fflush(aw_file);
+      $fflush(w_file);
+      $fflush(b_file);
+    end
+
     cycle <= cycle + 1;
   end
 

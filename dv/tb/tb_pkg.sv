@@ -6,6 +6,10 @@ package tb_pkg;
   localparam int SINC_HALF = 8;
   localparam real PI = 3.14159265358979;
 
+  // Every record file is flushed at each multiple of this cycle count, so a
+  // test can read a run in progress up to the last such cycle
+  localparam longint FLUSH_CYCLES = 16384;
+
   // Read sensitivity of the shingled-recording study, section II-C. The 3x3
   // matrix is separable, so one 3-tap profile serves both directions.
   localparam real H_SIDE = 0.4026;

@@ -166,6 +166,10 @@ module tb_trace
         $fwrite(write_file, "\n");
       end
     end
+    if (cycle % tb_pkg::FLUSH_CYCLES == 0) begin
+      $fflush(clear_file);
+      if (engine_file != 0) $fflush(engine_file);
+    end
     cycle <= cycle + 1;
   end
 

@@ -251,9 +251,9 @@ def check_bits(records, sectors):
 # The model's inputs, and what the block's side of a comparison reads
 MODEL_PORTS = ("adc.txt", "apb.txt", "axi_ar.txt", "axi_r.txt", "apr.txt", "clear.txt")
 BLOCK_PORTS = ("llr.txt", "afe.txt")
-# Files written on every cycle or all through a run. clear.txt is written
-# only at a clear, so a copy made while the run goes is checked afterwards.
-STEADY_PORTS = ("adc.txt", "afe.txt", "apb.txt", "axi_ar.txt", "axi_r.txt", "apr.txt")
+# The testbench flushes every record file at each multiple of this many
+# cycles (FLUSH_CYCLES of tb_pkg)
+FLUSH_CYCLES = 16384
 
 
 def cut_recording(folder, last_cycle, target):
@@ -399,8 +399,8 @@ def last_written_cycle(path):
 def compare_while_running(folder, groups, simulation, per_sector):
     """Model comparisons of the groups whose beats are all out, made while the
     simulation goes on. The model takes about an hour on the middle sector's
-    cut, as long as half the run, so it is started as soon as the recording
-    passes that sector. Returns {group index: (cut, last cycle, outcome)}."""
+    cut, so it is started as soon as the recording passes that sector.
+    Returns {group index: (cut, last cycle, problems, whether it ran)}."""
     llr = Growing(folder / "llr.txt")
     tags = [{tag(index) for index in group} for group in groups]
     counts = [0] * len(groups)
@@ -417,8 +417,9 @@ def compare_while_running(folder, groups, simulation, per_sector):
         for number, group in enumerate(groups):
             if number in done or counts[number] != per_sector * len(group):
                 continue
-            if any(last_written_cycle(folder / name) <= last[number] + CUT_TAIL
-                   for name in STEADY_PORTS):
+            # Once the ADC record is past a flush, every file holds the lines up to it
+            flushed = -(-(last[number] + CUT_TAIL) // FLUSH_CYCLES) * FLUSH_CYCLES
+            if last_written_cycle(folder / "adc.txt") <= flushed:
                 continue
             cut = folder / f"model_cut_{group[0]}"
             cut_recording(folder, last[number], cut)
