@@ -1,6 +1,5 @@
 """Sustained two-track throughput with one global iteration a sector."""
 
-import filecmp
 import gc
 import os
 import random
@@ -283,8 +282,13 @@ def cut_recording(folder, last_cycle, target):
 
 
 def same_cut(first, second):
-    return all(filecmp.cmp(first / name, second / name, shallow=False)
-               for name in MODEL_PORTS + BLOCK_PORTS)
+    """Whether two cuts hold the same records. The header lines are left out,
+    because a file that is still empty in the testbench's buffer lacks its
+    header in a copy made while the run goes."""
+    def lines(path):
+        with open(path) as handle:
+            return [line for line in handle if not line.startswith("#")]
+    return all(lines(first / name) == lines(second / name) for name in MODEL_PORTS + BLOCK_PORTS)
 
 
 def compared_sectors(sectors):
