@@ -230,7 +230,9 @@ bound holds with a margin of about 550 cycles even at G = 0. After segment 0,
 sector n frees a segment every 512 cycles, as fast as sector n + 2 takes them,
 because the a-priori data arrives at the media rate. Note that the bound does
 not hold if sector n uses the whole 2,000-cycle latency allowance and G is
-below about 500 cycles. The throughput test measures T and P.
+below about 500 cycles. The throughput test prints T, counted from the ADC
+word that carries the sector's last data bit, so it errs long by the
+latency of the front end and equalizer. P is internal and is not measured.
 
 Synthesis
 ---------

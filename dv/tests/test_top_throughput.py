@@ -169,6 +169,26 @@ def apriori_delays(records):
     return {key: first_apr[key] - last_llr[key] for key in first_apr if key in last_llr}
 
 
+def first_pass_latencies(records):
+    """Cycles from the ADC word that carries each sector's last data bit to its
+    last first-pass LLR beat, as the latency test measures them."""
+    last_bit = {int(row[0]): int(row[3]) + DATA_LEN - 1
+                for row in tb_run._rows(records.folder / "media.txt") if int(row[1]) == 1}
+    pending = sorted(last_bit.items(), key=lambda item: item[1])
+    sampled = {}
+    for cycle, position in tb_run.positions(records):
+        while pending and position + 3.5 >= pending[0][1]:
+            sampled[pending.pop(0)[0]] = cycle
+        if not pending:
+            break
+    last_llr = {}
+    for row in tb_run._rows(records.folder / "llr.txt"):
+        if int(row[4]) == 0:
+            last_llr[int(row[1])] = int(row[0])
+    return {index: last_llr[tag(index)] - cycle for index, cycle in sampled.items()
+            if tag(index) in last_llr}
+
+
 def check_apriori(records, sectors, decoder):
     """The stand-in offers every answer at the bound. The block can take one
     later only while the a-priori ring is full."""
@@ -446,7 +466,8 @@ def recheck_group(folder, group, early):
     final = folder / f"model_cut_{group[0]}_final"
     cut_recording(folder, last_cycle, final)
     try:
-        if early is not None and early[3] and early[1] == last_cycle and same_cut(early[0], final):
+        if (early is not None and early[3] and early[1] == last_cycle
+                and same_cut(early[0], final)):
             return early[2], "same cut as the comparison made while running"
         return compare_cut(final, tags)
     finally:
@@ -517,6 +538,12 @@ def check_throughput(records, sectors, decoder, groups, early, failures, target)
         return problems, f"{100 * figure:.1f} %"
 
     failures += run_check("occupancy", check_occupancy)
+    try:
+        latencies = first_pass_latencies(records)
+        print(f"first pass: last LLR {min(latencies.values())} to {max(latencies.values())} "
+              f"cycles after the last data sample", flush=True)
+    except (OSError, ValueError, KeyError) as error:
+        print(f"first pass: latency not measured, {error!r}", flush=True)
     failures += run_check("a-priori", lambda: check_apriori(records, sectors, decoder))
     failures += run_check("records", lambda: check_records(records, sectors))
     failures += run_check("bits", lambda: check_bits(records, sectors))
@@ -530,11 +557,11 @@ def check_throughput(records, sectors, decoder, groups, early, failures, target)
 
 
 # Listed in the README's known issues. The block agrees with the model on
-# sector 3, so its error is the detector's and not a difference between them.
+# sector 7, so its error is the detector's and not a difference between them.
 t1_errors = pytest.mark.xfail(
-    reason="known issue: noiseless two-track sectors have isolated T1 bit errors, 34 bits in "
-    "the first passes of 24 of the 200 sectors and none on T0, the first at sector 3, bit "
-    "34,272, in block and model alike", strict=True)
+    reason="known issue: noiseless two-track sectors have isolated T1 bit errors, 6 bits in "
+    "5 of the 200 sectors (2 in first passes, 4 in iterations) and none on T0, the first at "
+    "sector 7, bit 32,003 of the iteration, in block and model alike", strict=True)
 
 
 @t1_errors
