@@ -203,8 +203,8 @@ register-file macros (`make synth-unit`).
 | Latency, 4 KB one-track sector | `make latency` | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector, no overflow, every beat equal to the model (figures of the RTL before this release's LLR, defect and BMU changes; the test, which bounds them, passes on the final RTL) |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, every a-priori answer 7,000 cycles after the first pass, the first ten sectors equal to the model; known failure for T1 bit errors (see Known issues) |
-| Throughput, the same with a random decoder inside the contract | `make throughput` | engine occupancy 92.4 %, no overflow or abort, a-priori 3,427 to 6,923 cycles after the first pass, the first ten sectors equal to the model; the same T1 bit errors |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass and taken in 9,214 cycles, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; known failure for T1 bit errors (see Known issues) |
+| Throughput, the same with a random decoder inside the contract | `make throughput` | engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; the same T1 bit errors |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow (figures of the RTL before the per-track variance floor; both tests pass on this release's RTL) |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
@@ -240,9 +240,9 @@ were made on it: the 18 runs of the noiseless sweep (all pass), the
 three-track back-to-back run (passes), the eight long random seeds (6 pass, 2
 known failures), the 10-sector throughput run (known failure), the two
 context budget runs (pass), the decoder at every bound and inside it (pass),
-`make latency` (1,011 cycles) and the timing unit's closed-loop runs (4 pass,
-2 known failures). The 200-sector throughput runs were made before the
-per-track variance floor and the timing detector's change.
+`make latency` (1,011 cycles), the timing unit's closed-loop runs (4 pass,
+2 known failures) and both 200-sector throughput runs of `make throughput`
+(known failures, run with `--runxfail`, sector 100 not compared).
 
 ## Known issues
 
@@ -302,9 +302,10 @@ per-track variance floor and the timing detector's change.
   equalized samples. There the T1 and T2 misfits of the FIR are both large
   while the timing loop is still taking up the offset.
 * `test_top_random_long[15]` and `[20]` (known failures) and the throughput
-  runs below: noiseless two-track sectors at 0 ppm have single T1 bit errors
-  on their first pass, in block and model alike (seed 20: a 4 KB and a
-  528-bit sector read with K; seed 15: a 4 KB sector read without K). T1's
+  runs below: noiseless two-track sectors at 0 ppm have single T1 bit errors,
+  in the random runs on their first pass, in block and model alike (seed 20:
+  a 4 KB and a 528-bit sector read with K; seed 15: a 4 KB sector read
+  without K). T1's
   reader also sees the track above it, which two-track mode neither detects
   nor knows. This breaks the rule that noiseless input is detected without
   error.
@@ -317,15 +318,40 @@ per-track variance floor and the timing detector's change.
   codes at 0 ppm), a detector bias rather than a random walk.
 * `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
   `test_top_throughput_random_decoder` (known failures): the noiseless
-  two-track media gives isolated T1 bit errors, 34 bits in the first passes of
-  24 of the 200 sectors and none on T0, measured before the per-track
-  variance floor. The first (sector 3, bit 34,272) is in block and model
-  alike, and the others lie in sectors not compared with the model.
+  two-track media gives isolated T1 bit errors. Both 200-sector runs on this
+  release's RTL have the same 6 errors in 5 sectors and none on T0: sector 7
+  (iteration, bit 32,003), 58 (first pass, bit 7,561), 70 (both passes, bit
+  7,587), 73 (iteration, bit 22,670) and 180 (iteration, bit 280). The
+  10-sector run has the error of sector 7 only. That one is in block and
+  model alike, and the others lie in sectors not compared with the model.
   Occupancy, overflow, aborts, status records and the first ten sectors'
-  comparison with the model pass. The earlier mismatch at sector 2 of the
-  10-sector run no longer occurs, and its cause was not found. The
-  comparison of sector 100 is written but was not run, because the model
-  needs about an hour and 8 GB on that cut.
+  comparison with the model pass.
+* The comparison of sector 100 in the 200-sector runs has not run to the
+  end. On its cut the model passed 13.5 GB within 9 minutes, still in the
+  sample path, and stopped at a 14 GB cap. In the test runs themselves the
+  machine's out-of-memory killer stopped it at 9.5 and 11.1 GB while other
+  jobs shared the machine, so the other figures of those runs were taken
+  with the test's own checks on the finished recordings. About half of the
+  model's memory is the sample path's records of every cycle (front end,
+  equalizer, sequencer lines and checkpoints, about 5 KB a cycle).
+* The throughput runs do not reach every bound of the decoder contract. They
+  hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
+  between sectors, while the testbench leaves two (read gate is low for 2
+  cycles between sectors in the recordings), which allows 37.
+  `test_top_decoder_at_bounds` counts both words and holds TREADY for the
+  whole allowance of its own format (45 cycles with a 64-bit postamble). The
+  throughput runs' hold is placed at the start of each sector's first pass,
+  and the random decoder's within the first 8,000 cycles of a sector, so no
+  hold falls near the end of a first pass, where the past-bound test shows
+  that a hold matters.
+* The tests past the bounds are far past them: a-priori 12,000 cycles late,
+  at 4 LLRs a cycle, or TREADY low for 3,000 cycles. Nothing between the
+  bounds and these is run, so the margin of about 550 cycles that the sample
+  buffer's derivation gives is not measured. The overflowed sector's LLRs up
+  to its end step are checked for their packets but not against the model.
+  The case in which the 7,000-cycle bound fails (a first pass near the
+  2,000-cycle latency limit with G below about 500 cycles) is not in the
+  interface's contract and no test reaches it.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
   (a zone's `sync_threshold` set) the closed-loop model finds the mark at the
   right step in 30 of 32 sectors at 14 dB and in every sector at 18, 20 and
