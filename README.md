@@ -331,9 +331,11 @@ context budget runs (pass), the decoder at every bound and inside it (pass),
   sample path, and stopped at a 14 GB cap. In the test runs themselves the
   machine's out-of-memory killer stopped it at 9.5 and 11.1 GB while other
   jobs shared the machine, so the other figures of those runs were taken
-  with the test's own checks on the finished recordings. About half of the
-  model's memory is the sample path's records of every cycle (front end,
-  equalizer, sequencer lines and checkpoints, about 5 KB a cycle).
+  with the test's own checks on the finished recordings. On a 30,788-cycle
+  cut the model's peak was 7.8 KB a cycle, of which the sample path's records
+  of every cycle (front end, equalizer, sequencer lines and checkpoints) were
+  about 4.5 KB. On the sector-100 cut it passed 14 KB a cycle, so something
+  grows faster than the cycle count. The cause is not found.
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
   between sectors, while the testbench leaves two (read gate is low for 2
