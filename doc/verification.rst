@@ -406,16 +406,16 @@ compared in the order the interface allows (each sector's own records in pass
 order). The 10-sector run (``test_top_throughput_short``) makes the same
 checks on a shorter run, without the occupancy target.
 
-The model takes most of an hour and more than 14 GB on the cut after sector
-100. So we start each comparison as soon as the recording has passed its cut,
-while the simulation goes on. The testbench flushes its record files every
-16,384 cycles, which tells the test how far a file being written is complete.
-When the run has finished, the cut is made again from the whole recording, and
-the earlier comparison stands only if the two cuts hold the same records.
-Otherwise the comparison is made again. Every check of a run prints its
-outcome (occupancy, a-priori delays, status records, bit errors by sector and
-track, the first-pass latency and both comparisons), and the failures are
-raised together at the end, so one run gives every figure.
+The model needs more than 14 GB and well over 20 minutes on the cut after
+sector 100. So we start each comparison as soon as the recording has passed
+its cut, while the simulation goes on. The testbench flushes its record files
+every 16,384 cycles, which tells the test how far a file being written is
+complete. When the run has finished, the cut is made again from the whole
+recording, and the earlier comparison stands only if the two cuts hold the
+same records. Otherwise the comparison is made again. Every check of a run
+prints its outcome (occupancy, a-priori delays, status records, bit errors by
+sector and track, the first-pass latency and both comparisons), and the
+failures are raised together at the end, so one run gives every figure.
 
 Robustness
 ----------
