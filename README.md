@@ -203,7 +203,7 @@ register-file macros (`make synth-unit`).
 | Latency, 4 KB one-track sector | `make latency` | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector, no overflow, every beat equal to the model (figures of the RTL before this release's LLR, defect and BMU changes; the test, which bounds them, passes on the final RTL) |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass and taken in 9,214 cycles, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; known failure for T1 bit errors (see Known issues) |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; known failure for T1 bit errors (see Known issues) |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; the same T1 bit errors |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow (figures of the RTL before the per-track variance floor; both tests pass on this release's RTL) |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
