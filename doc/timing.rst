@@ -79,9 +79,8 @@ deviation over the last 4,096 cycles) with the sample in the sum, and lost two
 T1 bits where the moving phase met a large misfit of the FIR. With the error
 the figures are 0.11 bit and 1.8 codes, without a bit error. A word read
 without K gains nothing from the error, which then holds K's ITI as well.
-Such words keep the sample, because in the closed-loop runs with the error on
-every word two 4 KB sectors read without K that keep lock on the sample
-drifted past a quarter bit.
+Such words keep the sample, and on data words read without K some lanes are
+left out of the sum (see the section on words read without K below).
 
 The products and their sum are exact (the sum fits 22 bits), and pe is 16 bits
 in units of 2^-5 of a squared level (a level of 1.0 is 32 LSBs of z). The decision history is zero after reset
@@ -125,29 +124,93 @@ verdict on front-end word f in cycle f + 7 (see :doc:`defect`), so all three
 flags belong to the same samples. With the hold of cycle e - 14 instead, the
 loop kept updating on the first seven words of an asperity.
 
-Gains without K
----------------
+Words read without K
+--------------------
 
 T0's decisions are only as good as the ITI that its slicer can take off, and
 that ITI comes from K. In a sector read without K (``i_seq.nbr_use`` low after
 the mark, because the fetch was off, failed or not complete at sync) the slicer
-leaves K's ITI in, and on a noiseless sector about one T0 decision in ten is
-wrong. With the zone's gains the detector noise then walks the frequency code
-off within a few thousand cycles, and the loop slips. In closed-loop runs of
-the model with 4 KB sectors read this way, every run slipped, some to the
-clamp of the frequency code. Those runs were made before the closed-loop
-harness took new sync sectors every round, and they have not been repeated.
+leaves K's ITI in, and T0's LMS holds, so the FIR keeps its seed for the whole
+sector. On the noiseless 4 KB sectors of the closed-loop test the seed gives T0
+a main tap of about 52/64 instead of 1 (the own and ITI taps match the target),
+and with up to 47/64 of K's ITI on top, 9.6 % of T0's decisions are wrong at
+the right phase, 13.7 % at 0.2 bit early and 17 % at 0.3 bit early.
 
-So on a data word read without K (``i_seq.data`` high and ``i_seq.nbr_use``
-low, both taken from cycle e - 14 like the active flag) the loop uses kp + 2 and
-ki + 4. That cuts the loop bandwidth by four and keeps its damping, and every
-other word keeps the zone's shifts. The closed-loop test of the model
-(``test_closed_loop_4k_without_k`` in ``dv/tests/test_timing.py``, run by
-``make test-long``) reads six noiseless 4 KB sectors without K in the three
-modes. Four of them keep the phase within 0.25 bit and the frequency code
-within 32 codes of zero. The other two (one-track and two-track, seed 2) drift
-until the phase error reaches half a bit and the loop slips, so they are marked
-as known failures. The test prints these figures with ``-s``:
+Wrong decisions bias the detector, not just add noise. A wrong a_k enters u_k
+and, through g_1, u_(k+1), and the sample it is paired with is the one that
+caused the error, so the products no longer cancel the way they do for right
+decisions. We measured the mean pe over 8,192 bits with the AFE held at a
+fixed offset (one-track sector, seed 2):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Sampling offset (bit)
+     - Right decisions, no limit
+     - Slicer decisions, no limit
+     - Slicer decisions, with limit
+   * - −0.3 (early)
+     - +64.1
+     - +3.2
+     - +4.9
+   * - −0.2
+     - +44.2
+     - −0.3
+     - +6.5
+   * - −0.1
+     - +23.7
+     - +0.6
+     - +4.0
+   * - 0
+     - +3.0
+     - +2.3
+     - −1.7
+   * - +0.1
+     - −17.7
+     - −5.1
+     - −3.9
+   * - +0.2
+     - −38.4
+     - −15.8
+     - −6.2
+   * - +0.3 (late)
+     - −58.4
+     - −20.7
+     - −6.8
+
+With the slicer's decisions the detector is dead from 0.3 bit early to the
+right phase and averages about −10 over a whole bit, so the loop drifts early
+until it slips a bit, and the integral path takes up the average with every
+slip. That is the steady walk of the frequency code to −50 and −39 codes that
+these sectors showed. Taking K's ITI out of the sample but keeping the
+slicer's decisions still left the early side weak (+11.5 at 0.3 bit early
+against +64.1), so the decisions are the cause rather than the ITI in the
+sample.
+
+The limit works as follows. On a data word read without K (``i_seq.data`` high and
+``i_seq.nbr_use`` low, both taken from cycle e − 14 like the active flag), a
+lane l of T0, lane −1 included, is trusted when
+
+  | 2 v_l − u_l | <= 48
+
+with v the equalized sample and u the ideal value of the detector. For a right
+decision the gap is K's ITI and the FIR misfit, for a wrong one it is mostly
+more than one level. The term of lane l in pe counts only when lanes l and l − 1
+are both trusted, and is zero otherwise. Every other word uses all four terms.
+The residuals are taken in cycle e + 1 and the trust flags are registered next
+to the products, so the pipeline keeps its length.
+
+On those words the loop also uses kp + 2 and ki + 4, a quarter of the
+bandwidth with the same damping, because T0's decisions are still noisy and
+the limit lowers the detector gain to under half of that with K. Every
+other word keeps the zone's shifts.
+
+The closed-loop test of the model (``test_closed_loop_4k_without_k`` in
+``dv/tests/test_timing.py``, run by ``make test-long``) reads six noiseless
+4 KB sectors without K in the three modes and requires the phase error to stay
+below 0.25 bit and the frequency code within 32 codes of zero. All six pass.
+The test prints these figures with ``-s``:
 
 .. list-table::
    :header-rows: 1
@@ -157,36 +220,36 @@ as known failures. The test prints these figures with ``-s``:
      - Largest phase error (bit)
      - Frequency code
    * - One track, seed 1
-     - 0.131
+     - 0.082
      - −3 to 5
    * - One track, seed 2
-     - 0.500 (slips)
-     - −50 to 0
+     - 0.094
+     - −7 to 2
    * - Two tracks, seed 1
-     - 0.132
-     - −3 to 6
+     - 0.089
+     - −3 to 5
    * - Two tracks, seed 2
-     - 0.500 (slips)
-     - −39 to 0
+     - 0.097
+     - −8 to 2
    * - Two tracks, seed 3
-     - 0.123
-     - −8 to 3
+     - 0.109
+     - −8 to 2
    * - Three tracks, seed 4
-     - 0.092
+     - 0.076
      - −6 to 2
 
-This makes most sectors without K survive, but it does not make them as good as one
-with K. Decision errors still bias the detector a little, which is how the two
-sectors above drift off slowly.
+Before the limit, seed 2 slipped in one and two tracks and the other four
+stayed within 0.092 to 0.132 bit.
+
 The price of the lower gains is a slower frequency path, so a sector read
-without K should not be the one that acquires a frequency offset. With 300 ppm
-still to take up, the proportional path holds a phase offset of about 0.24 bit
-at the reduced gain. A first one-track sector of 8,192 bits after reset, read
-without K at +300 or −300 ppm, slips in all four closed-loop runs of
-``test_first_sector_without_k_at_offset`` (``dv/tests/test_timing_first_sector.py``,
-run by ``make test-long``). Sectors that have K set the
-frequency code, which the loop keeps across sectors, so the sequencer should
-read with K whenever it can.
+without K should not be the one that acquires a frequency offset. A first
+one-track sector of 8,192 bits after reset, read without K at +300 or
+−300 ppm, still slips in all four closed-loop runs of
+``test_first_sector_without_k_at_offset``
+(``dv/tests/test_timing_first_sector.py``, run by ``make test-long``), with
+the frequency code only 4 to 10 codes from zero at the end instead of 79.
+Sectors that have K set the frequency code, which the loop keeps across
+sectors, so the sequencer should read with K whenever it can.
 
 Frequency settling
 ------------------
@@ -424,7 +487,8 @@ Assertions
 
 The loop checks that a single proportional step stays inside plus or minus 1023,
 that the phase code moves outside tracking only by the zero-phase jump, that the
-frequency code moves only while tracking, that the sliding sums of the
+frequency code moves only while tracking, that lanes are left out of pe only
+on data words read without K, that the sliding sums of the
 zero-phase start equal the sums of their eight words, that the fold lands in
 the first quadrant, that the settle counter stays in range, and that ``o_lock_lost`` is
 only high while tracking.

@@ -49,6 +49,8 @@ module sbr_timing
   localparam int SHIFT_W = 5;
   localparam logic [SHIFT_W-1:0] NO_K_KP_STEP = 2;
   localparam logic [SHIFT_W-1:0] NO_K_KI_STEP = 4;
+  localparam int RESIDUAL_W = IDEAL_W + 1;
+  localparam logic signed [RESIDUAL_W-1:0] NO_K_RESIDUAL_LIMIT = 48;
   localparam int SETTLE_W = 6;
   localparam int PATTERNS = 32;
   localparam logic [SETTLE_W-1:0] SETTLE_START = SETTLE_W'(LOOP_LATENCY - 1);
@@ -166,6 +168,7 @@ module sbr_timing
   logic signed [MM_PRODUCT_W-1:0] late_r        [  LANES];
   logic signed [MM_PRODUCT_W-1:0] early_r       [  LANES];
   logic signed [    MM_SUM_W-1:0] pair_r        [  LANES];
+  logic        [         LANES:0] trusted_r;
   logic signed [        PE_W-1:0] pe_r;
   logic signed [        PA_W-1:0] step_r;
   logic signed [  INTEGRAL_W-1:0] integral_r;
@@ -176,6 +179,7 @@ module sbr_timing
   logic signed [        PA_W-1:0] step_nxt;
   logic signed [  INTEGRAL_W-1:0] integral_nxt;
   logic                           update;
+  logic        [         LANES:0] trusted;
 
   assign update = i_eq_valid && tracking && !hold_delay_r[HOLD_DELAY-1] &&
       !servo_delay_r[SERVO_DELAY-1] && active_delay_r[EQ_LATENCY-1];
@@ -206,6 +210,18 @@ module sbr_timing
     end
   end
 
+  // A lane whose sample lies more than three quarters of a level from its ideal
+  // value is not trusted on a data word read without K, because there the gap
+  // almost always comes from a wrong decision and wrong decisions bias pe.
+  always_comb begin
+    logic signed [RESIDUAL_W-1:0] residual;
+    for (int lane = 0; lane <= LANES; lane++) begin
+      residual = (RESIDUAL_W'(value_r[lane]) <<< 1) - RESIDUAL_W'(ideal_r[lane]);
+      trusted[lane] = !no_k_r[1] ||
+          (residual <= NO_K_RESIDUAL_LIMIT && residual >= -NO_K_RESIDUAL_LIMIT);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -213,6 +229,7 @@ module sbr_timing
         early_r[lane] <= '0;
         pair_r[lane]  <= '0;
       end
+      trusted_r  <= '1;
       pe_r       <= '0;
       step_r     <= '0;
       integral_r <= '0;
@@ -222,10 +239,12 @@ module sbr_timing
       ki_shift_r <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        late_r[lane]  <= MM_PRODUCT_W'(value_r[lane+1]) * MM_PRODUCT_W'(ideal_r[lane]);
+        late_r[lane] <= MM_PRODUCT_W'(value_r[lane+1]) * MM_PRODUCT_W'(ideal_r[lane]);
         early_r[lane] <= MM_PRODUCT_W'(value_r[lane]) * MM_PRODUCT_W'(ideal_r[lane+1]);
-        pair_r[lane]  <= MM_SUM_W'(late_r[lane]) - MM_SUM_W'(early_r[lane]);
+        pair_r[lane]  <= (trusted_r[lane] && trusted_r[lane+1]) ?
+            MM_SUM_W'(late_r[lane]) - MM_SUM_W'(early_r[lane]) : '0;
       end
+      trusted_r <= trusted;
       pe_r       <= PE_W'((pair_r[0] + pair_r[1] + pair_r[2] + pair_r[3] +
                            MM_SUM_W'(1 << (PE_SHIFT - 1))) >>> PE_SHIFT);
       step_r <= step_nxt;
@@ -372,6 +391,9 @@ module sbr_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !tracking |=> $stable(
       freq_acc_r
   ));
+
+  a_trust_only_without_k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !no_k_r[2] |-> &trusted_r);
 
   a_lost_in_sector :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_lock_lost |-> tracking);

@@ -121,25 +121,43 @@ def test_clear_mid_sector(harness, tmp_path):
     assert actual == expected, first_difference(expected, actual)
 
 
-def test_gains_without_k(harness, tmp_path):
+def test_gains_without_k(harness, tmp_path, monkeypatch):
     """The same words with and without K. On data words read without K the
-    frequency path takes a sixteenth of the steps, so a sector read without K
-    can no longer walk the frequency code off on T0's noisy decisions."""
+    frequency path takes a sixteenth of the step for the same pe, and lanes far
+    from their ideal values are left out of pe. The stimulus's K ITI and slope
+    push some lanes past the limit, so the RTL comparison covers those too."""
     sectors = [{"data_cycles": 600, "preamble_cycles": 40}]
+    applied = []
+    model_apply = timing.Timing._apply
+
+    def record(self, value, zone):
+        applied.append(value[0])
+        model_apply(self, value, zone)
+
+    monkeypatch.setattr(timing.Timing, "_apply", record)
     moves = {}
+    per_pe = {}
     for nbr_use in (1, 0):
         folder = tmp_path / f"nbr{nbr_use}"
         folder.mkdir()
         starts = []
+        applied.clear()
         expected, actual = run(harness, folder, 6, sectors, nbr_use=nbr_use, data_starts=starts,
                                gains=(1, 2, 600, 0), bias=0.1)
         assert actual == expected, first_difference(expected, actual)
         # The first data word reaches the codes 14 + 6 cycles after it is presented
         first = starts[0] + 20
         moves[nbr_use] = actual[-1][2] - actual[first][2]
+        per_pe[nbr_use] = moves[nbr_use] / sum(applied)
     assert abs(moves[1]) >= 100, f"the stimulus moved the frequency code by only {moves[1]}"
-    ratio = moves[1] / moves[0] if moves[0] else 0
-    assert 12 <= ratio <= 20, f"frequency moved {moves[1]} with K and {moves[0]} without"
+    ratio = per_pe[1] / per_pe[0] if per_pe[0] else 0
+    assert 12 <= ratio <= 20, f"frequency moved {ratio:.1f} times as far per unit of pe with K"
+
+    # The same words without K and without the residual limit end elsewhere
+    monkeypatch.setattr(timing, "NO_K_RESIDUAL_LIMIT", 1 << 20)
+    free, _ = run(harness, tmp_path / "nbr0", 6, sectors, nbr_use=0, gains=(1, 2, 600, 0),
+                  bias=0.1)
+    assert free != expected, "no lane of the stimulus passed the residual limit"
 
 
 def test_hold_of_its_own_word(harness, tmp_path):
@@ -273,17 +291,8 @@ def closed_loop_sector(mode, data_len, seed, with_k, ppm=0.0, preamble=256, lead
     return positions - np.rint(positions), freq
 
 
-# Listed in the README's known issues
-drifts_without_k = pytest.mark.xfail(
-    reason="known issue: with new sync sectors every round, these two sectors drift at the "
-    "lower gains without K until the phase error reaches 0.5 bit and the loop slips",
-    strict=True, run=True)
-
-
 @pytest.mark.long
-@pytest.mark.parametrize("mode,seed", [
-    (0, 1), pytest.param(0, 2, marks=drifts_without_k), (1, 1),
-    pytest.param(1, 2, marks=drifts_without_k), (1, 3), (2, 4)])
+@pytest.mark.parametrize("mode,seed", [(0, 1), (0, 2), (1, 1), (1, 2), (1, 3), (2, 4)])
 def test_closed_loop_4k_without_k(mode, seed):
     """A whole 4 KB sector read without K keeps lock. With the zone's gains on
     its data words the frequency code walked off and the loop slipped."""

@@ -13,6 +13,8 @@ UPDATE_STAGE = 5
 # Shift steps of a data word read without K
 NO_K_KP_STEP = 2
 NO_K_KI_STEP = 4
+# Largest |2z - u| of a lane whose pairs count on a data word read without K
+NO_K_RESIDUAL_LIMIT = 48
 LOCK_DELAY = 2
 # The trigger in cycle y measures the front-end words of cycles y - 25 to y - 18
 MEASURE_FIRST = 25
@@ -161,8 +163,18 @@ class Timing:
                 us.append(self._ideal(bits[-5:], zone["own"]))
             previous_u = self.previous_u if self.previous_u is not None else self._ideal(
                 [0] * 5, zone["own"])
+            # Without K a lane whose sample is far from its ideal value most likely
+            # holds a wrong decision, and its pairs are left out of the sum
+            no_k = bool(flags and flags.get("data", 0) and not flags.get("nbr_use", 0))
+            trusted = [True] * 5
+            if no_k:
+                samples = [self.previous_z] + list(inputs["z"])
+                ideals = [previous_u] + us
+                trusted = [abs(2 * z - u) <= NO_K_RESIDUAL_LIMIT for z, u in zip(samples, ideals)]
             total = 0
             for lane in range(4):
+                if not (trusted[lane] and trusted[lane + 1]):
+                    continue
                 value_before = (values[lane - 1] if lane
                                 else self.previous_error if with_k else self.previous_z)
                 u_before = us[lane - 1] if lane else previous_u
@@ -176,7 +188,6 @@ class Timing:
             servo = delayed[-1 - SERVO_DELAY] if len(delayed) > SERVO_DELAY else None
             if (self.tracking[cycle] and flags is not None and servo is not None
                     and not held and flags["active"] and not servo["servo_gate"]):
-                no_k = bool(flags.get("data", 0) and not flags.get("nbr_use", 0))
                 self.pending.append((cycle + UPDATE_STAGE, "update", (pe, cycle, no_k)))
         out = self._outputs(cycle)
         out["lock_lost"] = lock_output

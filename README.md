@@ -103,8 +103,9 @@ These are built and pass their own tests:
   fractional-delay interpolator with integer delay.
 * Timing loop: Mueller-Muller phase detector on target values, fed T0's
   equalizer error on data words read with K and the equalized sample
-  otherwise, second-order loop with lower gains on data read without K, zero-phase start measured on
-  the detected preamble run, hold, loss-of-lock detection.
+  otherwise, lanes far from their ideal values left out on data read without
+  K, second-order loop with lower gains on data read without K, zero-phase
+  start measured on the detected preamble run, hold, loss-of-lock detection.
 * Sync and sequencer: per-track preamble detection with bit-error tolerance,
   sync-mark search on sliced bits or, where the zone sets a threshold, a soft
   search that correlates T0's equalized samples with the ideal preamble end and
@@ -241,7 +242,10 @@ three-track back-to-back run (passes), the eight long random seeds (6 pass, 2
 known failures), the 10-sector throughput run (known failure), the two
 context budget runs (pass), the decoder at every bound and inside it (pass),
 `make latency` (1,011 cycles) and the timing unit's closed-loop runs (4 pass,
-2 known failures). The 200-sector throughput runs were made before the
+2 known failures). On the timing unit's residual limit for words read without
+K, which came after those runs, the closed-loop runs were repeated and all 14
+pass (`test_timing.py` and `test_timing_first_sector.py` with `-m long`,
+except the preamble runs). The 200-sector throughput runs were made before the
 per-track variance floor and the timing detector's change.
 
 ## Known issues
@@ -308,13 +312,12 @@ per-track variance floor and the timing detector's change.
   reader also sees the track above it, which two-track mode neither detects
   nor knows. This breaks the rule that noiseless input is detected without
   error.
-* `test_closed_loop_4k_without_k[0-2]` and `[1-2]` (known failures): with
-  fresh sync sectors every round of the closed-loop model, these two 4 KB
-  sectors read without K drift at the lower gains and slip. A first sector
-  without K at ±300 ppm cannot take up the offset, and in a three-track run
-  at -300 ppm with K late the second sector lost its mark, so the sweep runs
-  K late at 0 ppm only. The frequency code drifts steadily (to -50 and -39
-  codes at 0 ppm), a detector bias rather than a random walk.
+* A first sector read without K at ±300 ppm cannot take up the offset at the
+  lower gains of data without K (`test_first_sector_without_k_at_offset`
+  asserts that it slips). In a three-track run at -300 ppm with K late the
+  second sector lost its mark, so the noiseless sweep runs K late at 0 ppm
+  only. That run was made before the residual limit and has not been
+  repeated.
 * `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
   `test_top_throughput_random_decoder` (known failures): the noiseless
   two-track media gives isolated T1 bit errors, 34 bits in the first passes of
@@ -338,9 +341,11 @@ per-track variance floor and the timing detector's change.
   data's ADC peak (`ta_adc_threshold`), so its setting depends on the zone's
   gain and SNR.
 * A sector is read without K unless its whole neighbor fetch is in by sync,
-  so a 4 KB sector's fetch must start about 1,700 cycles before its sync. The
-  lower gains on data without K keep most sectors locked in the model's
-  closed loop, but not every one, so sectors should be read with K.
+  so a 4 KB sector's fetch must start about 1,700 cycles before its sync.
+  Without K, 10 to 17 % of T0's tentative decisions are wrong on noiseless
+  media. The residual limit and the lower gains keep the six 4 KB sectors of
+  the model's closed-loop test locked, but the loop is slower and noisier than
+  with K, so sectors should be read with K.
 * The accuracy margin in three-track mode is thin (0.29 dB of 0.3 with 100
   errors a point, 0.20 dB with 500), because T2's reader also sees T3, which
   is neither detected nor known. The comparison assumes ideal timing and fixed
