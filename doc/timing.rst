@@ -220,23 +220,23 @@ The test prints these figures with ``-s``:
      - Largest phase error (bit)
      - Frequency code
    * - One track, seed 1
-     - 0.082
+     - 0.100
      - −3 to 5
    * - One track, seed 2
-     - 0.094
+     - 0.097
      - −7 to 2
    * - Two tracks, seed 1
-     - 0.089
+     - 0.106
      - −3 to 5
    * - Two tracks, seed 2
-     - 0.097
+     - 0.107
      - −8 to 2
    * - Two tracks, seed 3
-     - 0.109
+     - 0.111
      - −8 to 2
    * - Three tracks, seed 4
-     - 0.076
-     - −6 to 2
+     - 0.074
+     - −6 to 1
 
 Before the limit, seed 2 slipped in one and two tracks and the other four
 stayed within 0.092 to 0.132 bit.
@@ -247,7 +247,8 @@ one-track sector of 8,192 bits after reset, read without K at +300 or
 −300 ppm, still slips in all four closed-loop runs of
 ``test_first_sector_without_k_at_offset``
 (``dv/tests/test_timing_first_sector.py``, run by ``make test-long``), with
-the frequency code only 4 to 10 codes from zero at the end instead of 79.
+the mean frequency code over the last 512 cycles only 5 to 11 codes from
+zero instead of 79.
 Sectors that have K set the frequency code, which the loop keeps across
 sectors, so the sequencer should read with K whenever it can.
 
@@ -282,22 +283,22 @@ The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
      - +300 ppm, 2 runs
      - −300 ppm, 2 runs
    * - Cycles from the first update to 63 % of the offset's code
-     - 464 and 453
-     - 466 and 484
+     - 442 and 449
+     - 442 and 493
    * - Cycles from the first update to 90 % of the offset's code
-     - 991 and 837
-     - 1,176 and 1,151
+     - 1,000 and 836
+     - 1,187 and 1,134
    * - Standard deviation of the code over the last 1,024 cycles
-     - 3.4 and 3.5 codes
-     - 2.8 and 3.2 codes
+     - 3.2 and 3.6 codes
+     - 3.0 and 3.0 codes
    * - Largest distance from the offset's code, last 1,024 cycles
-     - 8 and 9 codes
-     - 14 and 12 codes
+     - 7 and 8 codes
+     - 14 and 13 codes
    * - Mean of the code over the last 512 cycles
-     - −80.4 and −80.5 (offset's code −78.6)
-     - 74.0 and 74.1 (offset's code 78.6)
+     - −80.0 and −80.6 (offset's code −78.6)
+     - 73.7 and 74.6 (offset's code 78.6)
    * - Largest phase error from the mark to the end of the sector
-     - 0.11 and 0.12 bit
+     - 0.10 and 0.12 bit
      - 0.13 and 0.18 bit
 
 The measured time constant is a little below 512 cycles because the two poles

@@ -9,6 +9,8 @@ SOURCES = ["rtl/sbr_frontend.f", "dv/units/frontend/sbr_frontend_tb.sv"]
 READERS = 3
 LANES = 4
 LATENCY = 7
+# The AGC tracks data with the zone's shift plus this
+DATA_SHIFT_STEP = 4
 RESET_CYCLES = 4
 
 COEF = [
@@ -121,7 +123,7 @@ def model(stim):
                 v = [int(value) for value in scaled[word]]
                 if tracking:
                     error = 4 * zone["agc_target"] - sum(abs(value) for value in v)
-                    shift = zone["agc_shift"]
+                    shift = zone["agc_shift"] + DATA_SHIFT_STEP
                 else:
                     error = 2 * zone["agc_pre_target"] - pair(v[0], v[1]) - pair(v[2], v[3])
                     shift = max(zone["agc_shift"] - 2, 0)

@@ -3,8 +3,7 @@
 import pytest
 
 from test_top_onetrack import NBR_IN_TIME, compare_with_model, tb_run
-from test_top_threetrack import (THREE_TRACKS, back_to_back, beats, check_status, check_tracks,
-                                 finish, setup)
+from test_top_threetrack import back_to_back, beats, check_status, check_tracks, finish, setup
 
 MODES = (0, 1, 2)
 OFFSETS = (0, 300, -300)
@@ -21,14 +20,6 @@ LATE_LATENCY = 2500
 SHORT_LENGTHS = (256, 528, 1008)
 EARLY_LENGTHS = (36864, 528, 4096, 1008)
 LATE_LENGTHS = (4096, 512, 2048, 1008)
-
-# Listed in the README's known issues. In block and model alike the second
-# sector has a T1 error at bit 337, where the T1 and T2 misfits of the FIR are
-# both large while the loop is still taking up the offset. Floating-point
-# Max-Log-MAP with the data's variances makes the same error on these samples.
-SHORT_THREE_TRACK = pytest.mark.xfail(
-    reason="known issue: a T1 bit error in the second noiseless three-track sector at -300 ppm, "
-    "from the equalized samples, not the weights", strict=True, run=True)
 
 long_run = pytest.mark.long
 
@@ -56,7 +47,7 @@ def run_noiseless(mode, ppm, lengths, k_late, seed, name):
     compare_with_model(records)
 
 
-@pytest.mark.parametrize("mode", [0, 1, pytest.param(THREE_TRACKS, marks=SHORT_THREE_TRACK)])
+@pytest.mark.parametrize("mode", MODES)
 def test_top_noiseless_short(mode):
     ppm = OFFSETS[mode]
     run_noiseless(mode, ppm, SHORT_LENGTHS, False, 800 + mode, f"noiseless_short_m{mode}")

@@ -22,6 +22,8 @@ COUNT_MAX = 1023
 # At a rise of the hold the loops go back to their values of this many cycles ago
 DC_ROLLBACK = 11
 GAIN_ROLLBACK = 8
+# Extra AGC shift on data words
+DATA_SHIFT_STEP = 4
 
 
 def sat(value, bits):
@@ -129,7 +131,8 @@ class Frontend:
         tracking = inputs["data"]
         if (word is not None and enabled and not word["servo"]
                 and (tracking or preamble_word)):
-            shift = zone["agc_shift"] if tracking else max(zone["agc_shift"] - 2, 0)
+            shift = (zone["agc_shift"] + DATA_SHIFT_STEP if tracking
+                     else max(zone["agc_shift"] - 2, 0))
             for r in range(3):
                 if (inputs["failed"] >> r) & 1:
                     continue

@@ -99,8 +99,8 @@ These are built and pass their own tests:
   counters with saturation and clear, interrupts, datapath soft reset with
   drain.
 * Reader front end: DC and baseline correction, AGC that acquires on the
-  preamble against its own target and tracks on data, clip flags, 4-tap
-  fractional-delay interpolator with integer delay.
+  preamble against its own target and tracks slowly on data (the zone's shift
+  plus 4), clip flags, 4-tap fractional-delay interpolator with integer delay.
 * Timing loop: Mueller-Muller phase detector on target values, fed T0's
   equalizer error on data words read with K and the equalized sample
   otherwise, lanes far from their ideal values left out on data read without
@@ -299,12 +299,12 @@ per-track variance floor and the timing detector's change.
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* `test_top_noiseless_short[2]` (known failure): the second noiseless
-  three-track sector at -300 ppm loses T1 bit 337, in block and model alike.
-  The first pass's weights are not the cause, because floating-point
-  Max-Log-MAP with the data's variances loses the same bit on the same
-  equalized samples. There the T1 and T2 misfits of the FIR are both large
-  while the timing loop is still taking up the offset.
+* The synthesis, layout, gate-level, coverage, mutant and CI figures above
+  are of the RTL before the timing detector's residual limit on words read
+  without K and the AGC's slower data tracking, which change `sbr_timing` and
+  `sbr_frontend_lane`. Neither change has been synthesized. The data shift
+  puts a small add and one more shifter stage on the front-end lane's worst
+  path (from `i_agc_shift` to `gain_acc_r`, +83.8 ps before).
 * `test_top_random_long[15]` and `[20]` (known failures) and the throughput
   runs below: noiseless two-track sectors at 0 ppm have single T1 bit errors
   on their first pass, in block and model alike (seed 20: a 4 KB and a
