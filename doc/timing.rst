@@ -131,16 +131,20 @@ T0's decisions are only as good as the ITI that its slicer can take off, and
 that ITI comes from K. In a sector read without K (``i_seq.nbr_use`` low after
 the mark, because the fetch was off, failed or not complete at sync) the slicer
 leaves K's ITI in, and T0's LMS holds, so the FIR keeps its seed for the whole
-sector. On the noiseless 4 KB sectors of the closed-loop test the seed gives T0
-a main tap of about 52/64 instead of 1 (the own and ITI taps match the target),
-and with up to 47/64 of K's ITI on top, 9.6 % of T0's decisions are wrong at
-the right phase, 13.7 % at 0.2 bit early and 17 % at 0.3 bit early.
+sector. On the noiseless sectors of the closed-loop test the seed gives T0 a
+main tap of about 50/64 instead of 1 (the own and ITI taps match the target),
+and with up to 47/64 of K's ITI on top, 9.4 % of T0's decisions are wrong at
+the right phase and 13.7 % at 0.2 bit early.
 
 Wrong decisions bias the detector, not just add noise. A wrong a_k enters u_k
 and, through g_1, u_(k+1), and the sample it is paired with is the one that
 caused the error, so the products no longer cancel the way they do for right
-decisions. We measured the mean pe over 8,192 bits with the AFE held at a
-fixed offset (one-track sector, seed 2):
+decisions. The table gives the mean pe over the data of a noiseless one-track
+sector of 8,192 bits (seed 2) with the loop open and the samples at a fixed
+offset from the bit centres, on the open-loop set-up of
+``test_detector_without_k_at_offset`` (``dv/tests/test_timing.py``, run by
+``make test-long``). The last column is with the residual limit described
+below.
 
 .. list-table::
    :header-rows: 1
@@ -151,55 +155,57 @@ fixed offset (one-track sector, seed 2):
      - Slicer decisions, no limit
      - Slicer decisions, with limit
    * - −0.3 (early)
-     - +64.1
-     - +3.2
-     - +4.9
+     - +64.7
+     - +3.1
+     - +5.5
    * - −0.2
-     - +44.2
+     - +44.5
      - −0.3
-     - +6.5
+     - +6.2
    * - −0.1
-     - +23.7
-     - +0.6
-     - +4.0
+     - +23.8
+     - −0.4
+     - +4.1
    * - 0
      - +3.0
-     - +2.3
-     - −1.7
+     - +1.1
+     - −1.4
    * - +0.1
-     - −17.7
-     - −5.1
-     - −3.9
+     - −18.0
+     - −6.1
+     - −4.2
    * - +0.2
-     - −38.4
-     - −15.8
-     - −6.2
+     - −38.8
+     - −15.9
+     - −6.3
    * - +0.3 (late)
-     - −58.4
+     - −59.0
      - −20.7
-     - −6.8
+     - −6.6
 
-With the slicer's decisions the detector is dead from 0.3 bit early to the
-right phase and averages about −10 over a whole bit, so the loop drifts early
-until it slips a bit, and the integral path takes up the average with every
-slip. That is the steady walk of the frequency code to −50 and −39 codes that
+With the slicer's decisions the detector is dead from 0.2 bit early to the
+right phase and negative on average, so the loop drifts early until it slips
+a bit, and the integral path takes up the average with every slip. That is the steady walk of the frequency code to −50 and −39 codes that
 these sectors showed. Taking K's ITI out of the sample but keeping the
-slicer's decisions still left the early side weak (+11.5 at 0.3 bit early
-against +64.1), so the decisions are the cause rather than the ITI in the
+slicer's decisions still left the early side weak (+11.3 at 0.3 bit early
+against +64.7), so the decisions are the cause rather than the ITI in the
 sample.
 
-The limit works as follows. On a data word read without K (``i_seq.data`` high and
-``i_seq.nbr_use`` low, both taken from cycle e − 14 like the active flag), a
-lane l of T0, lane −1 included, is trusted when
+We therefore leave untrusted lanes out of pe. On a data word read without K
+(``i_seq.data`` high and ``i_seq.nbr_use`` low, both taken from cycle e − 14
+like the active flag), a lane l of T0, lane −1 included, is trusted when
 
   | 2 v_l − u_l | <= 48
 
-with v the equalized sample and u the ideal value of the detector. For a right
-decision the gap is K's ITI and the FIR misfit, for a wrong one it is mostly
-more than one level. The term of lane l in pe counts only when lanes l and l − 1
-are both trusted, and is zero otherwise. Every other word uses all four terms.
-The residuals are taken in cycle e + 1 and the trust flags are registered next
-to the products, so the pipeline keeps its length.
+with v the equalized sample and u the ideal value of the detector. The limit is
+three quarters of a level. For a right decision the gap is K's ITI (at most
+47) and the FIR misfit, and for a wrong one it is mostly more than a level. The
+term of lane l in pe counts only when lanes l and l − 1 are both trusted, and
+is zero otherwise. Every other word uses all four terms. The residuals are
+taken in cycle e + 1 and the trust flags are registered next to the products,
+so the pipeline keeps its length. The test above checks that pe points back to
+the bit centre at 0.2 bit either side (+5.5 and −5.4 with the limit, −1.0 and
+−15.3 without).
 
 On those words the loop also uses kp + 2 and ki + 4, a quarter of the
 bandwidth with the same damping, because T0's decisions are still noisy and

@@ -241,10 +241,28 @@ class ClosedReplay(sample_path._Replay):
         super()._cycle(cycle, state, seq, defect_out)
 
 
-def closed_loop_sector(mode, data_len, seed, with_k, ppm=0.0, preamble=256, lead=2000):
+class FixedReplay(ClosedReplay):
+    """The same, with the ADC words sampled at a fixed offset from the bit
+    centres whatever the AFE codes say."""
+
+    offset = 0.0
+
+    def _cycle(self, cycle, state, seq, defect_out):
+        first = 16.0 + self.offset + 4 * cycle
+        codes = self.head.word(first + np.arange(4))
+        gate = int(self.gate[0] <= first < self.gate[1])
+        self.adc[cycle] = [cycle, int(cycle >= 4), gate, 0, *codes.flatten()]
+        del self.positions[cycle:]
+        self.positions.append(first)
+        sample_path._Replay._cycle(self, cycle, state, seq, defect_out)
+
+
+def closed_loop_sector(mode, data_len, seed, with_k, ppm=0.0, preamble=256, lead=2000,
+                       offset=None):
     """One noiseless sector after reset, read with or without K. Returns the
     sampling phase error in bits and the frequency code of every cycle from
-    the sync pulse to the end pulse."""
+    the sync pulse to the end pulse. With an offset the loop is open and the
+    samples stay that far from the bit centres."""
     rng = np.random.default_rng(seed)
     fmt = tb_run.Format(preamble_len=preamble)
     zone = records.decode_zone(tb_run.zone_words(mode, fmt))
@@ -265,7 +283,10 @@ def closed_loop_sector(mode, data_len, seed, with_k, ppm=0.0, preamble=256, lead
         fetches[0] = {"bits": data[0], "errors": np.zeros(data_len, bool), "complete": 0,
                       "first_beat": 0, "error_bits": 0}
         complete[:] = 1
-    replay = ClosedReplay(Head(bits), (lead, lead + sector.shape[1]), ppm,
+    replay_class = ClosedReplay
+    if offset is not None:
+        replay_class = type("OffsetReplay", (FixedReplay,), {"offset": offset})
+    replay = replay_class(Head(bits), (lead, lead + sector.shape[1]), ppm,
                           np.zeros((total, 16), dtype=np.int64), [command], fetches,
                           sample_path._enable(total, [(50, 1)]), complete, FULL)
     seq = [dict(pop=0, active=0, mode=0, slot=0, preamble=0, data=0, sync_pulse=0, end_pulse=0,
@@ -301,6 +322,30 @@ def test_closed_loop_4k_without_k(mode, seed):
           f"frequency code {freq.min()} to {freq.max()}")
     assert np.abs(error).max() < 0.25, f"phase error reached {np.abs(error).max():.2f} bit"
     assert np.abs(freq).max() < 32, f"frequency code reached {np.abs(freq).max()}"
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("offset", [-0.2, 0.2])
+def test_detector_without_k_at_offset(offset, monkeypatch):
+    """With the loop open and the samples 0.2 bit early or late, the mean pe of
+    the data words of a sector read without K points back to the bit centre.
+    Before the residual limit, wrong decisions made it about zero on the early
+    side, where the sector that slipped had drifted."""
+    errors = []
+    model_apply = timing.Timing._apply
+
+    def record(self, value, zone):
+        if value[2]:
+            errors.append(value[0])
+        model_apply(self, value, zone)
+
+    monkeypatch.setattr(timing.Timing, "_apply", record)
+    closed_loop_sector(0, 8192, 2, with_k=False, offset=offset)
+    mean = np.mean(errors)
+    spread = np.std(errors) / np.sqrt(len(errors))
+    print(f"offset {offset:+.1f} bit: mean pe {mean:+.2f} +- {spread:.2f} over {len(errors)} "
+          "updates")
+    assert -np.sign(offset) * mean > 4 * spread
 
 
 @pytest.mark.long
