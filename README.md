@@ -215,7 +215,7 @@ register-file macros (`make synth-unit`).
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, equal to the model (the same earlier RTL) |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 6 pass and 2 are known failures (see Known issues) |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
-| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 (figures of the earlier release; the test passes on this release's RTL) |
+| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 31, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 8, 23, 27, 31 (model with the residual limit and the slower AGC data tracking) |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 352 s in the 8-core CI run |
 | Coverage of `rtl/` over the test tier | `make coverage` | line points 97.1 % (920 of 947), branch points 99.1 % (1,324 of 1,336), target 90 % each; 37 of 37 cover points hit |
 | Unit and top-level tests | `make coverage` (the `make test` tier) | 264 passed, 1 known failure (`test_top_noiseless_short[2]`), long runs deselected |
@@ -242,11 +242,17 @@ three-track back-to-back run (passes), the eight long random seeds (6 pass, 2
 known failures), the 10-sector throughput run (known failure), the two
 context budget runs (pass), the decoder at every bound and inside it (pass),
 `make latency` (1,011 cycles) and the timing unit's closed-loop runs (4 pass,
-2 known failures). On the timing unit's residual limit for words read without
-K, which came after those runs, the closed-loop runs were repeated and all 14
-pass (`test_timing.py` and `test_timing_first_sector.py` with `-m long`,
-except the preamble runs). The 200-sector throughput runs were made before the
+2 known failures). The 200-sector throughput runs were made before the
 per-track variance floor and the timing detector's change.
+
+The timing detector's residual limit on words read without K and the AGC's
+slower data tracking came after those runs. On the RTL and model with both,
+these long runs were made and pass: the 18 runs of the noiseless sweep, the
+timing unit's 16 closed-loop and open-loop runs, the 16 first-sector preamble
+runs and the 8 closed-loop mark runs of `test_sync.py`. The other long runs,
+`make robustness`, `make throughput` and the synthesis were not repeated.
+`make accuracy` runs with ideal timing and a fixed gain, so neither change
+enters it.
 
 ## Known issues
 
@@ -331,9 +337,9 @@ per-track variance floor and the timing detector's change.
   needs about an hour and 8 GB on that cut.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
   (a zone's `sync_threshold` set) the closed-loop model finds the mark at the
-  right step in 30 of 32 sectors at 14 dB and in every sector at 18, 20 and
+  right step in 31 of 32 sectors at 14 dB and in every sector at 18, 20 and
   24 dB. The search on sliced bits, which zones with a threshold of 0 still
-  use, finds 10, 24, 27 and 31. The first sector after a reset or clear
+  use, finds 8, 23, 27 and 31. The first sector after a reset or clear
   needs 256 preamble bits. With the fixed closed-loop harness the model
   finds every first sector's mark with 224 bits too, so the 256-bit rule
   rests on the detection budget alone.
