@@ -124,22 +124,23 @@ random data is 1.107 media units (over the 512 patterns of the 3 × 3
 neighbourhood) and the preamble amplitude is 2.553, so the firmware sets
 ``agc_pre_target`` to 160 × 2.553 × 0.9938 / 1.107 = 367.
 
-Tracking on data is 16 times slower than the zone's shift alone would make
-it, and 64 times slower than acquisition. The reason is that a blind loop
-follows the data's own amplitude. Over a few hundred bits of noiseless data
-the mean magnitude differs from reader to reader by several percent, and
-with a shift of 4 the gain has a time constant of about 40 words, so each
-reader's gain followed its own data. In a noiseless three-track run at
-−300 ppm, the gains that meet the target over the data of a 528-bit sector
-were 0.35, 0.33 and 0.38 for the three readers, against 0.38 acquired on the
-preamble, and the tracked gains swung between 0.33 and 0.40. The 2-D FIR takes the
+On data the loop runs with 4 more shifts than the zone's ``agc_shift``, which
+makes it 16 times slower than the zone's shift alone and 64 times slower than
+acquisition. A blind loop follows the data's own amplitude, and over a few
+hundred bits of noiseless data the mean magnitude differs from reader to
+reader by several percent. With a shift of 4 the gain has a time constant of
+about 40 words, so each reader's gain followed its own data. In the noiseless
+three-track run of ``test_top_noiseless_short`` at −300 ppm, the gains that
+meet the target over the data of the 528-bit second sector were 0.35, 0.33
+and 0.38 for the three readers, against 0.38 acquired on the preamble, and
+the tracked gains swung between 0.33 and 0.40. The 2-D FIR takes the
 neighbour tracks off by weighing the readers against each other, so an
-imbalance of that size leaves ITI in T1 and T2. That run lost T1 bit 337 of
-its second sector (the closed-loop model gave that bit an LLR of −8). With
-the gain frozen after the first sector the bit came out at +29, and with the
-extra 4 of shift at +19. Ideal timing gained much less (+4), so the AGC was
-the main cause. Slow changes of the read-back amplitude are still tracked,
-with a time constant of about 600 words at a zone shift of 4.
+imbalance of that size leaves ITI in T1 and T2, and the run lost T1 bit 337
+of that sector. We replayed the run in the model with the AFE following the
+model's codes. The bit's LLR was −8, +29 with the gain frozen after the
+first sector, +4 with ideal timing and +19 with the extra 4 shifts, so the
+AGC was the main cause. Slow changes of the read-back amplitude are still
+tracked, with a time constant of about 600 words at a zone shift of 4.
 
 We use a separate preamble target for two reasons. A 2T preamble reads back
 larger than random data (mean |y| 1.81 against 1.11 when sampled at the bit
