@@ -320,10 +320,10 @@ enters it.
   error.
 * A first sector read without K at ±300 ppm cannot take up the offset at the
   lower gains of data without K (`test_first_sector_without_k_at_offset`
-  asserts that it slips). In a three-track run at -300 ppm with K late the
-  second sector lost its mark, so the noiseless sweep runs K late at 0 ppm
-  only. That run was made before the residual limit and has not been
-  repeated.
+  asserts that it slips), so the noiseless sweep runs K late at 0 ppm only.
+  A one-off three-track run of the sweep's K-late lengths at -300 ppm (seed
+  834, not a test) still lost lock in its first 4,096-bit sector, with 1,199
+  T0 bit errors from bit 1,246 on.
 * `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
   `test_top_throughput_random_decoder` (known failures): the noiseless
   two-track media gives isolated T1 bit errors, 34 bits in the first passes of
