@@ -279,16 +279,29 @@ module sbr_frontend_lane
   // On data the shift is raised by DATA_SHIFT_STEP. The mean magnitude of a
   // few hundred data bits differs from reader to reader by several percent, and
   // at the zone shift each reader's gain followed it, which upset the 2-D FIR.
+  // Both shifts are registered to keep the zone port off the gain path, so an
+  // update uses the shift of the cycle before, like the targets.
   localparam logic [4:0] DATA_SHIFT_STEP = 4;
 
+  logic [4:0] data_shift_r;
+  logic [4:0] pre_shift_r;
   logic [4:0] agc_shift;
   logic signed [ERR_W-1:0] gain_error;
   logic signed [ERR_W+9:0] gain_step;
   logic signed [GAIN_ACC_W+1:0] gain_next;
   logic gain_update;
 
-  assign agc_shift = i_tracking ? {1'b0, i_agc_shift} + DATA_SHIFT_STEP :
-      {1'b0, (i_agc_shift > 4'd2) ? i_agc_shift - 4'd2 : 4'd0};
+  always_ff @(posedge i_clk) begin
+    if (reset) begin
+      data_shift_r <= '0;
+      pre_shift_r  <= '0;
+    end else begin
+      data_shift_r <= {1'b0, i_agc_shift} + DATA_SHIFT_STEP;
+      pre_shift_r  <= {1'b0, (i_agc_shift > 4'd2) ? i_agc_shift - 4'd2 : 4'd0};
+    end
+  end
+
+  assign agc_shift = i_tracking ? data_shift_r : pre_shift_r;
   assign gain_error = i_tracking ? gain_error_r : pre_error_r;
   assign gain_step = $signed({gain_error, 10'b0}) >>> agc_shift;
   assign gain_next = $signed({2'b0, gain_acc_r}) + (GAIN_ACC_W + 2)'(gain_step);

@@ -440,13 +440,7 @@ def run_seed(seed, long_run):
 
 SHORT_SEEDS = (1, 2)
 
-# Listed in the README's known issues
-TWO_TRACK_T1 = pytest.mark.xfail(
-    reason="known issue: noiseless two-track sectors at 0 ppm have single T1 bit errors on "
-    "their first pass, in block and model alike (a 4 KB sector read without K with seed 15, "
-    "a 4 KB and a 528-bit sector read with K with seed 20)", strict=True, run=True)
-LONG_SEEDS = (11, 12, 13, 14, pytest.param(15, marks=TWO_TRACK_T1), 16, 17,
-              pytest.param(20, marks=TWO_TRACK_T1))
+LONG_SEEDS = (11, 12, 13, 14, 15, 16, 17, 20)
 
 
 @pytest.mark.parametrize("seed", SHORT_SEEDS)

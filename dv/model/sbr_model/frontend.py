@@ -52,6 +52,7 @@ class Frontend:
         self.cycle = -1
         self.previous_target = 0
         self.previous_pre_target = 0
+        self.previous_shift = 0
         self.reset()
 
     def reset(self):
@@ -74,6 +75,7 @@ class Frontend:
             self.reset()
             self.previous_target = zone["agc_target"]
             self.previous_pre_target = zone.get("agc_pre_target", 0)
+            self.previous_shift = zone["agc_shift"]
             return out
 
         # Values held in this cycle, for a rollback in a later one
@@ -131,8 +133,9 @@ class Frontend:
         tracking = inputs["data"]
         if (word is not None and enabled and not word["servo"]
                 and (tracking or preamble_word)):
-            shift = (zone["agc_shift"] + DATA_SHIFT_STEP if tracking
-                     else max(zone["agc_shift"] - 2, 0))
+            # The shift is registered too, so it is the zone's of the cycle before
+            shift = (self.previous_shift + DATA_SHIFT_STEP if tracking
+                     else max(self.previous_shift - 2, 0))
             for r in range(3):
                 if (inputs["failed"] >> r) & 1:
                     continue
@@ -150,6 +153,7 @@ class Frontend:
         self.words.pop(cycle - LATENCY, None)
         self.previous_target = zone["agc_target"]
         self.previous_pre_target = zone.get("agc_pre_target", 0)
+        self.previous_shift = zone["agc_shift"]
         return out
 
     def _output(self, origin):
