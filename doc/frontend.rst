@@ -89,7 +89,8 @@ where pair(p, q) = max(h, h − (h >>> 3) + (l >>> 1)) with h = max(|p|, |q|)
 and l = min(|p|, |q|). In cycle a + 6 it registers E = 4 × ``agc_target`` − A
 and E\ :sub:`P` = 2 × ``agc_pre_target`` − P, each with the target as it
 stands in cycle a + 5. In the update cycle a + 6, when the update is enabled
-(see below), the loop does one of three things:
+(see below), the loop does one of three things, with ``agc_shift`` also as it
+stands in cycle a + 5:
 
 .. list-table::
    :header-rows: 1
@@ -165,8 +166,9 @@ the accumulator keeps its value. A word presented in or before the cycle of the
 last reset or clear does not exist for the loops, so the first update after a
 clear is made by the first word presented after it. Both loops keep their state
 from one sector to the next and are reset only by ``i_rst_n`` and ``i_clear``.
-The zone fields are read in the cycle in which they are used, and both delays
-of word a in cycle a + 3.
+The zone fields are read in the cycle in which they are used, except that the
+AGC takes its targets and shift from the cycle before, and both delays of word
+a are read in cycle a + 3.
 
 The defect monitor gives its verdict on ADC word a (front-end word a + 7) in
 cycle a + 14, while the DC loop has already updated on that word in cycle a + 3

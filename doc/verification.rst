@@ -164,8 +164,7 @@ watch every port. A cycle watchdog fails a run that hangs.
        tracks (T0 and T1 in three-track mode). These are first passes,
        retries in the command's own mode without a-priori input, and
        iterations fed the written bits, judged a-posteriori. Two short seeds run in
-       ``make test`` and eight longer ones in ``make test-long``, of which
-       two are known failures.
+       ``make test`` and eight longer ones in ``make test-long``.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the

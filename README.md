@@ -213,7 +213,7 @@ register-file macros (`make synth-unit`).
 | Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, RTL before the per-track variance floor and the timing detector's change) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model (the same earlier RTL) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, equal to the model (the same earlier RTL) |
-| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 6 pass and 2 are known failures (see Known issues) |
+| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 6 passed on the release's RTL, and seeds 15 and 20, known failures there, pass with the slower AGC data tracking (the other six were not rerun) |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 31, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 8, 23, 27, 31 (model with the residual limit and the slower AGC data tracking) |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 352 s in the 8-core CI run |
@@ -249,7 +249,8 @@ The timing detector's residual limit on words read without K and the AGC's
 slower data tracking came after those runs. On the RTL and model with both,
 these long runs were made and pass: the 18 runs of the noiseless sweep, the
 timing unit's 16 closed-loop and open-loop runs, the 16 first-sector preamble
-runs and the 8 closed-loop mark runs of `test_sync.py`. The other long runs,
+runs, the 8 closed-loop mark runs of `test_sync.py` and
+`test_top_random_long[15]` and `[20]`. The other long runs,
 `make robustness`, `make throughput` and the synthesis were not repeated.
 `make accuracy` runs with ideal timing and a fixed gain, so neither change
 enters it.
@@ -311,13 +312,6 @@ enters it.
   `sbr_frontend_lane`. Neither change has been synthesized. The data shift
   puts a small add and one more shifter stage on the front-end lane's worst
   path (from `i_agc_shift` to `gain_acc_r`, +83.8 ps before).
-* `test_top_random_long[15]` and `[20]` (known failures) and the throughput
-  runs below: noiseless two-track sectors at 0 ppm have single T1 bit errors
-  on their first pass, in block and model alike (seed 20: a 4 KB and a
-  528-bit sector read with K; seed 15: a 4 KB sector read without K). T1's
-  reader also sees the track above it, which two-track mode neither detects
-  nor knows. This breaks the rule that noiseless input is detected without
-  error.
 * A first sector read without K at ±300 ppm cannot take up the offset at the
   lower gains of data without K (`test_first_sector_without_k_at_offset`
   asserts that it slips), so the noiseless sweep runs K late at 0 ppm only.
@@ -334,7 +328,11 @@ enters it.
   comparison with the model pass. The earlier mismatch at sector 2 of the
   10-sector run no longer occurs, and its cause was not found. The
   comparison of sector 100 is written but was not run, because the model
-  needs about an hour and 8 GB on that cut.
+  needs about an hour and 8 GB on that cut. These runs were not repeated
+  with the slower AGC data tracking, which removed the single T1 bit errors of
+  noiseless two-track sectors at 0 ppm in `test_top_random_long[15]` and
+  `[20]` (both pass now), so their strict known-failure marks may no longer
+  hold.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
   (a zone's `sync_threshold` set) the closed-loop model finds the mark at the
   right step in 31 of 32 sectors at 14 dB and in every sector at 18, 20 and
