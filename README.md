@@ -309,9 +309,12 @@ enters it.
 * The synthesis, layout, gate-level, coverage, mutant and CI figures above
   are of the RTL before the timing detector's residual limit on words read
   without K and the AGC's slower data tracking, which change `sbr_timing` and
-  `sbr_frontend_lane`. Neither change has been synthesized. The data shift
-  puts a small add and one more shifter stage on the front-end lane's worst
-  path (from `i_agc_shift` to `gain_acc_r`, +83.8 ps before).
+  `sbr_frontend_lane`. Neither `make synth` nor layout was rerun. The front
+  end alone (`make synth-unit UNIT=sbr_frontend FILELIST=rtl/sbr_frontend.f`)
+  gave -36.7 ps of setup slack at the slow corner with the registered AGC
+  shifts and -39.0 ps on the release's RTL in the same flow, both on a path
+  from the zone port into `dc_acc_r`. That flow's port constraints differ
+  from the +83.8 ps of the table, which was timed through the unit models.
 * A first sector read without K at ±300 ppm cannot take up the offset at the
   lower gains of data without K (`test_first_sector_without_k_at_offset`
   asserts that it slips), so the noiseless sweep runs K late at 0 ppm only.
