@@ -89,7 +89,8 @@ where pair(p, q) = max(h, h − (h >>> 3) + (l >>> 1)) with h = max(|p|, |q|)
 and l = min(|p|, |q|). In cycle a + 6 it registers E = 4 × ``agc_target`` − A
 and E\ :sub:`P` = 2 × ``agc_pre_target`` − P, each with the target as it
 stands in cycle a + 5. In the update cycle a + 6, when the update is enabled
-(see below), the loop does one of three things:
+(see below), the loop does one of three things, with ``agc_shift`` also as it
+stands in cycle a + 5:
 
 .. list-table::
    :header-rows: 1
@@ -98,7 +99,7 @@ stands in cycle a + 5. In the update cycle a + 6, when the update is enabled
    * - Condition in cycle a + 6
      - Update
    * - ``seq.data`` high (tracking)
-     - gain_acc ← clamp(gain_acc + ((E × 1024) >>> ``agc_shift``), 0, 2^24 − 1)
+     - gain_acc ← clamp(gain_acc + ((E × 1024) >>> (``agc_shift`` + 4)), 0, 2^24 − 1)
    * - ``seq.data`` low, word a is a preamble word
      - gain_acc ← clamp(gain_acc + ((E\ :sub:`P` × 1024) >>> s), 0, 2^24 − 1),
        with s = max(``agc_shift`` − 2, 0)
@@ -124,6 +125,24 @@ random data is 1.107 media units (over the 512 patterns of the 3 × 3
 neighbourhood) and the preamble amplitude is 2.553, so the firmware sets
 ``agc_pre_target`` to 160 × 2.553 × 0.9938 / 1.107 = 367.
 
+On data the loop runs with 4 more shifts than the zone's ``agc_shift``, which
+makes it 16 times slower than the zone's shift alone and 64 times slower than
+acquisition. A blind loop follows the data's own amplitude, and over a few
+hundred bits of noiseless data the mean magnitude differs from reader to
+reader by several percent. With a shift of 4 the gain has a time constant of
+about 40 words, so each reader's gain followed its own data. In the noiseless
+three-track run of ``test_top_noiseless_short`` at −300 ppm, the gains that
+meet the target over the data of the 528-bit second sector were 0.35, 0.33
+and 0.38 for the three readers, against 0.38 acquired on the preamble, and
+the tracked gains swung between 0.33 and 0.40. The 2-D FIR takes the
+neighbour tracks off by weighing the readers against each other, so an
+imbalance of that size leaves ITI in T1 and T2, and the run lost T1 bit 337
+of that sector. We replayed the run in the model with the AFE following the
+model's codes. The bit's LLR was −8, +29 with the gain frozen after the
+first sector, +4 with ideal timing and +19 with the extra 4 shifts, so the
+AGC was the main cause. Slow changes of the read-back amplitude are still
+tracked, with a time constant of about 600 words at a zone shift of 4.
+
 We use a separate preamble target for two reasons. A 2T preamble reads back
 larger than random data (mean |y| 1.81 against 1.11 when sampled at the bit
 centres), so acquiring with the data target would leave the gain at about 0.6
@@ -147,8 +166,9 @@ the accumulator keeps its value. A word presented in or before the cycle of the
 last reset or clear does not exist for the loops, so the first update after a
 clear is made by the first word presented after it. Both loops keep their state
 from one sector to the next and are reset only by ``i_rst_n`` and ``i_clear``.
-The zone fields are read in the cycle in which they are used, and both delays
-of word a in cycle a + 3.
+The zone fields are read in the cycle in which they are used, except that the
+AGC takes its targets and shift from the cycle before, and both delays of word
+a are read in cycle a + 3.
 
 The defect monitor gives its verdict on ADC word a (front-end word a + 7) in
 cycle a + 14, while the DC loop has already updated on that word in cycle a + 3

@@ -79,9 +79,8 @@ deviation over the last 4,096 cycles) with the sample in the sum, and lost two
 T1 bits where the moving phase met a large misfit of the FIR. With the error
 the figures are 0.11 bit and 1.8 codes, without a bit error. A word read
 without K gains nothing from the error, which then holds K's ITI as well.
-Such words keep the sample, because in the closed-loop runs with the error on
-every word two 4 KB sectors read without K that keep lock on the sample
-drifted past a quarter bit.
+Such words keep the sample, and on data words read without K some lanes are
+left out of the sum (see the section on words read without K below).
 
 The products and their sum are exact (the sum fits 22 bits), and pe is 16 bits
 in units of 2^-5 of a squared level (a level of 1.0 is 32 LSBs of z). The decision history is zero after reset
@@ -125,29 +124,99 @@ verdict on front-end word f in cycle f + 7 (see :doc:`defect`), so all three
 flags belong to the same samples. With the hold of cycle e - 14 instead, the
 loop kept updating on the first seven words of an asperity.
 
-Gains without K
----------------
+Words read without K
+--------------------
 
 T0's decisions are only as good as the ITI that its slicer can take off, and
 that ITI comes from K. In a sector read without K (``i_seq.nbr_use`` low after
 the mark, because the fetch was off, failed or not complete at sync) the slicer
-leaves K's ITI in, and on a noiseless sector about one T0 decision in ten is
-wrong. With the zone's gains the detector noise then walks the frequency code
-off within a few thousand cycles, and the loop slips. In closed-loop runs of
-the model with 4 KB sectors read this way, every run slipped, some to the
-clamp of the frequency code. Those runs were made before the closed-loop
-harness took new sync sectors every round, and they have not been repeated.
+leaves K's ITI in, and T0's LMS holds, so the FIR keeps its seed for the whole
+sector. On the noiseless sectors of the closed-loop test the seed gives T0 a
+main tap of about 50/64 instead of 1 (the own and ITI taps match the target),
+and with up to 47/64 of K's ITI on top, 9.4 % of T0's decisions are wrong at
+the right phase and 13.7 % at 0.2 bit early.
 
-So on a data word read without K (``i_seq.data`` high and ``i_seq.nbr_use``
-low, both taken from cycle e - 14 like the active flag) the loop uses kp + 2 and
-ki + 4. That cuts the loop bandwidth by four and keeps its damping, and every
-other word keeps the zone's shifts. The closed-loop test of the model
-(``test_closed_loop_4k_without_k`` in ``dv/tests/test_timing.py``, run by
-``make test-long``) reads six noiseless 4 KB sectors without K in the three
-modes. Four of them keep the phase within 0.25 bit and the frequency code
-within 32 codes of zero. The other two (one-track and two-track, seed 2) drift
-until the phase error reaches half a bit and the loop slips, so they are marked
-as known failures. The test prints these figures with ``-s``:
+Wrong decisions bias the detector, not just add noise. A wrong a_k enters u_k
+and, through g_1, u_(k+1), and the sample it is paired with is the one that
+caused the error, so the products no longer cancel the way they do for right
+decisions. The table gives the mean pe over the data of a noiseless one-track
+sector of 8,192 bits (seed 2) with the loop open and the samples at a fixed
+offset from the bit centres, on the open-loop set-up of
+``test_detector_without_k_at_offset`` (``dv/tests/test_timing.py``, run by
+``make test-long``). The last column is with the residual limit described
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Sampling offset (bit)
+     - Right decisions, no limit
+     - Slicer decisions, no limit
+     - Slicer decisions, with limit
+   * - −0.3 (early)
+     - +64.7
+     - +3.1
+     - +5.5
+   * - −0.2
+     - +44.5
+     - −0.3
+     - +6.2
+   * - −0.1
+     - +23.8
+     - −0.4
+     - +4.1
+   * - 0
+     - +3.0
+     - +1.1
+     - −1.4
+   * - +0.1
+     - −18.0
+     - −6.1
+     - −4.2
+   * - +0.2
+     - −38.8
+     - −15.9
+     - −6.3
+   * - +0.3 (late)
+     - −59.0
+     - −20.7
+     - −6.6
+
+With the slicer's decisions the detector is dead from 0.2 bit early to the
+right phase and negative on average, so the loop drifts early until it slips
+a bit, and the integral path takes up the average with every slip. That is the steady walk of the frequency code to −50 and −39 codes that
+these sectors showed. Taking K's ITI out of the sample but keeping the
+slicer's decisions still left the early side weak (+11.3 at 0.3 bit early
+against +64.7), so the decisions are the cause rather than the ITI in the
+sample.
+
+We therefore leave untrusted lanes out of pe. On a data word read without K
+(``i_seq.data`` high and ``i_seq.nbr_use`` low, both taken from cycle e − 14
+like the active flag), a lane l of T0, lane −1 included, is trusted when
+
+  | 2 v_l − u_l | <= 48
+
+with v the equalized sample and u the ideal value of the detector. The limit is
+three quarters of a level. For a right decision the gap is K's ITI (at most
+47) and the FIR misfit, and for a wrong one it is mostly more than a level. The
+term of lane l in pe counts only when lanes l and l − 1 are both trusted, and
+is zero otherwise. Every other word uses all four terms. The residuals are
+taken in cycle e + 1 and the trust flags are registered next to the products,
+so the pipeline keeps its length. The test above checks that pe points back to
+the bit centre at 0.2 bit either side (+5.5 and −5.4 with the limit, −1.0 and
+−15.3 without).
+
+On those words the loop also uses kp + 2 and ki + 4, a quarter of the
+bandwidth with the same damping, because T0's decisions are still noisy and
+the limit lowers the detector gain to under half of that with K. Every
+other word keeps the zone's shifts.
+
+The closed-loop test of the model (``test_closed_loop_4k_without_k`` in
+``dv/tests/test_timing.py``, run by ``make test-long``) reads six noiseless
+4 KB sectors without K in the three modes and requires the phase error to stay
+below 0.25 bit and the frequency code within 32 codes of zero. All six pass.
+The test prints these figures with ``-s``:
 
 .. list-table::
    :header-rows: 1
@@ -157,36 +226,37 @@ as known failures. The test prints these figures with ``-s``:
      - Largest phase error (bit)
      - Frequency code
    * - One track, seed 1
-     - 0.131
+     - 0.100
      - −3 to 5
    * - One track, seed 2
-     - 0.500 (slips)
-     - −50 to 0
+     - 0.097
+     - −7 to 2
    * - Two tracks, seed 1
-     - 0.132
-     - −3 to 6
+     - 0.106
+     - −3 to 5
    * - Two tracks, seed 2
-     - 0.500 (slips)
-     - −39 to 0
+     - 0.107
+     - −8 to 2
    * - Two tracks, seed 3
-     - 0.123
-     - −8 to 3
+     - 0.111
+     - −8 to 2
    * - Three tracks, seed 4
-     - 0.092
-     - −6 to 2
+     - 0.074
+     - −6 to 1
 
-This makes most sectors without K survive, but it does not make them as good as one
-with K. Decision errors still bias the detector a little, which is how the two
-sectors above drift off slowly.
+Before the limit, seed 2 slipped in one and two tracks and the other four
+stayed within 0.092 to 0.132 bit.
+
 The price of the lower gains is a slower frequency path, so a sector read
-without K should not be the one that acquires a frequency offset. With 300 ppm
-still to take up, the proportional path holds a phase offset of about 0.24 bit
-at the reduced gain. A first one-track sector of 8,192 bits after reset, read
-without K at +300 or −300 ppm, slips in all four closed-loop runs of
-``test_first_sector_without_k_at_offset`` (``dv/tests/test_timing_first_sector.py``,
-run by ``make test-long``). Sectors that have K set the
-frequency code, which the loop keeps across sectors, so the sequencer should
-read with K whenever it can.
+without K should not be the one that acquires a frequency offset. A first
+one-track sector of 8,192 bits after reset, read without K at +300 or
+−300 ppm, still slips in all four closed-loop runs of
+``test_first_sector_without_k_at_offset``
+(``dv/tests/test_timing_first_sector.py``, run by ``make test-long``), with
+the mean frequency code over the last 512 cycles only 5 to 11 codes from
+zero instead of 79.
+Sectors that have K set the frequency code, which the loop keeps across
+sectors, so the sequencer should read with K whenever it can.
 
 Frequency settling
 ------------------
@@ -219,22 +289,22 @@ The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
      - +300 ppm, 2 runs
      - −300 ppm, 2 runs
    * - Cycles from the first update to 63 % of the offset's code
-     - 464 and 453
-     - 466 and 484
+     - 442 and 449
+     - 442 and 493
    * - Cycles from the first update to 90 % of the offset's code
-     - 991 and 837
-     - 1,176 and 1,151
+     - 1,000 and 836
+     - 1,187 and 1,134
    * - Standard deviation of the code over the last 1,024 cycles
-     - 3.4 and 3.5 codes
-     - 2.8 and 3.2 codes
+     - 3.2 and 3.6 codes
+     - 3.0 and 3.0 codes
    * - Largest distance from the offset's code, last 1,024 cycles
-     - 8 and 9 codes
-     - 14 and 12 codes
+     - 7 and 8 codes
+     - 14 and 13 codes
    * - Mean of the code over the last 512 cycles
-     - −80.4 and −80.5 (offset's code −78.6)
-     - 74.0 and 74.1 (offset's code 78.6)
+     - −80.0 and −80.6 (offset's code −78.6)
+     - 73.7 and 74.6 (offset's code 78.6)
    * - Largest phase error from the mark to the end of the sector
-     - 0.11 and 0.12 bit
+     - 0.10 and 0.12 bit
      - 0.13 and 0.18 bit
 
 The measured time constant is a little below 512 cycles because the two poles
@@ -424,7 +494,8 @@ Assertions
 
 The loop checks that a single proportional step stays inside plus or minus 1023,
 that the phase code moves outside tracking only by the zero-phase jump, that the
-frequency code moves only while tracking, that the sliding sums of the
+frequency code moves only while tracking, that lanes are left out of pe only
+on data words read without K, that the sliding sums of the
 zero-phase start equal the sums of their eight words, that the fold lands in
 the first quadrant, that the settle counter stays in range, and that ``o_lock_lost`` is
 only high while tracking.

@@ -110,12 +110,13 @@ These are built and pass their own tests:
   counters with saturation and clear, interrupts, datapath soft reset with
   drain.
 * Reader front end: DC and baseline correction, AGC that acquires on the
-  preamble against its own target and tracks on data, clip flags, 4-tap
-  fractional-delay interpolator with integer delay.
+  preamble against its own target and tracks slowly on data (the zone's shift
+  plus 4), clip flags, 4-tap fractional-delay interpolator with integer delay.
 * Timing loop: Mueller-Muller phase detector on target values, fed T0's
   equalizer error on data words read with K and the equalized sample
-  otherwise, second-order loop with lower gains on data read without K, zero-phase start measured on
-  the detected preamble run, hold, loss-of-lock detection.
+  otherwise, lanes far from their ideal values left out on data read without
+  K, second-order loop with lower gains on data read without K, zero-phase
+  start measured on the detected preamble run, hold, loss-of-lock detection.
 * Sync and sequencer: per-track preamble detection with bit-error tolerance,
   sync-mark search on sliced bits or, where the zone sets a threshold, a soft
   search that correlates T0's equalized samples with the ideal preamble end and
@@ -223,9 +224,9 @@ register-file macros (`make synth-unit`).
 | Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, RTL before the per-track variance floor and the timing detector's change) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model (the same earlier RTL) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, equal to the model (the same earlier RTL) |
-| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 6 pass and 2 are known failures (see Known issues) |
+| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 6 passed on the release's RTL, and seeds 15 and 20, known failures there, pass with the slower AGC data tracking (the other six were not rerun) |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
-| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 (figures of the earlier release; the test passes on this release's RTL) |
+| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 31, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 8, 23, 27, 31 (model with the residual limit and the slower AGC data tracking) |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 352 s in the 8-core CI run |
 | Coverage of `rtl/` over the test tier | `make coverage` | line points 97.1 % (920 of 947), branch points 99.1 % (1,324 of 1,336), target 90 % each; 37 of 37 cover points hit |
 | Unit and top-level tests | `make coverage` (the `make test` tier) | 264 passed, 1 known failure (`test_top_noiseless_short[2]`), long runs deselected |
@@ -254,6 +255,16 @@ context budget runs (pass), the decoder at every bound and inside it (pass),
 `make latency` (1,011 cycles), the timing unit's closed-loop runs (4 pass,
 2 known failures) and both 200-sector throughput runs of `make throughput`
 (known failures, run with `--runxfail`, sector 100 not compared).
+
+The timing detector's residual limit on words read without K and the AGC's
+slower data tracking came after those runs. On the RTL and model with both,
+these long runs were made and pass: the 18 runs of the noiseless sweep, the
+timing unit's 16 closed-loop and open-loop runs, the 16 first-sector preamble
+runs, the 8 closed-loop mark runs of `test_sync.py` and
+`test_top_random_long[15]` and `[20]`. The other long runs,
+`make robustness`, `make throughput` and the synthesis were not repeated.
+`make accuracy` runs with ideal timing and a fixed gain, so neither change
+enters it.
 
 ## Known issues
 
@@ -316,27 +327,21 @@ context budget runs (pass), the decoder at every bound and inside it (pass),
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* `test_top_noiseless_short[2]` (known failure): the second noiseless
-  three-track sector at -300 ppm loses T1 bit 337, in block and model alike.
-  The first pass's weights are not the cause, because floating-point
-  Max-Log-MAP with the data's variances loses the same bit on the same
-  equalized samples. There the T1 and T2 misfits of the FIR are both large
-  while the timing loop is still taking up the offset.
-* `test_top_random_long[15]` and `[20]` (known failures) and the throughput
-  runs below: noiseless two-track sectors at 0 ppm have single T1 bit errors,
-  in the random runs on their first pass, in block and model alike (seed 20:
-  a 4 KB and a 528-bit sector read with K; seed 15: a 4 KB sector read
-  without K). T1's
-  reader also sees the track above it, which two-track mode neither detects
-  nor knows. This breaks the rule that noiseless input is detected without
-  error.
-* `test_closed_loop_4k_without_k[0-2]` and `[1-2]` (known failures): with
-  fresh sync sectors every round of the closed-loop model, these two 4 KB
-  sectors read without K drift at the lower gains and slip. A first sector
-  without K at ±300 ppm cannot take up the offset, and in a three-track run
-  at -300 ppm with K late the second sector lost its mark, so the sweep runs
-  K late at 0 ppm only. The frequency code drifts steadily (to -50 and -39
-  codes at 0 ppm), a detector bias rather than a random walk.
+* The synthesis, layout, gate-level, coverage, mutant and CI figures above
+  are of the RTL before the timing detector's residual limit on words read
+  without K and the AGC's slower data tracking, which change `sbr_timing` and
+  `sbr_frontend_lane`. Neither `make synth` nor layout was rerun. The front
+  end alone (`make synth-unit UNIT=sbr_frontend FILELIST=rtl/sbr_frontend.f`)
+  gave -36.7 ps of setup slack at the slow corner with the registered AGC
+  shifts and -39.0 ps on the release's RTL in the same flow, both on a path
+  from the zone port into `dc_acc_r`. That flow's port constraints differ
+  from the +83.8 ps of the table, which was timed through the unit models.
+* A first sector read without K at ±300 ppm cannot take up the offset at the
+  lower gains of data without K (`test_first_sector_without_k_at_offset`
+  asserts that it slips), so the noiseless sweep runs K late at 0 ppm only.
+  A one-off three-track run of the sweep's K-late lengths at -300 ppm (seed
+  834, not a test) still lost lock in its first 4,096-bit sector, with 1,199
+  T0 bit errors from bit 1,246 on.
 * `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
   `test_top_throughput_random_decoder` (known failures): the noiseless
   two-track media gives isolated T1 bit errors. Both 200-sector runs on this
@@ -346,7 +351,10 @@ context budget runs (pass), the decoder at every bound and inside it (pass),
   10-sector run has the error of sector 7 only. That one is in block and
   model alike, and the others lie in sectors not compared with the model.
   Occupancy, overflow, aborts, status records and the first ten sectors'
-  comparison with the model pass.
+  comparison with the model pass. These runs were not repeated with the
+  slower AGC data tracking, which removed the single T1 bit errors of
+  noiseless two-track sectors in `test_top_random_long[15]` and `[20]`
+  (both pass now), so their strict known-failure marks may no longer hold.
 * The comparison of sector 100 in the 200-sector runs has not run to the
   end. On its cut the model passed 13.5 GB within 9 minutes, still in the
   sample path, and stopped at a 14 GB cap. In the test runs themselves the
@@ -377,9 +385,9 @@ context budget runs (pass), the decoder at every bound and inside it (pass),
   interface's contract and no test reaches it.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
   (a zone's `sync_threshold` set) the closed-loop model finds the mark at the
-  right step in 30 of 32 sectors at 14 dB and in every sector at 18, 20 and
+  right step in 31 of 32 sectors at 14 dB and in every sector at 18, 20 and
   24 dB. The search on sliced bits, which zones with a threshold of 0 still
-  use, finds 10, 24, 27 and 31. The first sector after a reset or clear
+  use, finds 8, 23, 27 and 31. The first sector after a reset or clear
   needs 256 preamble bits. With the fixed closed-loop harness the model
   finds every first sector's mark with 224 bits too, so the 256-bit rule
   rests on the detection budget alone.
@@ -387,9 +395,11 @@ context budget runs (pass), the decoder at every bound and inside it (pass),
   data's ADC peak (`ta_adc_threshold`), so its setting depends on the zone's
   gain and SNR.
 * A sector is read without K unless its whole neighbor fetch is in by sync,
-  so a 4 KB sector's fetch must start about 1,700 cycles before its sync. The
-  lower gains on data without K keep most sectors locked in the model's
-  closed loop, but not every one, so sectors should be read with K.
+  so a 4 KB sector's fetch must start about 1,700 cycles before its sync.
+  Without K, 10 to 17 % of T0's tentative decisions are wrong on noiseless
+  media. The residual limit and the lower gains keep the six 4 KB sectors of
+  the model's closed-loop test locked, but the loop is slower and noisier than
+  with K, so sectors should be read with K.
 * The accuracy margin in three-track mode is thin (0.29 dB of 0.3 with 100
   errors a point, 0.20 dB with 500), because T2's reader also sees T3, which
   is neither detected nor known. The comparison assumes ideal timing and fixed
