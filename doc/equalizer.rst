@@ -215,6 +215,22 @@ including one that would have landed in the load cycle itself. The targets of ``
 cycle, and every word uses the targets of the last sector start at or before
 the cycle it was presented in (zero targets before the first one).
 
+Misfit of the zone design
+-------------------------
+
+Firmware designs a zone's targets and seeds at the zone's SNR (equations 6 to
+8 of the shingled-recording study), so the FIR trades noise enhancement
+against misfit to the target, and some misfit remains on a noiseless sector.
+In two-track mode T1 gets the most, because its reader also sees T2, which is
+neither detected nor known, and the third reader that cancels part of T2
+brings in T3. In the testbench's two-track zone, designed at 20 dB, T1's misfit
+is 0.082 of a squared level against 0.067 on T0. About half of it is T1's own
+track, where the design shrinks the response below the target, and about 40 %
+comes from T2 and T3. In the worst case over the data around it, a single T1
+bit error then has only about a quarter of its half distance left, against
+two thirds for T0. Little is therefore left for what the loops add, which is
+why the AGC must track data slowly (see :doc:`frontend`).
+
 Neighbor stream
 ---------------
 

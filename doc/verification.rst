@@ -66,7 +66,9 @@ file, which the test compares with the model.
    * - ``test_eq_timing_harness.py``
      - Both harnesses from random initial state with assertions on.
    * - ``test_frontend.py``, ``test_sync.py``, ``test_defect.py``
-     - Front end, sequencer and defect monitor against the model.
+     - Front end, sequencer and defect monitor against the model. The model's
+       AGC tracks noiseless random data in the testbench's zone within 12 % of
+       its mean.
    * - ``test_frontend_unit.py``, ``test_sync_unit.py``, ``test_defect_unit.py``
      - The same units against independent implementations of their documents.
    * - ``test_sample_buffer.py``, ``test_scheduler.py``

@@ -1,10 +1,15 @@
 """Reader front end against the reference model, cycle by cycle, through its harness."""
 
+import sys
+
 import numpy as np
 import pytest
 
-from conftest import run_sim, verilator_build
-from sbr_model import frontend, stimulus
+from conftest import ROOT, run_sim, verilator_build
+from sbr_model import accuracy, frontend, media, records, stimulus
+
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+import tb_run  # noqa: E402
 
 SOURCES = ["rtl/sbr_frontend.f", "dv/units/frontend/sbr_frontend_tb.sv"]
 
@@ -61,3 +66,30 @@ def test_clear_and_extremes(harness, tmp_path):
                    preamble_len=4095)
     run(harness, tmp_path, 3, {0: extreme}, clear_at=250, amplitude=40,
         dc_offset=(30, -40, 0))
+
+
+# Noiseless random data for the AGC tracking check, after the gain has settled
+SETTLE_BITS = 4000
+TRACK_BITS = 8192
+GAIN_SPREAD = 0.12
+
+
+def test_agc_tracking_on_noiseless_data():
+    """On data the blind AGC follows the data's own amplitude. With the
+    testbench zone's tracking shift every reader's gain stays within
+    GAIN_SPREAD of its mean, because larger dips over runs of equal bits cost
+    noiseless T1 bits in two-track mode."""
+    zone = records.decode_zone(tb_run.zone_words(1))
+    rng = np.random.default_rng(5)
+    bits = media.random_bits(rng, media.TRACK_ROWS, SETTLE_BITS + TRACK_BITS)
+    codes = accuracy.adc_codes(media.read_samples(bits))
+    model = frontend.Frontend()
+    gains = []
+    for word in range(codes.shape[1] // 4):
+        model.step({"rst_n": int(word > 0), "clear": 0, "servo_gate": 0, "active": 1,
+                    "data": 1, "hold": 0, "failed": 0,
+                    "adc": codes[:, 4 * word:4 * word + 4].tolist()}, zone)
+        gains.append(list(model.gain))
+    gains = np.array(gains[SETTLE_BITS // 4:], dtype=float)
+    spread = np.abs(gains / gains.mean(axis=0) - 1).max(axis=0)
+    assert spread.max() < GAIN_SPREAD, f"gain spread {spread} at agc_shift {zone['agc_shift']}"
