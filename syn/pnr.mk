@@ -20,9 +20,11 @@ PNR_DEFINES_sbr_equalizer_track := -D SBR_SMALL -D SBR_LAYOUT
 PNR_DEFINES_sbr_llr             := -D SBR_SMALL -D SBR_LAYOUT -D SBR_LAYOUT_LLR
 PNR_DEFINES_sbr_sample_buffer   := -D SBR_SMALL
 
-# The defect unit has about 3,700 port bits for 12,000 cells, and at the
-# default utilization its die edge is too short for the pins.
+# The defect and timing units have about 3,700 and 3,900 port bits for 12,000
+# and 18,000 cells, and at the default utilization their die edges are too
+# short for the pins.
 PNR_UTILIZATION_sbr_defect := 20
+PNR_UTILIZATION_sbr_timing := 25
 
 PNR_FILELIST_sbr_bmu_lane        := rtl/sbr_bmu.f
 PNR_FILELIST_sbr_frontend_lane   := rtl/sbr_frontend.f

@@ -268,19 +268,27 @@ enters it.
 
 ## Known issues
 
-* Layout sign-off is met only by `sbr_defect` (`make pnr`). The engine at its
-  layout size, in its second attempt, passed clock-tree synthesis with hold
-  closed (1,894 hold buffers) and global routing at +0.4 ps setup, and its
-  run was stopped in antenna repair before detailed routing, so it has no
-  routed figures. The BMU lane, timing, front-end lane, register, AXI,
-  reduced sample buffer and soft mark search layouts have not been run.
-* The scheduler, LLR unit and equalizer track layouts have not been run.
-  Their layout builds were synthesized and floorplanned only (`make pnr-unit
-  PNR_TARGET=floorplan`). The LLR unit is over 40,000 cells at the layout set
-  with its two lanes (41,624), so it is laid out with one lane, and the
-  equalizer track is 43,397 cells at two taps a reader, so it is laid out with
-  one, where the LMS error and step size reach 3 gradient products against 21
-  at full size.
+* Layout sign-off is met only by `sbr_defect` (`make pnr`). The other units
+  have no routed figures. In this release's runs (`make pnr-unit`, two cores
+  each, three side by side on the RTL before the AGC and timing detector
+  changes, with an 8 GB address-space limit on each run) the BMU lane reached
+  global routing at +32.2 ps setup and +5.9 ps hold, the front-end lane at
+  +1.8 ps and +14.0 ps, and the engine, in its third attempt, at -1.0 ps setup
+  and +1.7 ps hold. Detailed routing then stopped in its first iteration in
+  all three: the engine and the BMU lane passed the 8 GB limit at 20 % of it,
+  and the machine's out-of-memory killer stopped the front-end lane at 70 %
+  with 2,102 violations open. The detailed router needs more than 8 GB for
+  about 45,000 instances, so these layouts must run one at a time on this
+  machine. The timing unit failed pin placement (3,875 pins against 2,976
+  positions at 45 % utilization), so its entry now sets 25 %. The register
+  unit and the LLR unit at its layout size were started after these and had
+  not finished when this release was cut. The scheduler's run was stopped in
+  clock-tree synthesis to free the machine, and the AXI, reduced sample
+  buffer, soft mark search and equalizer track layouts were not run.
+* The LLR unit is over 40,000 cells at the layout set with its two lanes
+  (41,624), so it is laid out with one lane, and the equalizer track is
+  43,397 cells at two taps a reader, so it is laid out with one, where the
+  LMS error and step size reach 3 gradient products against 21 at full size.
 * The LLR unit's layout build fails setup by 32.4 ps after the floorplan, on
   the combinational path from `i_apr_rd_word` through the a-priori read grant
   to `o_apr_rd_ready`. The layout SDC leaves 918 ps for a path from port to
