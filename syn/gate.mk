@@ -78,9 +78,19 @@ gate-reset: $(GATE_SIM_NETLIST)
 	@grep -q '^GATE RESET PASS' $(GATE_WORK)/reset.log
 
 # One-track test on the netlist in Verilator, with the project's clock gate and
-# macro models
-gate-test: $(GATE_SIM_NETLIST)
-	ulimit -v $(GATE_MEMORY_KB); SBR_TB_SMALL=1 SBR_GATE_NETLIST=$(GATE_SIM_NETLIST) \
+# macro models. The view is split into one file a module with short names.
+# The large and the repeated modules are each verilated once, on their own,
+# into a protected library (BLOCKS in dv/gate/test_gate.py), because Verilator
+# needs more than 10 GB for the whole view in one verilation, and its own
+# --hierarchical mode parses the whole view before it splits it.
+GATE_SIM_LIBRARY := $(GATE_WORK)/sbr_top_sim
+
+$(GATE_SIM_LIBRARY)/sbr_top.v: $(GATE_SIM_NETLIST) $(GATE_ROOT)/dv/gate/gate_library.py \
+  $(GATE_ROOT)/dv/gate/gate_unit.py
+	$(PYTHON) $(GATE_ROOT)/dv/gate/gate_library.py $(GATE_SIM_NETLIST) $(GATE_SIM_LIBRARY)
+
+gate-test: $(GATE_SIM_LIBRARY)/sbr_top.v
+	ulimit -v $(GATE_MEMORY_KB); SBR_TB_SMALL=1 SBR_GATE_LIBRARY=$(GATE_SIM_LIBRARY) \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider -s \
 	  $(GATE_ROOT)/dv/gate/test_gate.py::test_gate_onetrack_bitexact
 
