@@ -39,7 +39,7 @@ GATE_MACROS = $(addprefix $(GATE_ROOT)/,$(shell sed -e 's://.*::' -e '/^\s*$$/d'
   $(GATE_ROOT)/dv/macros/macros.f))
 
 .PHONY: gate gate-netlist gate-reset gate-test gate-test-engine gate-test-ports
-gate: gate-reset gate-test-engine gate-test-ports gate-test
+gate: gate-reset gate-test gate-test-engine gate-test-ports
 
 gate-netlist: $(GATE_NETLIST)
 

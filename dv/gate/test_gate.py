@@ -27,9 +27,9 @@ PACKAGES = ["rtl/sbr_pkg.sv", "rtl/sbr_capture_pkg.sv", "rtl/sbr_bmu_pkg.sv",
             "rtl/sbr_equalizer_pkg.sv", "rtl/sbr_llr_pkg.sv", "rtl/sbr_sova_pkg.sv"]
 
 
-# Netlist modules built on their own as protected libraries, inner ones
-# first. Each is verilated once for all its instances, and no verilation
-# parses more of the view than its own block.
+# Modules of the view verilated on their own into protected libraries. Each
+# is built once for all its instances, and no verilation parses more of the
+# view than the modules under its own top.
 BLOCKS = ["sbr_sova_rel_update", "sbr_sova_engine", "sbr_bmu_lane", "sbr_equalizer_track",
           "sbr_frontend_lane", "sbr_scheduler_decisions", "sbr_sync_soft", "sbr_timing",
           "sbr_llr_apr"]
