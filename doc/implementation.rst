@@ -669,11 +669,39 @@ internal signals. The test runs the script of
 (about 4,500 cycles), and compares every LLR beat, AFE code and status word
 with the model.
 
-Verilator could not build the whole view within the memory the shared
-machine had to spare (see below). Two targets therefore run the same test on
-the RTL top with some units taken from the view. ``dv/gate/gate_unit.py``
-cuts the units and their submodules out of the view and gives each unit its
-RTL name, so the RTL top instantiates it in place of the unit's RTL file.
+Verilator cannot build the whole view in one verilation on the shared
+machine. An earlier try passed 10.4 GB before it had written any C++. On one
+engine alone (547,000 assignments once its 112 reliability updates are
+expanded) it peaked at 2.23 GB, of which about 650 MB went to the scope pass
+and 800 MB to the DFG optimizer, so the whole view would need about 11.5 GB.
+Verilator's own ``--hierarchical`` mode did not help, because its first run
+parses the whole view before it splits it off, and it passed 6.5 GB doing
+that. We therefore split the build ourselves:
+
+* ``dv/gate/gate_library.py`` writes each module of the view to a file of
+  its own under ``build/gate/sbr_top_sim/``, named ``<module>_gate<n>``
+  because the view's own names carry the instance path and pass the 127
+  characters within which Verilator looks a module file up. Only module names
+  change.
+* Each module of a unit in ``BLOCKS`` (the reliability update, the engine,
+  the BMU lane, the equalizer tracks, the front-end lanes, the scheduler's
+  decisions, the soft mark search, the timing unit and the LLR a-priori
+  block) is verilated alone with ``--lib-create`` into a protected library,
+  once for all its instances, reading only the module files under it. The
+  engine's library instantiates the reliability update's.
+* The testbench is then verilated with the libraries' wrappers and the rest
+  of the view, which Verilator reads from the directory with ``-y``.
+
+This is the scheme that ``--hierarchical`` uses internally, and the netlist
+simulated is the same. A block's flip-flops are updated
+through the wrapper at the clock edge, and its combinational paths through
+the wrapper's own evaluation.
+
+Two more targets run the same test on the RTL top with some units taken
+from the view, which Verilator builds in far less memory.
+``dv/gate/gate_unit.py`` cuts the units and their submodules out of the view
+and gives each unit its RTL name, so the RTL top instantiates it in place of
+the unit's RTL file.
 
 .. list-table::
    :header-rows: 1
@@ -695,8 +723,8 @@ Results
 ~~~~~~~
 
 The figures below are from one run of each target on this release's RTL,
-on the 8-core machine at a load average of 20 to 30 with a layout and other
-runs beside it. Times are wall-clock.
+on the 8-core machine with layouts, long simulations and other builds
+beside it, so that free memory often fell below 1 GB. Times are wall-clock.
 
 .. list-table::
    :header-rows: 1
@@ -707,41 +735,40 @@ runs beside it. Times are wall-clock.
      - Result
    * - Synthesis
      - ``make gate-netlist``
-     - 3,385 s in all. The canonicalize step took 119 s and 288 MB, the
-       merge of module copies included. The mapping took 3,262 s, 3,065 s of
-       CPU and 2.32 GB at its peak, most of it in ABC, where the first
-       equalizer track alone took about 8 minutes.
+     - 2,064 s in all. The canonicalize step took 21 s and 287 MB, the
+       merge of module copies included. The mapping took 2,041 s, 1,937 s
+       of CPU and 2.33 GB at its peak, most of it in ABC.
    * - Netlist
      - ``make gate-netlist``
-     - 58 module definitions holding 650,143 cell instances. Through the
-       hierarchy the reduced top is 1,080,890 standard cells and 304 RAM
-       macros, with 99,530 flip-flops (all ``DFFHQx4``) and 14 clock gates.
+     - 58 module definitions. Through the hierarchy the reduced top is
+       1,081,636 standard cells and 304 RAM macros, with 99,601 flip-flops
+       (all ``DFFHQx4``) and 14 clock gates.
    * - Simulation view
      - ``make gate-reset``
-     - 336 s and 6.78 GB at the peak, a 108 MB file with 1.55 million
-       assignments in 58 modules.
+     - 271 s, a 108 MB file with 1,548,567 assignments in 58 modules. Its
+       peak memory was not recorded. It was above 6.1 GB.
    * - Reset from X
      - ``make gate-reset``
      - Passes. The handshake outputs are low from the second edge under
        reset, and every control output is known in each of the 200 cycles
        after it. Some data output bit holds an X in each of the 200 cycles,
-       which is allowed. Icarus took 859 s and 7.33 GB to compile the view
-       and 112 s to run 216 cycles.
+       which is allowed. Icarus took 867 s and about 7.2 GB to compile the
+       view and 64 s to run 216 cycles. Three earlier tries were stopped by
+       the out-of-memory killer when other jobs grew.
    * - One-track test, whole netlist
      - ``make gate-test``
-     - Not run to the end. With the limit raised to 11 GB
-       (``GATE_MEMORY_KB=11000000``), Verilator was at 10.4 GB after 517 s,
-       still in its own passes with no C++ written, when the machine's free
-       memory fell to 1.8 GB, and we stopped it. An earlier try under the
-       8 GB default reached 7.2 GB in under two minutes and was stopped to
-       make room for the Icarus run.
+     - Passes. Both sectors sync, and all 64 LLR beats, every AFE code and
+       every status word equal the model's. The 13 block libraries took
+       43 MB (reliability update) to 947 MB (equalizer track) each in
+       Verilator, built two at a time. The testbench's verilation took
+       428 s and 2.41 GB. The whole target took 2,278 s, of which the run
+       took 28 s.
    * - One-track test, engines from the netlist
      - ``make gate-test-engine``
-     - Passes. Both sectors sync, and all 64 LLR beats, every AFE code and
-       every status word equal the model's. The build took 759 s and
-       4.38 GB in Verilator, and the run about 3 s for 4,520 cycles.
+     - Passes, with the same comparison. The build took 595 s and 4.37 GB
+       in Verilator, and the run about 2 s.
    * - One-track test, port units from the netlist
      - ``make gate-test-ports``
-     - Passes, with the same comparison. The build took 458 s and 1.11 GB
-       in Verilator, and the run under a second.
+     - Passes, with the same comparison. The build took 505 s and 1.11 GB
+       in Verilator, and the run about 2 s.
 

@@ -69,7 +69,7 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `make synth` | synthesizes the full-size design unit by unit on ASAP7, `SYNTH_JOBS` units at a time, redoing only units whose RTL digest changed, and times the top at 533 MHz through the unit models; the report fails on a unit or model of other RTL, a missing unit or a setup failure (outside CI, needs `FLOW_HOME`) |
 | `make synth-unit UNIT=<module> FILELIST=<file> [SMALL=1]` | synthesizes and times one module alone on ASAP7 (outside CI, needs `FLOW_HOME`) |
 | `make pnr`, `make pnr-unit UNIT=<module>` | lays out units on ASAP7 from `syn/pnr_config.mk` and `syn/pnr.sdc`, then `syn/pnr_report.py` fails on a missing report section, an unrouted net, a DRC violation or negative slack at either corner (outside CI, needs `FLOW_HOME`) |
-| `make gate` | synthesizes the reduced top (`make gate-netlist`), then runs the Icarus reset-from-X check and the one-track top-level test with the engines, with the register, AXI and timing units, and with the whole netlist taken from it (outside CI, needs `FLOW_HOME`) |
+| `make gate` | synthesizes the reduced top (`make gate-netlist`), then runs the Icarus reset-from-X check and the one-track top-level test on the whole netlist, and the same test with the engines and with the register, AXI and timing units taken from it (outside CI, needs `FLOW_HOME`) |
 | `bash .ci/run` | the test command CI runs: installs the Python packages, then lint, elab, formal, mutants and coverage side by side; the test tier runs inside `make coverage`, so the suite runs once |
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible,
@@ -209,9 +209,11 @@ register-file macros (`make synth-unit`).
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
-| Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, RTL before the per-track variance floor and the timing detector's change) |
-| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model (the same earlier RTL) |
-| Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, equal to the model (the same earlier RTL) |
+| Gate level, synthesis of the reduced top | `make gate-netlist` | this release's RTL, 1,081,636 cells in 58 modules with the hierarchy kept, 99,601 flip-flops, 304 RAM macros and 14 clock gates, 2,064 s (mapping 2.33 GB at its peak) |
+| Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 867 s and 7.2 GB to compile, 64 s to run) |
+| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model (Verilator build 595 s and 4.37 GB) |
+| Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, every LLR beat, AFE code and status word equal to the model (Verilator build 505 s and 1.11 GB) |
+| Gate level, the same test on the whole netlist | `make gate-test` | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 2.41 GB at the peak, 38 minutes to build and 28 s to run) |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; 8 long seeds, 6 pass and 2 are known failures (see Known issues) |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 10, 24, 27, 31 (figures of the earlier release; the test passes on this release's RTL) |
@@ -261,16 +263,19 @@ per-track variance floor and the timing detector's change.
   flip-flops (`syn/pnr_cts_post.tcl`, 144 ps on the defect unit). That a
   neighbor's clock arrives with ours is unconfirmed until a block-level
   layout.
-* The one-track test of the whole netlist (`make gate-test`, part of
-  `make gate`) has not run to the end, because Verilator passed 10.4 GB
-  building the netlist's simulation view and was stopped on the shared
-  machine, so `make gate` fails. The reset check from X on the whole netlist
-  passes, and the one-track test passes with the SOVA engines, and
-  separately with the register, AXI and timing units, taken from the
-  netlist. The LLR unit has no such test, because synthesis flattened its
-  top into `sbr_top`. The gate-level figures are of the RTL before the
-  per-track variance floor and the timing detector's change, which touch the
-  sync, register and timing units and the top.
+* The whole-netlist test (`make gate-test`) is built in pieces. Verilator
+  would need about 11.5 GB for the simulation view in one verilation, and its
+  `--hierarchical` mode parses the whole view first and passed 6.5 GB doing
+  so. `dv/gate/test_gate.py` therefore verilates 13 modules of the view
+  alone into protected libraries (at most 947 MB each, two at a time) and
+  the testbench with the rest (2.41 GB). On the loaded shared machine the
+  build took 38 minutes. The LLR unit has no test of its own from the
+  netlist, because synthesis flattened its top into `sbr_top`, but its lanes,
+  retirement and a-priori modules stay separate and run in the whole-netlist
+  test.
+* The Icarus compile of the simulation view (`make gate-reset`) needs 7.2 GB.
+  It was stopped by the out-of-memory killer three times on the shared
+  machine before it ran through.
 * Hold before placement fails by 50.0 ps in `sbr_llr` and by 7.9 to 8.0 ps
   in `sbr_regs`, `sbr_sync`, `sbr_axi` and the top (`make synth`), with an
   ideal clock and a minimum input delay of zero. Hold buffers are added in
