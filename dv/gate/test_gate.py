@@ -37,7 +37,7 @@ BLOCKS = ["sbr_sova_rel_update", "sbr_sova_engine", "sbr_bmu_lane", "sbr_equaliz
 
 def block_library(name, wrappers):
     """Build one module of the view with --lib-create. Returns its wrapper
-    and library, both named after the module."""
+    and library, both named after the module, and whether it was rebuilt."""
     out = conftest.BUILD / "gate" / "blocks" / name
     sources = PACKAGES + ["dv/macros/macros.f"]
     files = []
@@ -59,7 +59,7 @@ def block_library(name, wrappers):
     depfile, stamp = out / f"V{name}__ver.d", out / "inputs.sha256"
     if (library.exists() and stamp.exists()
             and stamp.read_text() == conftest._inputs_digest(cmd, depfile)):
-        return wrapper, library
+        return wrapper, library, False
     if out.exists():
         shutil.rmtree(out)
     out.mkdir(parents=True)
@@ -71,7 +71,7 @@ def block_library(name, wrappers):
     digest = conftest._inputs_digest(cmd, depfile)
     if digest is not None:
         stamp.write_text(digest)
-    return wrapper, library
+    return wrapper, library, True
 
 
 def blocks_under(name, blocks):
@@ -116,6 +116,12 @@ def gate_binary():
                     for name in ready}
             for name, job in jobs.items():
                 built[name] = job.result()
+
+    # The libraries are not in Verilator's dependency file, and a wrapper
+    # stays the same while its ports do, so a rebuilt block would otherwise
+    # leave the testbench linked with its old library
+    if any(rebuilt for _, _, rebuilt in built.values()):
+        (conftest.BUILD / "gate" / "vtb" / "inputs.sha256").unlink(missing_ok=True)
 
     # A static library must come ahead of the ones it calls
     wrappers = [built[name][0] for name in names]
