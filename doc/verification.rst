@@ -528,8 +528,8 @@ one-track sector does not use, it passed, as it should.
 The whole-netlist test was tried the same way. We inverted the top bit of
 the first reliability in the view's reliability update module, which all 224
 instances share, and the test failed at the first LLR beat. The edit alone
-was enough for the next run to rebuild that module's library, the engine's
-library and the testbench.
+was enough for the next run to rebuild that module's library and the
+testbench.
 
 Formal proofs
 -------------
