@@ -414,6 +414,14 @@ enters it.
   media. The residual limit and the lower gains keep the six 4 KB sectors of
   the model's closed-loop test locked, but the loop is slower and noisier than
   with K, so sectors should be read with K.
+* The noiseless margin of T1 in two-track mode is thin. In the worst case
+  over the data around it, the misfit of the testbench's 20 dB zone design
+  takes about 0.76 of a single T1 error's half distance (0.34 on T0), about
+  60 % of it from T2 and T3, which two-track mode neither detects nor knows.
+  A blind AGC that tracks data too fast adds the rest, which is what cost the
+  T1 bits of `test_top_random_long[15]` and `[20]` before the slower data
+  tracking. Designing the zone at a higher SNR helps little and costs noise
+  (24 dB: 0.67 of the half distance, 8 % more MSE at 20 dB).
 * The accuracy margin in three-track mode is thin (0.29 dB of 0.3 with 100
   errors a point, 0.20 dB with 500), because T2's reader also sees T3, which
   is neither detected nor known. The comparison assumes ideal timing and fixed
