@@ -122,21 +122,25 @@ def throughput_script(sectors, decoder="bounds", seed=500):
     return s
 
 
-def busy_contexts(records, problems):
-    """(issue, done) cycles of every window an engine context ran."""
+def busy_contexts(records, problems=None):
+    """(issue, done) cycles of every window an engine context ran. Faults go
+    to problems, or fail at once when no list is given."""
+    found = [] if problems is None else problems
     issued, spans = {}, []
     for row in tb_run._rows(records.folder / "engine.txt"):
         cycle, kind, lane, context = int(row[0]), row[1], int(row[2]), int(row[3])
         if kind == "I":
             if (lane, context) in issued:
-                problems.append(f"context {lane}.{context} issued while busy in cycle {cycle}")
+                found.append(f"context {lane}.{context} issued while busy in cycle {cycle}")
             issued[(lane, context)] = cycle
         elif (lane, context) in issued:
             spans.append((issued.pop((lane, context)), cycle))
         else:
-            problems.append(f"context {lane}.{context} done in cycle {cycle} without an issue")
+            found.append(f"context {lane}.{context} done in cycle {cycle} without an issue")
     if issued:
-        problems.append(f"contexts still busy at the end: {sorted(issued)}")
+        found.append(f"contexts still busy at the end: {sorted(issued)}")
+    if problems is None:
+        assert not found, "; ".join(found)
     return spans
 
 
