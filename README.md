@@ -230,9 +230,9 @@ register-file macros (`make synth-unit`).
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass with the residual limit and the slower AGC data tracking (in its first form, which differs only in the cycle after a zone's AGC shift changes) |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 31, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 8, 23, 27, 31 (model with the residual limit and the slower AGC data tracking) |
-| Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 352 s in the 8-core CI run |
-| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.1 % (920 of 947), branch points 99.1 % (1,324 of 1,336), target 90 % each; 37 of 37 cover points hit |
-| Unit and top-level tests | `make coverage` (the `make test` tier) | 264 passed, 1 known failure (`test_top_noiseless_short[2]`), long runs deselected |
+| Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 267 s in the 8-core CI run |
+| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.2 % (923 of 950), branch points 99.1 % (1,326 of 1,338), target 90 % each; 37 of 37 cover points hit |
+| Unit and top-level tests | `make coverage` (the `make test` tier) | 281 passed, no known failure, long runs deselected |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out. They
@@ -241,23 +241,21 @@ The sweep sets the variances itself, so the zone's per-track floor does not
 enter it.
 
 One run of `bash .ci/run` on this release, from a fresh clone with an empty
-HOME on all 8 cores, took 989 s of wall time and ended with 268 passed and 0
-failed: `make formal` 110 s alone, then side by side `make coverage` 797 s
-(264 tests passed and 1 known failure), lint 879 s, elaboration 723 s and
-mutants 352 s, while a full-size synthesis and long simulations shared the
-machine. A second run of the same tree under `taskset -c 0,1` took 2,295 s
-(38.3 minutes, limit 100) and ended with 268 passed and 0 failed: `make
-formal` 127 s alone, then side by side `make coverage` 2,084 s, lint
-2,168 s, elaboration 1,971 s and mutants 1,562 s.
+HOME on all 8 cores, took 649 s for its checks and ended with 285 passed and
+0 failed: `make formal` 83 s alone, then side by side `make coverage` 481 s
+(281 tests passed), lint 566 s, elaboration 363 s and mutants 267 s, while a
+layout shared the machine. The previous release's run under `taskset -c 0,1`
+took 2,295 s (38.3 minutes, limit 100).
 
 The long tier was not rerun as a whole on this release's RTL. These long runs
-were made on the RTL before the AGC and timing detector changes: the 18 runs of the noiseless sweep (all pass), the
-three-track back-to-back run (passes), the eight long random seeds (6 pass, 2
-known failures), the 10-sector throughput run (known failure), the two
-context budget runs (pass), the decoder at every bound and inside it (pass),
-`make latency` (1,011 cycles), the timing unit's closed-loop runs (4 pass,
-2 known failures) and both 200-sector throughput runs of `make throughput`
-(known failures, run with `--runxfail`, sector 100 not compared).
+were made on the RTL before the AGC and timing detector changes: the 18 runs
+of the noiseless sweep (all pass), the three-track back-to-back run (passes),
+the eight long random seeds (6 pass, 2 known failures), the 10-sector
+throughput run (known failure), the two context budget runs (pass), the
+decoder at every bound and inside it (pass), `make latency` (1,011 cycles),
+the timing unit's closed-loop runs (4 pass, 2 known failures) and both
+200-sector throughput runs of `make throughput` (known failures, run with
+`--runxfail`, sector 100 not compared).
 
 The timing detector's residual limit on words read without K and the AGC's
 slower data tracking came after those runs. On the RTL and model with both,
@@ -280,14 +278,15 @@ enters it.
   and +1.7 ps hold. Detailed routing then stopped in its first iteration in
   all three: the engine and the BMU lane passed the 8 GB limit at 20 % of it,
   and the machine's out-of-memory killer stopped the front-end lane at 70 %
-  with 2,102 violations open. The detailed router needs more than 8 GB for
-  about 45,000 instances, so these layouts must run one at a time on this
-  machine. The timing unit failed pin placement (3,875 pins against 2,976
-  positions at 45 % utilization), so its entry now sets 25 %. The register
-  unit and the LLR unit at its layout size were started after these and had
-  not finished when this release was cut. The scheduler's run was stopped in
-  clock-tree synthesis to free the machine, and the AXI, reduced sample
-  buffer, soft mark search and equalizer track layouts were not run.
+  with 2,102 violations open. The register unit (global routing at +387.9 ps
+  and +3.8 ps) and the LLR unit at its layout size (-12.1 ps and +0.2 ps)
+  followed and passed the same limit at 20 % and 40 % of the first iteration.
+  The detailed router needs more than 8 GB for 32,000 to 45,000 instances, so
+  these layouts must run one at a time on this machine. The timing unit failed
+  pin placement (3,875 pins against 2,976 positions at 45 % utilization), so
+  its entry now sets 25 %. The scheduler's run was stopped in clock-tree
+  synthesis to free the machine, and the AXI, reduced sample buffer, soft mark
+  search and equalizer track layouts were not run.
 * The LLR unit is over 40,000 cells at the layout set with its two lanes
   (41,624), so it is laid out with one lane, and the equalizer track is
   43,397 cells at two taps a reader, so it is laid out with one, where the
@@ -341,8 +340,7 @@ enters it.
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* The synthesis, layout, gate-level, coverage, mutant and CI figures above
-  are of the RTL before the timing detector's residual limit on words read
+* The synthesis, layout and gate-level figures above are of the RTL before the timing detector's residual limit on words read
   without K and the AGC's slower data tracking, which change `sbr_timing` and
   `sbr_frontend_lane`. Neither `make synth` nor layout was rerun. The front
   end alone (`make synth-unit UNIT=sbr_frontend FILELIST=rtl/sbr_frontend.f`)
