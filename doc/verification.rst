@@ -304,9 +304,9 @@ Results
 ~~~~~~~
 
 One run of ``.ci/run`` on this release's RTL, on an 8-core machine with a
-full-size synthesis running beside it, gave the figures below for
-``make coverage``. The tier passed (259 tests and 1 known failure) in 217
-simulation runs, and the coverage step took 629 s of wall time.
+layout running beside it, gave the figures below for ``make coverage``. The
+tier passed (281 tests, no known failure), and the coverage step took 481 s
+of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -315,14 +315,14 @@ simulation runs, and the coverage step took 629 s of wall time.
    * - Figure
      - Result
    * - Line points in ``rtl/``
-     - 97.1 % (918 of 945), target 90 %
+     - 97.2 % (923 of 950), target 90 %
    * - Branch points in ``rtl/``
-     - 99.1 % (1,318 of 1,330), target 90 %
+     - 99.1 % (1,326 of 1,338), target 90 %
    * - Cover points
      - 37 of 37 hit
 
 The lowest files are ``sbr_llr_apr.sv`` (86.5 % of line points) and
-``sbr_frontend_lane.sv`` (88.0 %). In both the unhit points are arms of
+``sbr_frontend_lane.sv`` (88.2 %). In both the unhit points are arms of
 functions called from continuous assignments (``track_count`` and
 ``times_tracks``, and the interpolator's ``coef_row``). We have not excluded
 them. Note that every arm of ``track_count`` reads 0 although one-, two- and
