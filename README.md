@@ -244,8 +244,10 @@ One run of `bash .ci/run` on this release, from a fresh clone with an empty
 HOME on all 8 cores, took 649 s for its checks and ended with 285 passed and
 0 failed: `make formal` 83 s alone, then side by side `make coverage` 481 s
 (281 tests passed), lint 566 s, elaboration 363 s and mutants 267 s, while a
-layout shared the machine. The previous release's run under `taskset -c 0,1`
-took 2,295 s (38.3 minutes, limit 100).
+layout shared the machine. A second run of the same code under `taskset -c
+0,1` took 2,189 s for its checks (36.5 minutes, limit 100) and ended with 285
+passed and 0 failed: `make formal` 86 s alone, then side by side `make
+coverage` 2,017 s, lint 2,103 s, elaboration 1,870 s and mutants 1,326 s.
 
 The long tier was not rerun as a whole on this release's RTL. These long runs
 were made on the RTL before the AGC and timing detector changes: the 18 runs
