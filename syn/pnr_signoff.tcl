@@ -40,12 +40,43 @@ foreach net [$block getNets] {
 }
 puts "PNR_NETS $nets $routed"
 
+# The virtual clock of the port delays stands for the neighbors' flip-flops on
+# the same block clock tree, so at each corner it arrives when the unit's own
+# flip-flops' clock does on average. pnr_cts_post.tcl set one figure for both
+# corners from the tree before routing; here the routed tree gives one a
+# corner. A clock pin's earliest arrival over the corners is the fast
+# corner's (BC) and its latest the slow corner's (WC).
+proc mean_clock_arrival {property} {
+  set sum 0.0
+  set count 0
+  foreach pin [all_registers -clock_pins] {
+    set arrival [get_property $pin $property]
+    if {[string is double -strict $arrival]} {
+      set sum [expr {$sum + $arrival}]
+      incr count
+    }
+  }
+  if {$count == 0} {
+    error "no clock arrival at any register"
+  }
+  return [expr {round($sum / $count)}]
+}
+set io_latency(WC) [mean_clock_arrival arrival_max_rise]
+set io_latency(BC) [mean_clock_arrival arrival_min_rise]
+
 foreach name $::env(CORNERS) {
+  if {![info exists io_latency($name)]} {
+    error "no port clock latency for corner $name"
+  }
+  set_clock_latency -source $io_latency($name) [get_clocks io_clock]
   set scene [sta::find_scene $name]
   set setup [sta::format_time [sta::worst_slack_scene $scene max] 1]
   set hold [sta::format_time [sta::worst_slack_scene $scene min] 1]
+  puts "PNR_IO_LATENCY $name $io_latency($name)"
   puts "PNR_CORNER $name $setup $hold"
+  if {$name eq "WC"} {
+    report_checks -path_delay max -scenes WC -fields {fanout} -digits 1
+  } elseif {$name eq "BC"} {
+    report_checks -path_delay min -scenes BC -fields {fanout} -digits 1
+  }
 }
-
-report_checks -path_delay max -scenes WC -fields {fanout} -digits 1
-report_checks -path_delay min -scenes BC -fields {fanout} -digits 1
