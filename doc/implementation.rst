@@ -652,6 +652,20 @@ built, ``syn/pnr_cts_post.tcl`` gives the virtual clock the mean insertion
 delay of the unit's flip-flops as its latency. Before that it has no latency,
 like the ideal core clock. On the defect unit this latency is 144 ps.
 
+The insertion delay differs between the corners, and it changes from the
+tree before routing to the routed one. On the register unit the hook found a
+mean of 237 ps at CTS (the earliest arrival over the corners, with placement
+parasitics), while the routed tree has 276 ps at the slow corner and 155 ps
+at the fast one. The flow works with one constraint set for both corners, so
+the hook's single figure drives the repair, and sign-off sets each corner's
+latency to that corner's own mean on the routed tree before it takes the
+corner's slacks. Timed with the hook's figure at both corners, the routed
+register unit fails hold at the fast corner by 28.6 ps on an output. Timed
+against each corner's own mean, that output has +53.4 ps, and an input into
+a zone RAM macro fails hold by 15.5 ps, because the macro's clock arrives
+70 ps after the mean and the repair saw the input launched about 80 ps
+later than it is.
+
 The latency is set as a source latency because clock tree synthesis marks
 every clock propagated, the virtual one too, and a propagated clock loses its
 ideal latency. An ideal latency of 300 ps, which we had before, therefore

@@ -2,33 +2,24 @@
 #
 # Clock tree synthesis marks every clock propagated, the virtual one included,
 # which drops its ideal latency. Its latency is given here as a source latency,
-# which survives propagation. A neighbor's flip-flops hang on the same block
-# clock tree, so their clock is taken to arrive when ours does on average: the
-# mean of the earliest arrival at the unit's own clock pins (the fast corner's)
-# as the early latency, the mean of the latest (the slow corner's) as the late
-# one. One constraint set serves both corners here, so the repair sees each
-# port against the less favorable of the two; pnr_signoff.tcl times each
-# corner against its own mean on the routed tree.
-proc mean_clock_arrival {property} {
-  set sum 0.0
-  set count 0
-  foreach pin [all_registers -clock_pins] {
-    set arrival [get_property $pin $property]
-    if {[string is double -strict $arrival]} {
-      set sum [expr {$sum + $arrival}]
-      incr count
-    }
+# which survives propagation, set to the mean insertion delay of the unit's own
+# flip-flops. A neighbor's flip-flops hang on the same block clock tree, so
+# their clock is taken to arrive when ours does.
+set latency_sum 0.0
+set latency_count 0
+foreach pin [all_registers -clock_pins] {
+  set arrival [get_property $pin arrival_min_rise]
+  if {[string is double -strict $arrival]} {
+    set latency_sum [expr {$latency_sum + $arrival}]
+    incr latency_count
   }
-  if {$count == 0} {
-    error "no clock arrival at any register"
-  }
-  return [expr {round($sum / $count)}]
 }
-set io_early [mean_clock_arrival arrival_min_rise]
-set io_late [mean_clock_arrival arrival_max_rise]
-set_clock_latency -source -min $io_early [get_clocks io_clock]
-set_clock_latency -source -max $io_late [get_clocks io_clock]
-puts "PNR_IO_LATENCY $io_early $io_late"
+if {$latency_count == 0} {
+  error "no clock arrival at any register"
+}
+set io_latency [expr {round($latency_sum / $latency_count)}]
+set_clock_latency -source $io_latency [get_clocks io_clock]
+puts "PNR_IO_LATENCY $io_latency from $latency_count clock pins"
 
 repair_timing_helper
 
