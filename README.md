@@ -207,19 +207,19 @@ register-file macros (`make synth-unit`).
 | Accuracy, one track | `make accuracy` | fixed point 23.31 dB, floating point 23.29 dB at BER 1e-3, gap 0.01 dB (limit 0.3) |
 | Accuracy, two tracks | `make accuracy` | 23.61 dB and 23.65 dB, gap -0.04 dB |
 | Accuracy, three tracks | `make accuracy` | 26.07 dB and 25.78 dB, gap 0.29 dB |
-| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 45 in 9,072 (26 dB), every beat equal to the model |
+| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 13 in 9,072 (26 dB, this release's RTL), every beat equal to the model |
 | Scheduler window order, hand-over to retirement and issue progress | `make formal` | unbounded (k-induction, depth 3), passes |
 | Buffer segment ownership with its invariants | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | LLR retirement order: windows leave the LLR stream whole, once and in hand-over order within their pass class | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | ACS metric spread, one and two tracks | `make formal-open` | not closed, the induction step times out |
-| Latency, 4 KB one-track sector | `make latency` | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
-| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector, no overflow, every beat equal to the model (figures of the RTL before this release's LLR, defect and BMU changes; the test, which bounds them, passes on the final RTL) |
+| Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
+| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
 | Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | RTL before the AGC and timing detector changes: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; known failure for T1 bit errors (see Known issues) |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | the same RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; the same T1 bit errors |
-| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow (figures of the RTL before the per-track variance floor; both tests pass on this release's RTL) |
-| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
+| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
+| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | RTL before the AGC's slower data tracking and the timing detector's residual limit, 1,081,636 cells in 58 modules with the hierarchy kept, 99,601 flip-flops, 304 RAM macros and 14 clock gates, 2,064 s (mapping 2.33 GB at its peak) |
@@ -227,9 +227,9 @@ register-file macros (`make synth-unit`).
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model (Verilator build 595 s and 4.37 GB) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, every LLR beat, AFE code and status word equal to the model (Verilator build 505 s and 1.11 GB) |
 | Gate level, the same test on the whole netlist | `make gate-test` | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 2.41 GB at the peak, 38 minutes to build and 28 s to run) |
-| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass with the residual limit and the slower AGC data tracking (in its first form, which differs only in the cycle after a zone's AGC shift changes) |
+| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass on this release's RTL |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
-| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 31, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 8, 23, 27, 31 (model with the residual limit and the slower AGC data tracking) |
+| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 267 s in the 8-core CI run |
 | Coverage of `rtl/` over the test tier | `make coverage` | line points 97.2 % (923 of 950), branch points 99.1 % (1,326 of 1,338), target 90 % each; 37 of 37 cover points hit |
 | Unit and top-level tests | `make coverage` (the `make test` tier) | 281 passed, no known failure, long runs deselected |
@@ -249,25 +249,26 @@ layout shared the machine. A second run of the same code under `taskset -c
 passed and 0 failed: `make formal` 86 s alone, then side by side `make
 coverage` 2,017 s, lint 2,103 s, elaboration 1,870 s and mutants 1,326 s.
 
-The long tier was not rerun as a whole on this release's RTL. These long runs
-were made on the RTL before the AGC and timing detector changes: the 18 runs
-of the noiseless sweep (all pass), the three-track back-to-back run (passes),
-the eight long random seeds (6 pass, 2 known failures), the 10-sector
-throughput run (known failure), the two context budget runs (pass), the
-decoder at every bound and inside it (pass), `make latency` (1,011 cycles),
-the timing unit's closed-loop runs (4 pass, 2 known failures) and both
-200-sector throughput runs of `make throughput` (known failures, run with
-`--runxfail`, sector 100 not compared).
+On this release's RTL, with the timing detector's residual limit on words
+read without K and the AGC's slower data tracking, the long tier was rerun
+apart from the throughput, decoder, timing and noiseless files. One `pytest
+-m long` run on two workers passed all 72 of its top-level runs in 18 minutes:
+every long run of the capture, statistics, defect, one-track, two-track,
+three-track, iteration, retry, re-sync, occupancy, context budget and random
+files and the robustness run against the model. `make robustness`,
+`make latency` and the 8 closed-loop mark runs of `test_sync.py` pass as well.
+`make accuracy` and `test_accuracy.py` were not rerun, because they use ideal
+timing and a fixed gain, which neither change enters.
 
-The timing detector's residual limit on words read without K and the AGC's
-slower data tracking came after those runs. On the RTL and model with both,
-these long runs were made and pass: the 18 runs of the noiseless sweep, the
-timing unit's 16 closed-loop and open-loop runs, the 16 first-sector preamble
-runs, the 8 closed-loop mark runs of `test_sync.py` and
-`test_top_random_long[15]` and `[20]`. The other long runs,
-`make robustness`, `make throughput` and the synthesis were not repeated.
-`make accuracy` runs with ideal timing and a fixed gain, so neither change
-enters it.
+These long runs were made on the RTL before the AGC and timing detector
+changes: the 18 runs of the noiseless sweep (all pass), the 10-sector
+throughput run (known failure), the decoder at every bound and inside it
+(pass), the timing unit's closed-loop runs (4 pass, 2 known failures) and
+both 200-sector throughput runs of `make throughput` (known failures, run
+with `--runxfail`, sector 100 not compared). On the RTL and model with both
+changes, the 18 runs of the noiseless sweep, the timing unit's 16
+closed-loop and open-loop runs and the 16 first-sector preamble runs were
+made and pass. `make throughput` and the synthesis were not repeated.
 
 ## Known issues
 
