@@ -442,8 +442,9 @@ run of the same sectors without asperities. The spans that the status records
 of that clean run count are the false alarms. A few sectors are compared with
 the model bit for bit.
 
-``make robustness`` on this release's RTL, with the per-track variance floor
-of the zone and the timing detector on T0's error, gave the figures below.
+``make robustness`` on this release's RTL, with the timing detector's residual
+limit on words read without K and the AGC's slower data tracking, gave the
+figures below.
 
 .. list-table::
    :header-rows: 1
@@ -453,17 +454,19 @@ of the zone and the timing detector on T0's error, gave the figures below.
      - Result
      - Target
    * - Asperities flagged within 8 bits
-     - 480 of 500 (96.0 %)
+     - 486 of 500 (97.2 %)
      - 95 %
    * - BER outside the spans
-     - 2.10e-3 against 1.87e-3 clean, 1.12 times
+     - 1.84e-3 against 1.52e-3 clean, 1.21 times
      - 1.5 times
    * - False spans in the 500 clean sectors
-     - 19, in 19 sectors, 0.43 % of their data bits erased
+     - 25, in 25 sectors, 0.57 % of their data bits erased
      -
 
-Before those two changes the same run gave 486 of 500 (97.2 %), 1.11 times
-the clean BER and 16 false spans.
+Before those two changes the same run gave 480 of 500 (96.0 %), 1.12 times
+the clean BER and 19 false spans. Before the zone's per-track variance floor
+and the timing detector on T0's error it gave 486 of 500, 1.11 times and 16
+false spans.
 
 Accuracy
 --------
