@@ -251,11 +251,12 @@ coverage` 2,017 s, lint 2,103 s, elaboration 1,870 s and mutants 1,326 s.
 
 On this release's RTL, with the timing detector's residual limit on words
 read without K and the AGC's slower data tracking, the long tier was rerun
-apart from the throughput, decoder, timing and noiseless files. One `pytest
--m long` run on two workers passed all 72 of its top-level runs in 18 minutes:
-every long run of the capture, statistics, defect, one-track, two-track,
-three-track, iteration, retry, re-sync, occupancy, context budget and random
-files and the robustness run against the model. `make robustness`,
+apart from the throughput, decoder, timing and noiseless files. One
+`pytest -m long` run on two workers passed all 72 of its top-level runs in
+18 minutes. They are every long run of the capture, statistics, defect,
+one-track, two-track, three-track, iteration, retry, re-sync, occupancy,
+context budget and random files and the robustness run against the model.
+`make robustness`,
 `make latency` and the 8 closed-loop mark runs of `test_sync.py` pass as well.
 `make accuracy` and `test_accuracy.py` were not rerun, because they use ideal
 timing and a fixed gain, which neither change enters.
