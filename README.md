@@ -256,8 +256,8 @@ apart from the throughput, decoder, timing and noiseless files. One
 18 minutes. They are every long run of the capture, statistics, defect,
 one-track, two-track, three-track, iteration, retry, re-sync, occupancy,
 context budget and random files and the robustness run against the model.
-`make robustness`,
-`make latency` and the 8 closed-loop mark runs of `test_sync.py` pass as well.
+`make robustness`, `make latency` and the 8 closed-loop mark runs of
+`test_sync.py` pass as well.
 `make accuracy` and `test_accuracy.py` were not rerun, because they use ideal
 timing and a fixed gain, which neither change enters.
 
