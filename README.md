@@ -401,9 +401,11 @@ made and pass. `make throughput` and the synthesis were not repeated.
   interface's contract and no test reaches it.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
   (a zone's `sync_threshold` set) the closed-loop model finds the mark at the
-  right step in 31 of 32 sectors at 14 dB and in every sector at 18, 20 and
-  24 dB. The search on sliced bits, which zones with a threshold of 0 still
-  use, finds 8, 23, 27 and 31. The first sector after a reset or clear
+  right step in 30 of 32 sectors at 14 dB and in every sector at 18, 20 and
+  24 dB (`make test-long`, `test_sync.py`, this release's model). Of the two
+  at 14 dB, one sector misses its mark and one locks 4 steps off, a false
+  lock. The search on sliced bits, which zones with a threshold of 0 still
+  use, finds 9, 24, 28 and 32. The first sector after a reset or clear
   needs 256 preamble bits. With the fixed closed-loop harness the model
   finds every first sector's mark with 224 bits too, so the 256-bit rule
   rests on the detection budget alone.
