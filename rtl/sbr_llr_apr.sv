@@ -265,6 +265,53 @@ module sbr_llr_apr
     );
   end
 
+  // Request skid, one entry a requester
+  // Ready comes from a flop, so no path runs from the request ports to
+  // o_apr_rd_ready. A request that is not granted in the cycle it is taken
+  // waits in the skid, and ready stays low until the skid's grant.
+  logic [NUM_REQ-1:0] grant_onehot;
+  logic [NUM_REQ-1:0] ready_r;
+  logic [NUM_REQ-1:0] held_r;
+  logic [NUM_REQ-1:0][SLOT_W-1:0] held_slot_r;
+  logic [NUM_REQ-1:0][1:0] held_track_r;
+  logic [NUM_REQ-1:0][WORD_W-1:0] held_word_r;
+  logic [NUM_REQ-1:0] request_valid;
+  logic [NUM_REQ-1:0][SLOT_W-1:0] request_slot;
+  logic [NUM_REQ-1:0][1:0] request_track;
+  logic [NUM_REQ-1:0][WORD_W-1:0] request_word;
+  logic [NUM_REQ-1:0] held_nxt;
+
+  assign request_valid = held_r | (i_apr_rd_valid & ready_r);
+  assign held_nxt      = request_valid & ~grant_onehot;
+
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_request
+    assign request_slot[req]  = held_r[req] ? held_slot_r[req] : i_apr_rd_slot[req];
+    assign request_track[req] = held_r[req] ? held_track_r[req] : i_apr_rd_track[req];
+    assign request_word[req]  = held_r[req] ? held_word_r[req] : i_apr_rd_word[req];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      ready_r <= '0;
+      held_r  <= '0;
+    end else begin
+      ready_r <= ~held_nxt;
+      held_r  <= held_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int req = 0; req < NUM_REQ; req++) begin
+      if (!held_r[req]) begin
+        held_slot_r[req]  <= i_apr_rd_slot[req];
+        held_track_r[req] <= i_apr_rd_track[req];
+        held_word_r[req]  <= i_apr_rd_word[req];
+      end
+    end
+  end
+
+  assign o_apr_rd_ready = ready_r;
+
   // Read grants, one a cycle, round robin over requesters with room
   logic [NUM_REQ-1:0] eligible;
   logic [NUM_REQ-1:0][RESP_LEVEL_W-1:0] resp_level;
@@ -282,8 +329,7 @@ module sbr_llr_apr
   logic [NUM_REQ-1:0] request_pair;
 
   // The requested word is compared with the ring limit of every slot at once,
-  // and the slot only selects a result. The path from the request ports to
-  // the grant and o_apr_rd_ready is the unit's longest.
+  // and the slot only selects a result.
   logic [NUM_SLOTS-1:0][WORD_W-1:0] word_limit;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_word_limit
@@ -295,24 +341,23 @@ module sbr_llr_apr
     logic [WORD_W-1:0] data_word;
     logic [NUM_SLOTS-1:0] word_in;
 
-    assign slot      = i_apr_rd_slot[req];
-    assign data_word = i_apr_rd_word[req] - DATA_FIRST_WORD;
+    assign slot      = request_slot[req];
+    assign data_word = request_word[req] - DATA_FIRST_WORD;
     for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_word_in
-      assign word_in[index] = complete_r[index] || (i_apr_rd_word[req] >= DATA_FIRST_WORD
-          && i_apr_rd_word[req] < word_limit[index]);
+      assign word_in[index] = complete_r[index] || (request_word[req] >= DATA_FIRST_WORD
+          && request_word[req] < word_limit[index]);
     end
-    assign eligible[req] = i_apr_rd_valid[req] && started_r[slot] && !restart[slot]
+    assign eligible[req] = request_valid[req] && started_r[slot] && !restart[slot]
         && word_in[slot]
         && {1'b0, resp_level[req]} + {1'b0, in_flight_r[req]} < unsigned'((RESP_LEVEL_W + 1)'(RESP_DEPTH));
     assign request_addr[req] = RING_W'(base_r[slot] + times_tracks(
         data_word, tracks[slot]
-    ) + PTR_W'(i_apr_rd_track[req]));
-    assign request_pair[req] = i_apr_rd_track[req] + 2'd1 < tracks[slot];
+    ) + PTR_W'(request_track[req]));
+    assign request_pair[req] = request_track[req] + 2'd1 < tracks[slot];
   end
 
   // Round robin as two lowest-first picks, one over the requesters at or
-  // above the pointer and one over all of them. Ready comes out one-hot, so
-  // the request ports reach it without an index being encoded and decoded.
+  // above the pointer and one over all of them
   function automatic logic [NUM_REQ-1:0] lowest_one(input logic [NUM_REQ-1:0] bits);
     logic [NUM_REQ-1:0] lowest;
     logic seen;
@@ -326,7 +371,6 @@ module sbr_llr_apr
 
   logic [NUM_REQ-1:0] rr_mask;
   logic [NUM_REQ-1:0] eligible_high;
-  logic [NUM_REQ-1:0] grant_onehot;
 
   always_comb begin
     for (int req = 0; req < NUM_REQ; req++) rr_mask[req] = unsigned'(REQ_W'(req)) >= rr_r;
@@ -338,8 +382,6 @@ module sbr_llr_apr
       if (grant_onehot[req]) grant_index = grant_index | unsigned'(REQ_W'(req));
     end
   end
-
-  assign o_apr_rd_ready = grant_onehot;
 
   // Grant, RAM read, response push
   logic [REQ_W-1:0] grant_req_r;
@@ -602,6 +644,10 @@ module sbr_llr_apr
       live_r[req] |-> live_first_r[req] - release_ptr_r <= written_span)
     else $error("a-priori ring freed words that window %0d still reads", req);
   end
+
+  a_skid_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) (held_r & ready_r) == '0)
+  else $error("a-priori read port ready with a request in its skid");
 
   // Every granted read must find its word between the release and write pointers
   logic [RING_W-1:0] grant_offset;
