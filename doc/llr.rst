@@ -170,12 +170,70 @@ for a slot with no a-priori in the ring, and it returns to 0 within two
 cycles when the slot's ``iterations_done`` changes, its ``apr_pending``
 falls or the slot is not valid.
 
-A BMU read for word ``w`` and track ``t`` returns ``[0]`` from data word
+Ring reads
+^^^^^^^^^^
+
+The BMU lanes read the ring through 20 requesters (requester ``2 * lane +
+ctx``), each with a request port and an in-order response FIFO of two words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_apr_rd_valid[i]``
+     - in
+     - Request of one word. Held with its fields until ``o_apr_rd_ready[i]``.
+   * - ``i_apr_rd_slot[i]``, ``i_apr_rd_track[i]``, ``i_apr_rd_word[i]``
+     - in
+     - Slot, lower track ``t`` and sector word ``w`` (internal step index
+       divided by 16).
+   * - ``o_apr_rd_ready[i]``
+     - out
+     - Registered. High while the requester's skid is empty. The request is
+       taken in a cycle where valid and ready are both high.
+   * - ``o_apr_rdata_valid[i]``, ``o_apr_rdata[i]``
+     - out
+     - Head of the response FIFO, answers in request order.
+   * - ``i_apr_rdata_pop[i]``
+     - in
+     - Removes the head. Only allowed while ``o_apr_rdata_valid[i]`` is high.
+
+A read for word ``w`` and track ``t`` returns ``[0]`` from data word
 ``w - STEP_BIAS/16`` of track ``t`` and ``[1]`` from track ``t + 1`` (zero when
-the sector has no track ``t + 1``). The ring grants one read a cycle, round robin among
-requesters with room in their two-word response FIFO and whose word is in
-the ring. The word reaches the head of the requester's response FIFO three
-cycles after the grant.
+the sector has no track ``t + 1``). The ring grants one read a cycle, round
+robin among the requests whose word is in the ring and whose requester has
+fewer than two words in flight or queued in its response FIFO. The word
+reaches the head of the response FIFO three cycles after the grant.
+
+A request that is taken but not granted in the same cycle waits in a
+one-entry skid, and ready is low from the next cycle until the waiting
+request is granted. Ready is a flop output, so no combinational path runs
+from the request ports to it. We used to drive ready straight from the
+grant, and that port-to-port path through the grant was the unit's longest.
+Note that ready only means the skid is free. A request for a word that is not
+yet in the ring is taken and then waits in the skid, so a requester can have
+three words owed to it (one in the skid and two in flight or queued), within
+the four credits of a BMU context.
+
+The skid does not slow a requester down. A request granted in the cycle it
+is presented never enters the skid, and after a grant from the skid, ready
+rises in the next cycle and the following request can be granted in that
+cycle. Grants thus come in the same cycles as when ready followed the grant,
+and the four a-priori tests of ``dv/tests/test_llr_unit.py`` log the same
+events in the same cycles with either form. What a BMU context can see is
+that its request is taken earlier, so it presents the next word earlier. If
+its sector is aborted meanwhile, it may fetch one word past ``end_step`` that
+it would otherwise have skipped. The word is in the ring, because the window
+was issued with its whole range available, and the lane pops it without
+using it (see :doc:`bmu`, aborted sectors). During reset and in the first
+cycle after ``i_rst_n`` rises or ``i_clear`` is released, every
+``o_apr_rd_ready`` is low.
+
+Ring release
+^^^^^^^^^^^^
 
 Ring space is freed behind the lowest word that is still needed. Two kinds of
 bound hold the release back:
