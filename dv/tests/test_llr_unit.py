@@ -251,6 +251,43 @@ def test_apriori_ring(unit_binary, tmp_path):
         assert got == want, f"requester {req}"
 
 
+def test_apriori_read_skid(unit_binary, tmp_path):
+    """Ready on the read port only says the skid is free. A request for a word
+    that is not in the ring yet is taken at once and waits, and a requester
+    whose requests are granted at once hands one over every cycle."""
+    rng = random.Random(57)
+    data_len = 192
+    words = data_len // WORD
+    sector = Sector(0, 5, 2, MODE_TWO, data_len, 8, apr_pending=True)
+    llrs = {(track, word): [rng.randint(-128, 127) for _ in range(WORD)]
+            for track in (0, 1) for word in range(words)}
+    timeline = Timeline()
+    timeline.add(0, sector.command())
+    early = [4, 5, 6]
+    for word in early:
+        timeline.add(1, "read 1 0 0 %d" % word)
+    for word in range(words):
+        for track in (0, 1):
+            timeline.add(60, apr_beat(5, 2, track, WORD * word, word == words - 1 and track == 1,
+                                      llrs[(track, word)]))
+    late = [4, 5, 6, 7, 8]
+    timeline.add(200, "await 0 %d" % (STEP_BIAS + data_len + 32))
+    for word in late:
+        timeline.add(201, "read 0 0 0 %d" % word)
+    events = simulate(unit_binary, tmp_path, timeline.text(["tick 50"]), 57, 100)
+
+    takes = {req: [v[0] for kind, v in events if kind == "take" and v[1] == req] for req in (0, 1)}
+    assert len(takes[1]) == len(early) and len(takes[0]) == len(late)
+    assert takes[1][0] < 10, "a request for a word not yet in the ring was not taken at once"
+    assert takes[1][1] > 60, "a second request was taken while the first waited in the skid"
+    assert takes[0][1] == takes[0][0] + 1 and takes[0][2] == takes[0][1] + 1, (
+        "requests granted at once were not taken one a cycle")
+    for req, items in ((1, early), (0, late)):
+        got = [v[1:] for kind, v in events if kind == "rdata" and v[0] == req]
+        assert got == [llrs[(0, word - 4)] + llrs[(1, word - 4)] for word in items], (
+            f"requester {req}")
+
+
 def test_apriori_retry_pass(unit_binary, tmp_path):
     """A retry pass takes only the beats that name its retry, and the ring lets
     the held sector's data go when the pass completes."""

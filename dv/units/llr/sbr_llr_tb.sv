@@ -29,6 +29,7 @@
 //   ring CYCLE RELEASE WRITE  ring pointers, on every change of the release
 //   avail SLOT VALUE          on every change
 //   rdata REQ A0_0 .. A0_15 A1_0 .. A1_15
+//   take CYCLE REQ            a read request taken (valid and ready)
 //   discard
 //   stall                     a cycle with a-priori TVALID high and TREADY low
 //   drained
@@ -167,7 +168,10 @@ module sbr_llr_tb;
     if (rst_n) begin
       if (apr_tvalid && apr_tready) void'(apr_queue.pop_front());
       for (int req = 0; req < NUM_REQ; req++) begin
-        if (rd_valid[req] && rd_ready[req]) void'(read_queue[req].pop_front());
+        if (rd_valid[req] && rd_ready[req]) begin
+          $fdisplay(out_fd, "take %0d %0d", cycle, req);
+          void'(read_queue[req].pop_front());
+        end
       end
     end
   end
@@ -417,7 +421,7 @@ module sbr_llr_tb;
         repeat (v[0]) begin
           @(negedge clk);
           quiet();
-          if (llr_tvalid || apr_tready) $fdisplay(out_fd, "handshake_in_reset");
+          if (llr_tvalid || apr_tready || rd_ready != '0) $fdisplay(out_fd, "handshake_in_reset");
         end
         rst_n = 1'b1;
         clear = 1'b0;
