@@ -492,8 +492,8 @@ with the hierarchy kept (``HIER=1``), whose totals differ by about 1 %.
      - 37 ``fakeram7_64x21``
    * - ``sbr_llr``
      - 85,448
-     - 28,187
-     - +118.4 ps
+     - 28,637
+     - +445.8 ps
      - 12 ``fakeregfile_128x64``, 1 ``fakeregfile_32x46``
    * - ``sbr_equalizer_track``
      - 57,496
@@ -546,11 +546,13 @@ retirement (6,712) and its output FIFO (3,608).
 The layout set gives the ring 256 words, which puts it into
 ``fakeregfile_128x64`` macros as at full size and holds the 183 beats of a
 three-track window range with the 480-step core. With two lanes that is
-still 41,624 cells. ``SBR_LAYOUT_LLR`` then takes one engine lane, which
-leaves 28,187 cells: one whole conversion lane, the retirement with its write
-arbiter and sender, and the ring with two requesters. Its worst path after
-synthesis runs from ``i_apr_rd_word`` through the a-priori read grant to
-``o_apr_rd_ready``. The scheduler's decision store has no one-lane form (its
+still 41,542 cells. ``SBR_LAYOUT_LLR`` then takes one engine lane, which
+leaves 28,637 cells: one whole conversion lane, the retirement with its write
+arbiter and sender, and the ring with two requesters and their request skids.
+Its worst path after synthesis runs from ``i_sector_cfg`` into the first
+register stage of the ring's release tree (+445.8 ps). Before the skid it ran
+from ``i_apr_rd_word`` through the a-priori read grant to ``o_apr_rd_ready``
+(28,187 cells, +118.4 ps). The scheduler's decision store has no one-lane form (its
 lane index would have no bits), which is why this is a define of its own and
 only the LLR unit's entry sets it.
 
@@ -758,13 +760,13 @@ alone, as the flow does after global placement.
      - 2,778 of 5,052
      - 1,337
    * - ``sbr_llr``
-     - 28,187
+     - 28,637
      - 13
-     - 130.3
-     - -32.4
+     - 130.7
+     - +332.0
      - -50.0
-     - 2,663 of 5,364
-     - 1,072
+     - 2,663, not rechecked
+     - 1,232
    * - ``sbr_equalizer_track``
      - 27,699
      - 0
@@ -779,12 +781,23 @@ the LLR unit are paths into macros, from a bank address register and from
 ``i_engine_out`` into a side-queue macro. Hold is repaired only in the CTS
 hook, once the port clock has its latency.
 
-The LLR unit fails setup after the floorplan on the path from
+The LLR unit used to fail setup after the floorplan, by 32.4 ps after the
+floorplan's repair and by 89.2 ps before it, on the path from
 ``i_apr_rd_word`` through the a-priori read grant to ``o_apr_rd_ready``. That
-path runs from port to port without a register. The layout's constraints give
-each end a quarter period and add 20 ps of uncertainty, which leaves 918 ps,
-against 1,126 ps under the constraints of ``make synth-unit``, where the same
-path has +118.4 ps. The floorplan's repair took it from -89.2 ps to -32.4 ps.
+path ran from port to port without a register, and the layout's constraints
+leave such a path 918 ps (a quarter period at each end and 20 ps of
+uncertainty). The a-priori read port now takes its requests into a skid and
+drives ready from a flop (see :doc:`llr`), and the floorplan meets setup with
+no repair. Its worst path runs from ``i_sector_cfg`` into the first register
+stage of the ring's release tree. The LLR row is of that RTL, and the pins of
+its slightly larger die were not placed again.
+
+Two paths from an input port to an output port are left in the LLR unit, both
+from ``i_rst_n``, which holds ``o_apr_tready`` and ``o_llr_tvalid`` low
+during reset. They pass through one gate and have +751.8 ps and +846.2 ps
+under the layout's constraints at the layout set. We listed them with
+OpenSTA on the synthesized netlist, asking for every path from each input
+port to any output port.
 
 The BMU lane, timing, front-end lane, register, AXI, reduced sample buffer
 and soft mark search layouts have not been run.
