@@ -44,7 +44,8 @@ file, which the test compares with the model.
        wrong-sign a-priori.
    * - ``test_llr_unit.py``
      - Retirement order, packets and TUSER, the a-priori ring and its discard
-       rule, the ring's release with interleaved three-track windows, drain
+       rule, the read port's skid and registered ready, the ring's release
+       with interleaved three-track windows, drain
        and clear, reset in mid-traffic, with the retirement checker of the
        formal proofs bound in.
    * - ``test_llr_model.py``
