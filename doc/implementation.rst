@@ -794,8 +794,8 @@ its slightly larger die were not placed again.
 
 Two paths from an input port to an output port are left in the LLR unit, both
 from ``i_rst_n``, which holds ``o_apr_tready`` and ``o_llr_tvalid`` low
-during reset. They pass through one gate and have +751.8 ps and +846.2 ps
-under the layout's constraints at the layout set. We listed them with
+during reset. Each passes one AND gate behind the reset's buffers and has
++751.8 ps or +846.2 ps under the layout's constraints at the layout set. We listed them with
 OpenSTA on the synthesized netlist, asking for every path from each input
 port to any output port.
 

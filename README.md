@@ -88,7 +88,7 @@ flow's own synthesis.
 | --- | --- | --- | --- |
 | `sbr_sova_engine` | path depth 8, reliability depth 2 | 41,890 | one reliability update a state, the 11-bit ACS loop, the reliability update and the best-state tree |
 | `sbr_scheduler` | window core 480 steps, sectors of up to 9,216 data steps | 32,593 | 20 windows a slot, the issue stage, the retirement-slot free list and the sector table of `SBR_SMALL` |
-| `sbr_llr` | a-priori ring of 256 words, one lane (`SBR_LAYOUT_LLR`) | 28,187 | one whole conversion lane, the retirement and the ring in register-file macros as at full size |
+| `sbr_llr` | a-priori ring of 256 words, one lane (`SBR_LAYOUT_LLR`) | 28,637 | one whole conversion lane, the retirement and the ring in register-file macros as at full size |
 | `sbr_equalizer_track` | one tap a reader (`FIR_TAPS` 1) | 27,699 | the full-width FIR and LMS multiplies and the three-input adder of the sum tree |
 
 The sample buffer is laid out at `SBR_SMALL` (`NUM_SEGMENTS` 8, `SEG_WORDS`
@@ -290,16 +290,22 @@ enters it.
   synthesis to free the machine, and the AXI, reduced sample buffer, soft mark
   search and equalizer track layouts were not run.
 * The LLR unit is over 40,000 cells at the layout set with its two lanes
-  (41,624), so it is laid out with one lane, and the equalizer track is
+  (41,542), so it is laid out with one lane, and the equalizer track is
   43,397 cells at two taps a reader, so it is laid out with one, where the
   LMS error and step size reach 3 gradient products against 21 at full size.
-* The LLR unit's layout build fails setup by 32.4 ps after the floorplan, on
-  the combinational path from `i_apr_rd_word` through the a-priori read grant
-  to `o_apr_rd_ready`. The layout SDC leaves 918 ps for a path from port to
-  port (a quarter period at each end and 20 ps of uncertainty), against
-  1,126 ps in `make synth-unit`, where the path has +118.4 ps. The full-size
-  unit, with 20 requesters on that grant, has not been timed against the
-  layout SDC.
+* Two paths in the LLR unit still run from an input port to an output port
+  without a register. Both start at `i_rst_n`, which holds `o_apr_tready` and
+  `o_llr_tvalid` low during reset, and each passes one AND gate behind the
+  reset's buffers (+751.8 ps and +846.2 ps against the layout SDC at the
+  layout size). OpenSTA found no other such path in the `make synth-unit`
+  netlists at the layout size and at full size. The path from
+  `i_apr_rd_word` through the a-priori read grant to `o_apr_rd_ready`, which
+  failed the layout build's floorplan by 32.4 ps, is gone because ready now
+  comes from a flop behind a one-entry request skid. The floorplan meets
+  setup at +332.0 ps (`make -f syn/pnr.mk pnr-unit UNIT=sbr_llr
+  PNR_TARGET=floorplan`). At full size the request ports reach the grant's
+  address register with +133.9 ps against the layout SDC before placement,
+  which leaves little for wires.
 * The layout's port delays refer to a virtual clock whose latency is set after
   clock-tree synthesis to the mean insertion delay of the unit's own
   flip-flops (`syn/pnr_cts_post.tcl`, 144 ps on the defect unit). That a
