@@ -395,6 +395,12 @@ cells. Every unit meets timing.
      - ``pre_margin_r[2]``
      - ``u_erase_span/remaining_r[0]``
 
+The ``make synth`` figures of ``sbr_llr`` in both tables are of the RTL
+before the a-priori read port got its request skid, when ready came straight
+from the grant. That RTL has not been through ``make synth`` again. In
+``make synth-unit`` at full size the unit now has +247.7 ps, from
+``i_apr_rd_word[75]`` into the grant's address register ``grant_addr_r``.
+
 Engine cells
 ------------
 
