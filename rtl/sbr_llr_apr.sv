@@ -1,8 +1,8 @@
 // A-priori input stream and ring. Beats of the one sector being received are
 // written in arrival order into a ring of two banks, so a read of two
-// adjacent tracks takes one word from each bank. Reads are granted one a cycle
-// to the lane contexts, and ring space is freed up to the lowest word that a
-// running window, or the next window of a kind, still reads.
+// adjacent tracks takes one word from each bank. Lane reads pass a skid each
+// and are granted one a cycle, and ring space is freed up to the lowest word
+// that a running window, or the next window of a kind, still reads.
 module sbr_llr_apr
   import sbr_pkg::*;
   import sbr_llr_pkg::*;
