@@ -289,13 +289,32 @@ full size, ASAP7 slow corner, before placement. Cells exclude the macros.
      - 174,163
      - 54
      - +213.7 ps
+   * - Request skid on the a-priori read port
+     - 174,033
+     - 54
+     - +247.7 ps
 
 Before the side-queue change the worst path ran from ``i_apr_rd_word`` through
 the a-priori read grant to ``o_apr_rd_ready``, with the 375 ps port budget at
 each end. That path failed by 76.8 ps before the grant was formed one-hot (the
 lowest eligible requester at or above the round-robin pointer, or else the
-lowest of all). After the change the worst path runs from ``i_sector_cfg``
-into the first register stage of the ring's release tree.
+lowest of all). After the side-queue change the worst path ran from
+``i_sector_cfg`` into the first register stage of the ring's release tree.
+With the skid it runs from ``i_apr_rd_word[75]`` into the grant's address
+register. The hold figure is -50.0 ps in all three, from ``i_engine_out``
+into a side-queue macro before hold repair.
+
+The layout's constraints (``syn/pnr.sdc``) give a port a quarter period and
+add 20 ps of uncertainty. Timed against them with OpenSTA, before placement,
+the full-size netlist before the skid had +6.9 ps on the port-to-port path
+into ``o_apr_rd_ready``, and every request, slot and valid bit of the 20
+requesters and ``i_sector_cfg`` reached ready without a register. With the
+skid the only paths from an input port to an output port are those from
+``i_rst_n`` to ``o_apr_tready`` and ``o_llr_tvalid``, which hold the stream
+handshakes low in reset, and the worst slack of the unit is +133.9 ps, from
+``i_apr_rd_word`` into ``grant_addr_r``. That path was +131.3 ps before the
+skid as well, so the skid leaves the request side of the grant as it was.
+The generic-gate split below is of the RTL before the skid.
 
 A generic-gate count with the hierarchy kept (Yosys ``synth -noabc``, macros as
 black boxes) shows where the cells go. The side queues were the largest single
