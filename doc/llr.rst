@@ -301,8 +301,7 @@ lowest eligible requester at or above the round-robin pointer, or else the
 lowest of all). After the side-queue change the worst path ran from
 ``i_sector_cfg`` into the first register stage of the ring's release tree.
 With the skid it runs from ``i_apr_rd_word[75]`` into the grant's address
-register. The hold figure is -50.0 ps in all three, from ``i_engine_out``
-into a side-queue macro before hold repair.
+register. Hold at the fast corner is -50.0 ps before and after the skid.
 
 The layout's constraints (``syn/pnr.sdc``) give a port a quarter period and
 add 20 ps of uncertainty. Timed against them with OpenSTA, before placement,
