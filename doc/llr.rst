@@ -311,8 +311,9 @@ requesters and ``i_sector_cfg`` reached ready without a register. With the
 skid the only paths from an input port to an output port are those from
 ``i_rst_n`` to ``o_apr_tready`` and ``o_llr_tvalid``, which hold the stream
 handshakes low in reset, and the worst slack of the unit is +133.9 ps, from
-``i_apr_rd_word`` into ``grant_addr_r``. That path was +131.3 ps before the
-skid as well, so the skid leaves the request side of the grant as it was.
+``i_apr_rd_word`` into ``grant_addr_r``. The request ports reached the grant
+registers with +131.3 ps before the skid, so the skid leaves the request side
+of the grant as it was.
 The generic-gate split below is of the RTL before the skid.
 
 A generic-gate count with the hierarchy kept (Yosys ``synth -noabc``, macros as
