@@ -558,9 +558,9 @@ arbiter and sender, and the ring with two requesters and their request skids.
 Its worst path after synthesis runs from ``i_sector_cfg`` into the first
 register stage of the ring's release tree (+445.8 ps). Before the skid it ran
 from ``i_apr_rd_word`` through the a-priori read grant to ``o_apr_rd_ready``
-(28,187 cells, +118.4 ps). The scheduler's decision store has no one-lane form (its
-lane index would have no bits), which is why this is a define of its own and
-only the LLR unit's entry sets it.
+(28,187 cells, +118.4 ps). The scheduler's decision store has no one-lane
+form (its lane index would have no bits), which is why this is a define of
+its own and only the LLR unit's entry sets it.
 
 As a check, the three parts of the two-lane layout set synthesize alone to
 16,883 cells (``sbr_llr_apr``), 11,267 (``sbr_llr_retire``) and 7,038
@@ -801,9 +801,9 @@ its slightly larger die were not placed again.
 Two paths from an input port to an output port are left in the LLR unit, both
 from ``i_rst_n``, which holds ``o_apr_tready`` and ``o_llr_tvalid`` low
 during reset. Each passes one AND gate behind the reset's buffers and has
-+751.8 ps or +846.2 ps under the layout's constraints at the layout set. We listed them with
-OpenSTA on the synthesized netlist, asking for every path from each input
-port to any output port.
++751.8 ps or +846.2 ps under the layout's constraints at the layout set. We
+listed them with OpenSTA on the synthesized netlist, asking for every path
+from each input port to any output port.
 
 The BMU lane, timing, front-end lane, register, AXI, reduced sample buffer
 and soft mark search layouts have not been run.
