@@ -497,7 +497,7 @@ with the hierarchy kept (``HIER=1``), whose totals differ by about 1 %.
      - +349.9 ps
      - 37 ``fakeram7_64x21``
    * - ``sbr_llr``
-     - 85,448
+     - 85,514
      - 28,637
      - +445.8 ps
      - 12 ``fakeregfile_128x64``, 1 ``fakeregfile_32x46``
@@ -544,8 +544,8 @@ LLR unit
 
 At ``SBR_SMALL`` the two a-priori ring banks are 32 by 128 bits, exactly
 4,096 bits each, and the RAM wrapper only maps larger arrays to macros, so
-the ring sits in flip-flops. With the hierarchy kept the banks are 44,572 of
-the unit's 85,372 cells. The rest is two conversion lanes of about 7,100
+the ring sits in flip-flops. With the hierarchy kept, on the RTL before the
+read skid, the banks are 44,572 of the unit's 85,372 cells. The rest is two conversion lanes of about 7,100
 cells, four a-priori response FIFOs of 2,280, the ring logic (6,723), the
 retirement (6,712) and its output FIFO (3,608).
 
@@ -562,8 +562,8 @@ from ``i_apr_rd_word`` through the a-priori read grant to ``o_apr_rd_ready``
 form (its lane index would have no bits), which is why this is a define of
 its own and only the LLR unit's entry sets it.
 
-As a check, the three parts of the two-lane layout set synthesize alone to
-16,883 cells (``sbr_llr_apr``), 11,267 (``sbr_llr_retire``) and 7,038
+As a check, the three parts of the two-lane layout set, before the skid,
+synthesize alone to 16,883 cells (``sbr_llr_apr``), 11,267 (``sbr_llr_retire``) and 7,038
 (``sbr_llr_lane``).
 
 Equalizer track

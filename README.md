@@ -96,7 +96,7 @@ The sample buffer is laid out at `SBR_SMALL` (`NUM_SEGMENTS` 8, `SEG_WORDS`
 search `sbr_sync_soft` (28,839 cells), which holds the unit's worst path. One
 whole BMU lane and the defect, timing, front-end lane, register and AXI units
 are laid out whole. At `SBR_SMALL` the scheduler is 84,141 cells, the LLR unit
-85,448 and an equalizer track 57,496, and `doc/implementation.rst` says
+85,514 and an equalizer track 57,496, and `doc/implementation.rst` says
 where those cells go.
 
 ## Features
