@@ -221,9 +221,10 @@ the four credits of a BMU context.
 The skid does not slow a requester down. A request granted in the cycle it
 is presented never enters the skid, and after a grant from the skid, ready
 rises in the next cycle and the following request can be granted in that
-cycle. Grants thus come in the same cycles as when ready followed the grant,
-and the four a-priori tests of ``dv/tests/test_llr_unit.py`` log the same
-events in the same cycles with either form. What a BMU context can see is
+cycle. Grants thus come in the same cycles as when ready followed the grant.
+``test_apriori_ring``, ``test_apriori_retry_pass`` and both cases of
+``test_apriori_release_three_tracks`` (``dv/tests/test_llr_unit.py``) gave
+the same output, cycle for cycle, on the RTL with and without the skid. What a BMU context can see is
 that its request is taken earlier, so it presents the next word earlier. If
 its sector is aborted meanwhile, it may fetch one word past ``end_step`` that
 it would otherwise have skipped. The word is in the ring, because the window
