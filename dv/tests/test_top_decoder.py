@@ -3,6 +3,8 @@ decoder inside them, backpressure and a soft reset during an iteration, and
 a-priori beats that no pass waits for."""
 
 from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
+from contextlib import contextmanager
 
 import pytest
 
@@ -43,6 +45,21 @@ PAST_BOUNDS = {
 }
 HOLD_BEATS_LEFT = 60
 OVERFLOWING = 2
+
+READY_SECTOR = 4
+FIRST_PASS_END_OFFSET = 9040
+ITERATION_MIDDLE_OFFSET = 22000
+MARGIN_SEARCH_HIGH = 1536
+HOLD_SEARCH_HIGH = 3000
+MARGIN_RESOLUTION = 1
+APRIORI_LATE = 450
+ALLOWANCE = tb_run.tready_allowance(gate_low_bits=4 * GATE_LOW_WORDS)
+# Cycles from a sector's first first-pass beat to its hold, the pass the held
+# beat belongs to and the share of that pass's beats expected ahead of it
+HOLD_PLACES = {
+    "first_pass_end": (FIRST_PASS_END_OFFSET, PASS_FIRST, (0.98, 1.0)),
+    "iteration_middle": (ITERATION_MIDDLE_OFFSET, PASS_ITER, (0.4, 0.6)),
+}
 
 long_run = pytest.mark.long
 
@@ -217,6 +234,314 @@ def test_top_decoder_past_bound(bound):
         result = tb_run.model_top().run(records.folder)
     compare_tags(records, result, tags)
     check_signs(records, decisions, lambda beat: beat.tag in tags)
+
+
+# The same three sectors with the decoder exactly at the bounds, each sector's
+# TREADY hold at a fixed offset from its first first-pass beat (the stand-in's
+# sector pattern), and a-priori counted from the last first-pass beat taken
+
+
+def gate_low_runs(records):
+    """Lengths of the low read-gate stretches between sectors, in ADC words."""
+    gate = [row[2] for row in records.adc()]
+    first = gate.index(1)
+    last = len(gate) - 1 - gate[::-1].index(1)
+    runs, length = [], 0
+    for value in gate[first:last + 1]:
+        if value:
+            if length:
+                runs.append(length)
+            length = 0
+        else:
+            length += 1
+    return runs
+
+
+def first_pass_starts(records):
+    """Cycle of each tag's first first-pass beat, which starts the sector pattern."""
+    starts = {}
+    for beat in records.llr():
+        if beat.pass_ == PASS_FIRST and beat.first and beat.step == 0:
+            starts.setdefault(beat.tag, beat.cycle)
+    return starts
+
+
+def check_holds(records, tags, offset, hold, pass_):
+    """Every sector's hold met a beat of the given pass of its own tag: no beat
+    is taken while TREADY is low and the waiting beat goes in the first cycle
+    it is high. Returns, per tag, the share of that pass's beats sent before
+    the hold."""
+    llr = records.llr()
+    starts = first_pass_starts(records)
+    shares = {}
+    for tag in tags:
+        low = starts[tag] + 1 + offset
+        during = [b for b in llr if low <= b.cycle < low + hold]
+        assert not during, f"tag {tag:#x}: beat taken at {during[0].cycle} with TREADY low"
+        after = next(b for b in llr if b.cycle >= low + hold)
+        assert after.cycle == low + hold, \
+            f"tag {tag:#x}: no beat waiting when TREADY rose at {low + hold}"
+        assert (after.tag, after.pass_) == (tag, pass_), \
+            f"tag {tag:#x}: the held beat is of tag {after.tag:#x} pass {after.pass_}"
+        own = [b for b in llr if b.tag == tag and b.pass_ == pass_]
+        shares[tag] = sum(b.cycle < low for b in own) / len(own)
+    return shares
+
+
+def bounds_script(seed, count, apr_delays, hold=0, hold_offset=0):
+    """count 4 KB sectors back to back, each answered apr_delays[index] cycles
+    after its last first-pass beat at 8 LLRs a cycle, with TREADY low for hold
+    cycles hold_offset cycles after each sector's first first-pass beat."""
+    s = setup(data_len=FULL_SECTOR, snr=99, seed=seed)
+    s.set("max_cycles", 100000 * count).set("apr_period", APR_PERIOD_AT_BOUND)
+    lay_full_sectors(s, count)
+    if hold:
+        s.add("llr_ready", READY_SECTOR, hold_offset, hold)
+    for index in range(count):
+        s.add("apr_answer", index, tag_of(index), 0, BOTH_TRACKS, apr_delays[index],
+              APR_RANDOM, 60)
+    return s
+
+
+def check_clean(records, tags):
+    """Both passes of every tag complete, no abort, nothing overflowed or
+    discarded, and the packets follow the window tiling."""
+    status = tb_run.status_records(records)
+    assert passes_of(status) == sorted((tag, p) for tag in tags for p in (PASS_FIRST, PASS_ITER))
+    assert not [r for r in status if r[0] & ABORT_BITS], "abort bit in a status record"
+    assert records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF == 0, "EV_OVERFLOW counted"
+    assert records.reads(APR_DISCARD)[-1].data & 0xFFFF == 0, "a-priori beat discarded"
+    for tag in tags:
+        check_pass_packets(records, tag, FULL_SECTOR, PASS_FIRST, 0)
+        check_pass_packets(records, tag, FULL_SECTOR, PASS_ITER, 1)
+
+
+def check_apriori_delays(records, tags, delays):
+    """The first a-priori beat of each tag is taken exactly its delay after
+    the tag's last first-pass beat."""
+    llr = records.llr()
+    apr = [(int(row[0]), int(row[1])) for row in tb_run._rows(records.folder / "apr.txt")]
+    for tag, delay in zip(tags, delays):
+        last = max(b.cycle for b in llr if b.tag == tag and b.pass_ == PASS_FIRST)
+        first = min(cycle for cycle, apr_tag in apr if apr_tag == tag)
+        assert first - last == delay, f"tag {tag:#x}: a-priori {first - last} cycles after"
+
+
+def check_full_model(records, tags):
+    with model_decisions() as decisions:
+        result = tb_run.model_top().run(records.folder)
+    compare_tags(records, result, tags)
+    afe = {c: (p, f) for c, p, f in records.afe()}
+    for cycle, phase, freq in result.afe:
+        if cycle >= tb_run.FIRST_COMPARED_CYCLE:
+            assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
+    check_signs(records, decisions)
+
+
+@long_run
+@pytest.mark.parametrize("place", list(HOLD_PLACES))
+def test_top_decoder_whole_allowance(place):
+    """TREADY low for exactly the whole allowance once a sector, late in its
+    first pass or in the middle of its iteration, with every answer exactly at
+    the a-priori bound. Nothing overflows and every beat is the model's."""
+    offset, pass_, shares = HOLD_PLACES[place]
+    s = bounds_script(660, FULL_SECTORS, [APR_BOUND] * FULL_SECTORS, ALLOWANCE, offset)
+    s.add("wait_llr", 2 * FULL_SECTORS * beats(FULL_SECTOR), 200000)
+    s.idle(200)
+    tb_run.read_status(s, 2 * FULL_SECTORS)
+    s.read(OVERFLOW_COUNT).read(APR_DISCARD)
+    records = tb_run.run(s, f"decoder_allowance_{place}", timeout=3 * RUN_TIMEOUT)
+
+    tags = [tag_of(i) for i in range(FULL_SECTORS)]
+    assert gate_low_runs(records) == [GATE_LOW_WORDS] * (FULL_SECTORS - 1)
+    found = check_holds(records, tags, offset, ALLOWANCE, pass_)
+    for tag, share in found.items():
+        assert shares[0] <= share <= shares[1], \
+            f"tag {tag:#x}: hold after {share:.0%} of the pass's beats"
+    check_apriori_delays(records, tags, [APR_BOUND] * FULL_SECTORS)
+    check_clean(records, tags)
+    check_full_model(records, set(tags))
+
+
+# Just past the bounds. The search runs stop once the third sector has left the
+# read gate, because it can overflow only while it writes the buffer.
+
+
+def overflows(name, late=0, hold=0, trace=False):
+    """Whether the third sector overflows with the first sector answered late
+    cycles past the bound and a TREADY hold of hold cycles late in every first
+    pass. Returns the records too."""
+    delays = [APR_BOUND + late] + [APR_BOUND] * (FULL_SECTORS - 1)
+    s = bounds_script(670, FULL_SECTORS, delays, hold, HOLD_PLACES["first_pass_end"][0])
+    s.add("wait_llr", beats(FULL_SECTOR), 60000, tag_of(1))
+    s.add("wait_gate", 60000)
+    s.idle(200)
+    s.read(OVERFLOW_COUNT)
+    records = tb_run.run(s, name, timeout=RUN_TIMEOUT, trace=trace)
+    return records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF != 0, records
+
+
+def smallest_overflowing(name, low, high, resolution, **fixed):
+    """Smallest value of the one free knob of overflows() in (low, high] at which
+    the third sector overflows, to within resolution. No overflow at low and
+    an overflow at high are asserted. Two runs go side by side and each round
+    cuts the interval in three, which assumes that more lateness or a longer
+    hold never undoes an overflow."""
+    (knob,) = [key for key in ("late", "hold") if key not in fixed]
+
+    def probe(value):
+        return overflows(f"{name}_{value}", **fixed, **{knob: value})[0]
+
+    with ThreadPoolExecutor(2) as pool:
+        at_low, at_high = pool.map(probe, (low, high))
+        assert not at_low, f"overflow at {knob} {low}"
+        assert at_high, f"no overflow at {knob} {high}"
+        while high - low > resolution:
+            points = [low + (high - low) // 3, low + 2 * (high - low) // 3]
+            for point, overflowed in zip(points, pool.map(probe, points)):
+                if overflowed:
+                    high = point
+                    break
+                low = point
+    return high
+
+
+def write_span(records, tag):
+    """Cycles of the first and the last buffer write of a tag's slot."""
+    starts = sorted((cycle, tag_) for tag_, cycle in tb_run.start_cycles(records).items())
+    writes = [(int(r[0]), int(r[1])) for r in tb_run._rows(records.folder / "write.txt")]
+    index = [t for _, t in starts].index(tag)
+    begin = starts[index][0]
+    end = starts[index + 1][0] if index + 1 < len(starts) else float("inf")
+    own = [cycle for cycle, _ in writes if begin < cycle < end]
+    return own[0], own[-1]
+
+
+@long_run
+def test_top_decoder_apriori_margin():
+    """Search for the smallest lateness of the first sector's a-priori answer
+    that overflows the third sector and print it with the figures of the
+    buffer's derivation (1,552 cycles plus twice the gap between sectors, less
+    the last first-pass LLR time T and the retirement latency P)."""
+    overflowed, records = overflows("decoder_margin_reference", trace=True)
+    assert not overflowed, "overflow with the decoder at the bounds"
+    _, last_write = write_span(records, tag_of(0))
+    next_write, _ = write_span(records, tag_of(1))
+    gap = next_write - last_write - 1
+    last_beat = max(b.cycle for b in records.llr()
+                    if b.tag == tag_of(0) and b.pass_ == PASS_FIRST)
+    first_pass = last_beat - last_write
+    smallest = smallest_overflowing("decoder_margin_late", 0, MARGIN_SEARCH_HIGH,
+                                    MARGIN_RESOLUTION, hold=0)
+    derived = 1552 + 2 * gap - first_pass
+    print(f"a-priori margin: overflow from {smallest} cycles past the bound (to within "
+          f"{MARGIN_RESOLUTION}), G {gap}, T {first_pass}, 1,552 + 2G - T = {derived}, "
+          f"so P about {derived - smallest}")
+    assert smallest > 0
+
+
+@long_run
+def test_top_decoder_tready_margin():
+    """Search for the shortest TREADY hold late in each first pass that
+    overflows the third sector, with every answer at the a-priori bound."""
+    smallest = smallest_overflowing("decoder_margin_hold", ALLOWANCE, HOLD_SEARCH_HIGH,
+                                    MARGIN_RESOLUTION, late=0)
+    print(f"TREADY margin: overflow from a hold of {smallest} cycles (to within "
+          f"{MARGIN_RESOLUTION}) against an allowance of {ALLOWANCE}")
+    assert smallest > ALLOWANCE
+
+
+@contextmanager
+def model_overflow(cycles):
+    """The model has no segment count, so it is told where the buffer overflowed:
+    its sequencer sees the overflow in the cycle before the block's end record."""
+    from sbr_model import sample_path
+    original = sample_path._Replay._cycle
+
+    def cycle_with_overflow(replay, cycle, *args):
+        original(replay, cycle, *args)
+        if cycle in cycles:
+            replay.eq_cycles[-1]["buf_overflow"] = 1
+
+    sample_path._Replay._cycle = cycle_with_overflow
+    try:
+        yield
+    finally:
+        sample_path._Replay._cycle = original
+
+
+def overflow_cycles(records):
+    return {int(r[1]) - 1 for r in tb_run._rows(records.folder / "sector.txt")
+            if r[0] == "E" and int(r[7])}
+
+
+@long_run
+def test_top_decoder_apriori_just_late():
+    """The first sector's answer comes APRIORI_LATE cycles past the bound, just
+    past the measured margin. The third sector overflows: it is aborted with
+    its overflow bit alone, sends the windows it has, runs no iteration and
+    its a-priori beats are discarded. The sectors ahead of it and the fourth
+    behind it finish both passes, and every beat and record of all four,
+    the overflowed sector's included, is the model's."""
+    count = FULL_SECTORS + 1
+    delays = [APR_BOUND + APRIORI_LATE] + [APR_BOUND] * (count - 1)
+    s = bounds_script(680, count, delays)
+    done = [i for i in range(count) if i != OVERFLOWING]
+    for index in done:
+        s.add("wait_llr", 2 * beats(FULL_SECTOR), 200000, tag_of(index))
+    s.add("apr", OVERFLOWING, tag_of(OVERFLOWING), 0, BOTH_TRACKS, 16, APR_RANDOM, 60)
+    s.idle(2 * beats(FULL_SECTOR) * APR_PERIOD_AT_BOUND + 500)
+    pop_records(s, 2 * count - 1)
+    s.read(OVERFLOW_COUNT).read(APR_DISCARD).read(IRQ_STATUS)
+    records = tb_run.run(s, "decoder_apriori_just_late", timeout=4 * RUN_TIMEOUT)
+
+    status = tb_run.status_records(records)
+    passes = sorted([(tag_of(i), p) for i in done for p in (PASS_FIRST, PASS_ITER)]
+                    + [(tag_of(OVERFLOWING), PASS_FIRST)])
+    assert passes_of(status) == passes
+    overflowed = [r for r in status if r[0] & ABORT_OVERFLOW]
+    assert [r[0] & 0xFF for r in overflowed] == [tag_of(OVERFLOWING)]
+    assert overflowed[0][0] & ABORT_BITS == ABORT_OVERFLOW
+    assert not [r for r in status if r[0] & ABORT_BITS and r not in overflowed]
+    assert records.reads(OVERFLOW_COUNT)[-1].data & 0xFFFF == 1
+    assert records.reads(APR_DISCARD)[-1].data & 0xFFFF == beats(FULL_SECTOR)
+    assert not records.reads(IRQ_STATUS)[-1].data & STATUS_AVAILABLE, "records left over"
+    assert not [b for b in records.llr()
+                if b.tag == tag_of(OVERFLOWING) and b.pass_ != PASS_FIRST]
+    check_apriori_delays(records, [tag_of(i) for i in done], [delays[i] for i in done])
+
+    end_step = overflowed[0][1] & 0xFFFF
+    check_overflowed_packets(records, tag_of(OVERFLOWING), end_step)
+    for index in done:
+        check_pass_packets(records, tag_of(index), FULL_SECTOR, PASS_FIRST, 0)
+        check_pass_packets(records, tag_of(index), FULL_SECTOR, PASS_ITER, 1)
+    cycles = overflow_cycles(records)
+    assert len(cycles) == 1
+    with model_overflow(cycles), model_decisions() as decisions:
+        result = tb_run.model_top().run(records.folder)
+    compare_tags(records, result, {tag_of(i) for i in range(count)})
+    check_signs(records, decisions)
+
+
+@long_run
+def test_top_decoder_tready_just_long():
+    """TREADY low one cycle longer than the allowance, late in every first pass.
+    The hold delays the last first-pass beat and with it the a-priori answer,
+    which the buffer's margin absorbs, so nothing overflows and every beat is
+    the model's."""
+    offset, pass_, shares = HOLD_PLACES["first_pass_end"]
+    s = bounds_script(690, FULL_SECTORS, [APR_BOUND] * FULL_SECTORS, ALLOWANCE + 1, offset)
+    s.add("wait_llr", 2 * FULL_SECTORS * beats(FULL_SECTOR), 200000)
+    s.idle(200)
+    tb_run.read_status(s, 2 * FULL_SECTORS)
+    s.read(OVERFLOW_COUNT).read(APR_DISCARD)
+    records = tb_run.run(s, "decoder_tready_just_long", timeout=3 * RUN_TIMEOUT)
+
+    tags = [tag_of(i) for i in range(FULL_SECTORS)]
+    found = check_holds(records, tags, offset, ALLOWANCE + 1, pass_)
+    assert all(shares[0] <= share <= shares[1] for share in found.values()), found
+    check_clean(records, tags)
+    check_full_model(records, set(tags))
 
 
 # Short sectors: the decoder's behavior rather than the buffer's
