@@ -30,6 +30,12 @@ module tb_decoder
     longint until_cycle;
   } ready_gap_t;
 
+  typedef struct {
+    int     tag;
+    longint beats;
+    int     cycles;
+  } beat_hold_t;
+
   // TREADY pattern: random keeps ready_percent high, periodic is ready_on
   // cycles high then ready_off low, hold is low for ready_off cycles from the
   // cycle it is set. The sector patterns start at each sector's first
@@ -42,6 +48,11 @@ module tb_decoder
   int ready_off = 0;
   longint hold_until = 0;
   ready_gap_t ready_gaps[$];
+
+  // Holds tied to a tag's beat count: TREADY goes low for the given cycles from
+  // the cycle after that beat is taken, on top of whatever the pattern gives
+  beat_hold_t beat_holds[$];
+  ready_gap_t beat_gaps[$];
 
   // A-priori pacing. With apr_deadline N > 0, beat k of an answer goes at
   // the latest N k cycles after the answer's first beat, whatever apr_gap draws.
@@ -98,6 +109,34 @@ module tb_decoder
     apr_queue.push_back(beat);
   endfunction
 
+  function automatic void hold_after(int tag, longint beats, int cycles);
+    beat_hold_t hold;
+    hold.tag    = tag;
+    hold.beats  = beats;
+    hold.cycles = cycles;
+    beat_holds.push_back(hold);
+  endfunction
+
+  function automatic void plan_beat_holds(int tag, longint start);
+    ready_gap_t gap;
+    for (int i = 0; i < beat_holds.size(); i++) begin
+      if (beat_holds[i].tag == tag && beat_holds[i].beats == tag_beats[tag]) begin
+        gap.from_cycle  = start;
+        gap.until_cycle = start + longint'(beat_holds[i].cycles);
+        beat_gaps.push_back(gap);
+        beat_holds.delete(i);
+        i--;
+      end
+    end
+  endfunction
+
+  function automatic bit beat_held(longint at);
+    foreach (beat_gaps[i]) begin
+      if (at >= beat_gaps[i].from_cycle && at < beat_gaps[i].until_cycle) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Low stretches of a sector that starts at the given cycle
   function automatic void plan_sector_gaps(longint start);
     ready_gap_t gap;
@@ -130,6 +169,7 @@ module tb_decoder
 
   // TREADY for the edge after this one
   function automatic bit ready_next();
+    if (beat_held(cycle + 1)) return 1'b0;
     case (ready_mode)
       READY_RANDOM:   return draw(100) < ready_percent;
       READY_PERIODIC: return (cycle % longint'(ready_on + ready_off)) < longint'(ready_on);
@@ -158,6 +198,7 @@ module tb_decoder
         llr_beats++;
         tag_beats[int'(user.tag)] = tag_beats.exists(int'(user.tag)) ?
             tag_beats[int'(user.tag)] + 1 : 1;
+        plan_beat_holds(int'(user.tag), cycle + 1);
         if (i_llr_tlast) llr_packets++;
 
         // Sector start and first-pass end

@@ -367,6 +367,7 @@ module tb_script
                               word[5].atoi(), word[6].atoi(), word[7].atoi()});
         "llr_ready":
         tb_top.u_decoder.set_ready(ready_mode_e'(word[1].atoi()), word[2].atoi(), word[3].atoi());
+        "llr_hold": tb_top.u_decoder.hold_after(word[1].atoi(), word[2].atoi(), word[3].atoi());
         "axi_error": tb_top.u_mem.error_beats[word[1].atoi()] = 1'b1;
         "axi_write_error": tb_top.u_mem.error_responses[word[1].atoi()] = 1'b1;
         "axi_aw_hold": tb_top.u_mem.aw_hold_until = tb_top.u_mem.cycle + word[1].atoi() + 1;

@@ -46,26 +46,25 @@ PAST_BOUNDS = {
 HOLD_BEATS_LEFT = 60
 OVERFLOWING = 2
 
-READY_SECTOR = 4
-FIRST_PASS_END_OFFSET = 9040
-ITERATION_MIDDLE_OFFSET = 22000
+ALLOWANCE = tb_run.tready_allowance(gate_low_bits=4 * GATE_LOW_WORDS)
 MARGIN_SEARCH_HIGH = 1536
 HOLD_SEARCH_HIGH = 3000
 MARGIN_RESOLUTION = 1
 APRIORI_LATE = 450
-ALLOWANCE = tb_run.tready_allowance(gate_low_bits=4 * GATE_LOW_WORDS)
-# Cycles from a sector's first first-pass beat to its hold, the pass the held
-# beat belongs to and the share of that pass's beats expected ahead of it
-HOLD_PLACES = {
-    "first_pass_end": (FIRST_PASS_END_OFFSET, PASS_FIRST, (0.98, 1.0)),
-    "iteration_middle": (ITERATION_MIDDLE_OFFSET, PASS_ITER, (0.4, 0.6)),
-}
 
 long_run = pytest.mark.long
 
 
 def tag_of(index):
     return 0x10 + index
+
+
+# Where each sector's TREADY hold starts: after which of its own beats (first
+# pass and iteration counted together) and the pass that beat belongs to
+HOLD_PLACES = {
+    "first_pass_end": (beats(FULL_SECTOR) - HOLD_BEATS_LEFT, PASS_FIRST),
+    "iteration_middle": (beats(FULL_SECTOR) + beats(FULL_SECTOR) // 2, PASS_ITER),
+}
 
 
 def lay_full_sectors(s, count):
@@ -236,9 +235,10 @@ def test_top_decoder_past_bound(bound):
     check_signs(records, decisions, lambda beat: beat.tag in tags)
 
 
-# The same three sectors with the decoder exactly at the bounds, each sector's
-# TREADY hold at a fixed offset from its first first-pass beat (the stand-in's
-# sector pattern), and a-priori counted from the last first-pass beat taken
+# The same three sectors with the decoder exactly at the bounds. Each sector's
+# TREADY hold starts right after one of its own beats, and each answer is timed
+# from the sector's last first-pass beat, so both land on the cycle the test
+# names in every run.
 
 
 def gate_low_runs(records):
@@ -257,47 +257,32 @@ def gate_low_runs(records):
     return runs
 
 
-def first_pass_starts(records):
-    """Cycle of each tag's first first-pass beat, which starts the sector pattern."""
-    starts = {}
-    for beat in records.llr():
-        if beat.pass_ == PASS_FIRST and beat.first and beat.step == 0:
-            starts.setdefault(beat.tag, beat.cycle)
-    return starts
-
-
-def check_holds(records, tags, offset, hold, pass_):
-    """Every sector's hold met a beat of the given pass of its own tag: no beat
-    is taken while TREADY is low and the waiting beat goes in the first cycle
-    it is high. Returns, per tag, the share of that pass's beats sent before
-    the hold."""
+def check_holds(records, tags, hold_beat, hold, pass_):
+    """Every sector's hold started right after its own beat number hold_beat,
+    a beat of the given pass, and met a beat waiting: no beat is taken while
+    TREADY is low and one goes in the first cycle it is high."""
     llr = records.llr()
-    starts = first_pass_starts(records)
-    shares = {}
     for tag in tags:
-        low = starts[tag] + 1 + offset
+        held = [b for b in llr if b.tag == tag][hold_beat - 1]
+        assert held.pass_ == pass_, f"tag {tag:#x}: hold after a beat of pass {held.pass_}"
+        low = held.cycle + 1
         during = [b for b in llr if low <= b.cycle < low + hold]
         assert not during, f"tag {tag:#x}: beat taken at {during[0].cycle} with TREADY low"
         after = next(b for b in llr if b.cycle >= low + hold)
         assert after.cycle == low + hold, \
             f"tag {tag:#x}: no beat waiting when TREADY rose at {low + hold}"
-        assert (after.tag, after.pass_) == (tag, pass_), \
-            f"tag {tag:#x}: the held beat is of tag {after.tag:#x} pass {after.pass_}"
-        own = [b for b in llr if b.tag == tag and b.pass_ == pass_]
-        shares[tag] = sum(b.cycle < low for b in own) / len(own)
-    return shares
 
 
-def bounds_script(seed, count, apr_delays, hold=0, hold_offset=0):
+def bounds_script(seed, count, apr_delays, hold=0, hold_beat=0):
     """count 4 KB sectors back to back, each answered apr_delays[index] cycles
     after its last first-pass beat at 8 LLRs a cycle, with TREADY low for hold
-    cycles hold_offset cycles after each sector's first first-pass beat."""
+    cycles after each sector's own beat number hold_beat."""
     s = setup(data_len=FULL_SECTOR, snr=99, seed=seed)
     s.set("max_cycles", 100000 * count).set("apr_period", APR_PERIOD_AT_BOUND)
     lay_full_sectors(s, count)
-    if hold:
-        s.add("llr_ready", READY_SECTOR, hold_offset, hold)
     for index in range(count):
+        if hold:
+            s.add("llr_hold", tag_of(index), hold_beat, hold)
         s.add("apr_answer", index, tag_of(index), 0, BOTH_TRACKS, apr_delays[index],
               APR_RANDOM, 60)
     return s
@@ -317,14 +302,22 @@ def check_clean(records, tags):
 
 
 def check_apriori_delays(records, tags, delays):
-    """The first a-priori beat of each tag is taken exactly its delay after
-    the tag's last first-pass beat."""
+    """The first a-priori beat of each tag is taken exactly its delay after the
+    tag's last first-pass beat, or, where the answer ahead of it is still
+    being sent, one beat period after that answer's last beat."""
     llr = records.llr()
     apr = [(int(row[0]), int(row[1])) for row in tb_run._rows(records.folder / "apr.txt")]
+    previous_end = None
     for tag, delay in zip(tags, delays):
         last = max(b.cycle for b in llr if b.tag == tag and b.pass_ == PASS_FIRST)
-        first = min(cycle for cycle, apr_tag in apr if apr_tag == tag)
-        assert first - last == delay, f"tag {tag:#x}: a-priori {first - last} cycles after"
+        own = [cycle for cycle, apr_tag in apr if apr_tag == tag]
+        queued = previous_end is not None and previous_end + APR_PERIOD_AT_BOUND > last + delay
+        if queued:
+            assert own[0] == previous_end + APR_PERIOD_AT_BOUND, \
+                f"tag {tag:#x}: a-priori at {own[0]}, the answer ahead ended at {previous_end}"
+        else:
+            assert own[0] - last == delay, f"tag {tag:#x}: a-priori {own[0] - last} cycles after"
+        previous_end = own[-1]
 
 
 def check_full_model(records, tags):
@@ -344,8 +337,8 @@ def test_top_decoder_whole_allowance(place):
     """TREADY low for exactly the whole allowance once a sector, late in its
     first pass or in the middle of its iteration, with every answer exactly at
     the a-priori bound. Nothing overflows and every beat is the model's."""
-    offset, pass_, shares = HOLD_PLACES[place]
-    s = bounds_script(660, FULL_SECTORS, [APR_BOUND] * FULL_SECTORS, ALLOWANCE, offset)
+    hold_beat, pass_ = HOLD_PLACES[place]
+    s = bounds_script(660, FULL_SECTORS, [APR_BOUND] * FULL_SECTORS, ALLOWANCE, hold_beat)
     s.add("wait_llr", 2 * FULL_SECTORS * beats(FULL_SECTOR), 200000)
     s.idle(200)
     tb_run.read_status(s, 2 * FULL_SECTORS)
@@ -354,10 +347,7 @@ def test_top_decoder_whole_allowance(place):
 
     tags = [tag_of(i) for i in range(FULL_SECTORS)]
     assert gate_low_runs(records) == [GATE_LOW_WORDS] * (FULL_SECTORS - 1)
-    found = check_holds(records, tags, offset, ALLOWANCE, pass_)
-    for tag, share in found.items():
-        assert shares[0] <= share <= shares[1], \
-            f"tag {tag:#x}: hold after {share:.0%} of the pass's beats"
+    check_holds(records, tags, hold_beat, ALLOWANCE, pass_)
     check_apriori_delays(records, tags, [APR_BOUND] * FULL_SECTORS)
     check_clean(records, tags)
     check_full_model(records, set(tags))
@@ -397,7 +387,8 @@ def smallest_overflowing(name, low, high, resolution, **fixed):
         assert not at_low, f"overflow at {knob} {low}"
         assert at_high, f"no overflow at {knob} {high}"
         while high - low > resolution:
-            points = [low + (high - low) // 3, low + 2 * (high - low) // 3]
+            step = max(1, (high - low) // 3)
+            points = sorted({low + step, min(high - 1, low + 2 * step)})
             for point, overflowed in zip(points, pool.map(probe, points)):
                 if overflowed:
                     high = point
@@ -529,8 +520,8 @@ def test_top_decoder_tready_just_long():
     The hold delays the last first-pass beat and with it the a-priori answer,
     which the buffer's margin absorbs, so nothing overflows and every beat is
     the model's."""
-    offset, pass_, shares = HOLD_PLACES["first_pass_end"]
-    s = bounds_script(690, FULL_SECTORS, [APR_BOUND] * FULL_SECTORS, ALLOWANCE + 1, offset)
+    hold_beat, pass_ = HOLD_PLACES["first_pass_end"]
+    s = bounds_script(690, FULL_SECTORS, [APR_BOUND] * FULL_SECTORS, ALLOWANCE + 1, hold_beat)
     s.add("wait_llr", 2 * FULL_SECTORS * beats(FULL_SECTOR), 200000)
     s.idle(200)
     tb_run.read_status(s, 2 * FULL_SECTORS)
@@ -538,8 +529,7 @@ def test_top_decoder_tready_just_long():
     records = tb_run.run(s, "decoder_tready_just_long", timeout=3 * RUN_TIMEOUT)
 
     tags = [tag_of(i) for i in range(FULL_SECTORS)]
-    found = check_holds(records, tags, offset, ALLOWANCE + 1, pass_)
-    assert all(shares[0] <= share <= shares[1] for share in found.values()), found
+    check_holds(records, tags, hold_beat, ALLOWANCE + 1, pass_)
     check_clean(records, tags)
     check_full_model(records, set(tags))
 
