@@ -135,9 +135,13 @@ watch every port. A cycle watchdog fails a run that hangs.
        of a noiseless iteration.
    * - ``test_top_decoder.py``
      - The decoder contract: 4 KB two-track sectors with an iteration with the
-       decoder at every bound at once, past each bound (late or slow a-priori,
-       TREADY held too long), a random decoder inside the contract, LLR
-       backpressure during an iteration, a soft reset in mid-iteration.
+       decoder at every bound at once, TREADY low for the whole allowance late
+       in each first pass or in the middle of each iteration, far past each
+       bound (late or slow a-priori, TREADY held too long) and just past them
+       (an answer a few cycles past the measured margin, a hold one cycle over
+       the allowance), searches for the smallest lateness and hold that
+       overflow, a random decoder inside the contract, LLR backpressure during
+       an iteration, a soft reset in mid-iteration.
    * - ``test_top_defect.py``
      - Asperities and drop-outs through the front end, defect monitor and
        erasure spans (LLRs over a span zero, AFE codes unchanged in every
