@@ -51,6 +51,9 @@ MARGIN_SEARCH_HIGH = 1536
 HOLD_SEARCH_HIGH = 3000
 MARGIN_RESOLUTION = 1
 APRIORI_LATE = 450
+SEGMENT_STEPS = 2048
+# Overflow flag in the sequencer's end record, after cycle, slot and end step
+END_OVERFLOW = 6
 
 long_run = pytest.mark.long
 
@@ -444,21 +447,34 @@ def test_top_decoder_tready_margin():
 
 @contextmanager
 def model_overflow(cycles):
-    """The model has no segment count, so it is told where the buffer overflowed:
-    its sequencer sees the overflow in the cycle before the block's end record."""
-    from sbr_model import sample_path
-    original = sample_path._Replay._cycle
+    """The model keeps no segment count, so we tell it where the buffer
+    overflowed. Its sequencer sees the overflow in the cycle before the block's
+    end record. The sector table then takes the lower of the recorded end step
+    and o_written, which stops at the first step of the word that found no
+    free segment, a segment boundary. The model knows only the recorded step,
+    so the end step of an overflowed sector is cut back to that boundary."""
+    from sbr_model import sample_path, top
+    original_cycle = sample_path._Replay._cycle
+    original_end_step = top._table_end_step
 
     def cycle_with_overflow(replay, cycle, *args):
-        original(replay, cycle, *args)
+        original_cycle(replay, cycle, *args)
         if cycle in cycles:
             replay.eq_cycles[-1]["buf_overflow"] = 1
 
+    def end_step_with_overflow(end, writes, package):
+        step = original_end_step(end, writes, package)
+        if end[END_OVERFLOW] and step:
+            step = (step - 1) // SEGMENT_STEPS * SEGMENT_STEPS
+        return step
+
     sample_path._Replay._cycle = cycle_with_overflow
+    top._table_end_step = end_step_with_overflow
     try:
         yield
     finally:
-        sample_path._Replay._cycle = original
+        sample_path._Replay._cycle = original_cycle
+        top._table_end_step = original_end_step
 
 
 def overflow_cycles(records):
@@ -502,6 +518,7 @@ def test_top_decoder_apriori_just_late():
     check_apriori_delays(records, [tag_of(i) for i in done], [delays[i] for i in done])
 
     end_step = overflowed[0][1] & 0xFFFF
+    assert end_step % SEGMENT_STEPS == 0, f"end step {end_step} inside a segment"
     check_overflowed_packets(records, tag_of(OVERFLOWING), end_step)
     for index in done:
         check_pass_packets(records, tag_of(index), FULL_SECTOR, PASS_FIRST, 0)

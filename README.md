@@ -382,19 +382,40 @@ enters it.
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
   between sectors, while the testbench leaves two (read gate is low for 2
-  cycles between sectors in the recordings), which allows 37.
-  `test_top_decoder_at_bounds` counts both words and holds TREADY for the
-  whole allowance of its own format (45 cycles with a 64-bit postamble). The
-  throughput runs' hold is placed at the start of each sector's first pass,
-  and the random decoder's within the first 8,000 cycles of a sector, so no
-  hold falls near the end of a first pass, where the past-bound test shows
-  that a hold matters.
-* The tests past the bounds are far past them: a-priori 12,000 cycles late,
-  at 4 LLRs a cycle, or TREADY low for 3,000 cycles. Nothing between the
-  bounds and these is run, so the margin of about 550 cycles that the sample
-  buffer's derivation gives is not measured. The overflowed sector's LLRs up
-  to its end step are checked for their packets but not against the model.
-  The case in which the 7,000-cycle bound fails (a first pass near the
+  cycles between sectors in the recordings), which allows 37. Their hold is
+  placed at the start of each sector's first pass, and the random decoder's
+  within the first 8,000 cycles of a sector. The whole allowance of the
+  decoder tests' own format (45 cycles with a 64-bit postamble and the two low
+  words, which `test_top_decoder_whole_allowance` counts in its recording) is
+  run late in every first pass and in the middle of every iteration, with
+  every answer exactly at the a-priori bound, and passes.
+* The a-priori margin is smaller than the sample buffer's derivation says. On
+  three back-to-back 4 KB two-track sectors with the decoder otherwise at the
+  bounds, the third sector overflows when the first sector's answer comes 434
+  or more cycles past the 7,000-cycle bound, and not at 433
+  (`test_top_decoder_apriori_margin`). With the measured gap G of 46 cycles
+  and T of 1,019 cycles the derivation's bound leaves P at about 191 cycles,
+  so T + P is about 1,210 rather than the 1,000 of `doc/sample_buffer.rst`,
+  and the margin at G = 0 would be about 340 cycles rather than 550. P is
+  inferred this way and not measured.
+* A TREADY hold late in every first pass overflows the third sector from 183
+  cycles on, and not at 182, against an allowance of 45
+  (`test_top_decoder_tready_margin`). Each hold delays its own sector's
+  answer, and the holds of the second and third sectors also fall while the
+  first sector's iteration packets leave. Both searches assume that more
+  lateness or a longer hold never undoes an overflow. One cycle over the
+  allowance (`test_top_decoder_tready_just_long`) overflows nothing.
+* The model keeps no segment count, so it cannot tell when the buffer
+  overflows, and it takes an aborted sector's end step from the sequencer's
+  record rather than the lower of that and `o_written`. For an overflowed
+  sector the two differ (4,116 against 4,096 in
+  `test_top_decoder_apriori_just_late`), and the model then sends LLRs for
+  steps that the block erases. That test therefore gives the model the
+  overflow cycle from the block's end record and cuts the end step back to
+  the segment boundary, as the sample buffer chapter specifies, before it
+  compares the overflowed sector's LLRs. The far-past tests still check that
+  sector's packets only.
+* The case in which the 7,000-cycle bound fails (a first pass near the
   2,000-cycle latency limit with G below about 500 cycles) is not in the
   interface's contract and no test reaches it.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
