@@ -1,6 +1,6 @@
-"""The decoder contract end to end: the stand-in at and past its bounds, a random
-decoder inside them, backpressure and a soft reset during an iteration, and
-a-priori beats that no pass waits for."""
+"""The decoder contract end to end: the stand-in at, just past and far past its
+bounds, the margins past them, a random decoder inside them, backpressure and a
+soft reset during an iteration, and a-priori beats that no pass waits for."""
 
 from collections import defaultdict
 from concurrent.futures import ThreadPoolExecutor
@@ -402,9 +402,9 @@ def smallest_overflowing(name, low, high, resolution, **fixed):
 
 def write_span(records, tag):
     """Cycles of the first and the last buffer write of a tag's slot."""
-    starts = sorted((cycle, tag_) for tag_, cycle in tb_run.start_cycles(records).items())
+    starts = sorted((cycle, started) for started, cycle in tb_run.start_cycles(records).items())
     writes = [(int(r[0]), int(r[1])) for r in tb_run._rows(records.folder / "write.txt")]
-    index = [t for _, t in starts].index(tag)
+    index = [started for _, started in starts].index(tag)
     begin = starts[index][0]
     end = starts[index + 1][0] if index + 1 < len(starts) else float("inf")
     own = [cycle for cycle, _ in writes if begin < cycle < end]
