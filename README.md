@@ -409,9 +409,9 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   inferred this way and not measured.
 * A TREADY hold late in every first pass overflows the third sector from 183
   cycles on, and not at 182, against an allowance of 45
-  (`test_top_decoder_tready_margin`). Each hold delays its own sector's
-  answer, and the holds of the second and third sectors also fall while the
-  first sector's iteration packets leave. Both searches assume that more
+  (`test_top_decoder_tready_margin`). The first sector's hold delays its
+  answer, and the second sector's hold falls while the first sector's
+  iteration packets leave. Both searches assume that more
   lateness or a longer hold never undoes an overflow. One cycle over the
   allowance (`test_top_decoder_tready_just_long`) overflows nothing.
 * The model keeps no segment count, so it cannot tell when the buffer
