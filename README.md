@@ -216,6 +216,10 @@ register-file macros (`make synth-unit`).
 | Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
+| Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | both placements: no overflow, a held beat waiting at the end of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
+| A-priori margin, the same sectors, first sector's answer late | `make test-long` | the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
+| TREADY margin, the same sectors, hold late in every first pass | `make test-long` | the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
+| Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
 | Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | RTL before the AGC and timing detector changes: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; known failure for T1 bit errors (see Known issues) |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | the same RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; the same T1 bit errors |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
@@ -270,6 +274,11 @@ with `--runxfail`, sector 100 not compared). On the RTL and model with both
 changes, the 18 runs of the noiseless sweep, the timing unit's 16
 closed-loop and open-loop runs and the 16 first-sector preamble runs were
 made and pass. `make throughput` and the synthesis were not repeated.
+
+The 15 long tests of `test_top_decoder.py`, the new ones at and just past the
+decoder bounds and the two margin searches among them, were run on this
+release's RTL and model as that file's part of `make test-long` (two workers,
+689 s) and pass. The decoder rows of the table come from that run.
 
 ## Known issues
 
@@ -390,19 +399,40 @@ made and pass. `make throughput` and the synthesis were not repeated.
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
   between sectors, while the testbench leaves two (read gate is low for 2
-  cycles between sectors in the recordings), which allows 37.
-  `test_top_decoder_at_bounds` counts both words and holds TREADY for the
-  whole allowance of its own format (45 cycles with a 64-bit postamble). The
-  throughput runs' hold is placed at the start of each sector's first pass,
-  and the random decoder's within the first 8,000 cycles of a sector, so no
-  hold falls near the end of a first pass, where the past-bound test shows
-  that a hold matters.
-* The tests past the bounds are far past them: a-priori 12,000 cycles late,
-  at 4 LLRs a cycle, or TREADY low for 3,000 cycles. Nothing between the
-  bounds and these is run, so the margin of about 550 cycles that the sample
-  buffer's derivation gives is not measured. The overflowed sector's LLRs up
-  to its end step are checked for their packets but not against the model.
-  The case in which the 7,000-cycle bound fails (a first pass near the
+  cycles between sectors in the recordings), which allows 37. Their hold is
+  placed at the start of each sector's first pass, and the random decoder's
+  within the first 8,000 cycles of a sector. The whole allowance of the
+  decoder tests' own format (45 cycles with a 64-bit postamble and the two low
+  words, which `test_top_decoder_whole_allowance` counts in its recording) is
+  run late in every first pass and in the middle of every iteration, with
+  every answer exactly at the a-priori bound, and passes.
+* The a-priori margin is smaller than the sample buffer's derivation says. On
+  three back-to-back 4 KB two-track sectors with the decoder otherwise at the
+  bounds, the third sector overflows when the first sector's answer comes 434
+  or more cycles past the 7,000-cycle bound, and not at 433
+  (`test_top_decoder_apriori_margin`). With the measured gap G of 46 cycles
+  and T of 1,019 cycles the derivation's bound leaves P at about 191 cycles,
+  so T + P is about 1,210 rather than the 1,000 of `doc/sample_buffer.rst`,
+  and the margin at G = 0 would be about 340 cycles rather than 550. P is
+  inferred this way and not measured.
+* A TREADY hold late in every first pass overflows the third sector from 183
+  cycles on, and not at 182, against an allowance of 45
+  (`test_top_decoder_tready_margin`). The first sector's hold delays its
+  answer, and the second sector's hold falls while the first sector's
+  iteration packets leave. Both searches assume that more
+  lateness or a longer hold never undoes an overflow. One cycle over the
+  allowance (`test_top_decoder_tready_just_long`) overflows nothing.
+* The model keeps no segment count, so it cannot tell when the buffer
+  overflows, and it takes an aborted sector's end step from the sequencer's
+  record rather than the lower of that and `o_written`. For an overflowed
+  sector the two differ (4,116 against 4,096 in
+  `test_top_decoder_apriori_just_late`), and the model then sends LLRs for
+  steps that the block erases. That test therefore gives the model the
+  overflow cycle from the block's end record and cuts the end step back to
+  the segment boundary, as the sample buffer chapter specifies, before it
+  compares the overflowed sector's LLRs. The far-past tests still check that
+  sector's packets only.
+* The case in which the 7,000-cycle bound fails (a first pass near the
   2,000-cycle latency limit with G below about 500 cycles) is not in the
   interface's contract and no test reaches it.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
