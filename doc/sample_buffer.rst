@@ -225,12 +225,16 @@ the first buffered step of the next (G >= 0).
 
 The last first-pass window of a full sector (core 384 steps, 448 steps with
 warm-up) is issued about 108 cycles before cycle 0 and runs 896 cycles, so T
-is about 790 cycles plus its retirement latency. With T + P near 1,000 the
-bound holds with a margin of about 550 cycles even at G = 0. After segment 0,
+is about 790 cycles plus its retirement latency. We first put T + P near
+1,000, which gave a margin of about 550 cycles at G = 0. The margin test
+(``test_top_decoder_apriori_margin``) shows less. With G of 46 cycles and T
+of 1,019 it overflows the third sector once the first answer is 434 cycles
+late, so P is about 191 cycles, T + P about 1,210, and the margin at G = 0
+about 340 cycles. After segment 0,
 sector n frees a segment every 512 cycles, as fast as sector n + 2 takes them,
 because the a-priori data arrives at the media rate. Note that the bound does
 not hold if sector n uses the whole 2,000-cycle latency allowance and G is
-below about 500 cycles. The throughput test prints T, counted from the ADC
+below about 320 cycles. The throughput test prints T, counted from the ADC
 word that carries the sector's last data bit, so it errs long by the
 latency of the front end and equalizer. P is internal and is not measured.
 

@@ -468,8 +468,10 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   gain and taps.
 * The 7,000-cycle decoder bound holds only while the sector's last first-pass
   LLR time plus the retirement latency stays within 1,552 cycles plus twice the
-  gap between sectors (`doc/sample_buffer.rst`). The test at every bound
-  measured 1,019 cycles at a 65-cycle gap on the earlier release's RTL.
+  gap between sectors (`doc/sample_buffer.rst`). The decoder tests measured a
+  last first-pass LLR 1,019 cycles after the last sample at a gap of 46 cycles,
+  and the margin test puts the retirement latency at about 191 cycles, so a
+  sector at the 2,000-cycle latency limit needs a gap of about 320 cycles.
 * `make elab` checks each module of the full-size design separately, so a
   combinational loop that closes through the ports of two modules is found only
   in the reduced build, which is checked flat.
