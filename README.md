@@ -433,7 +433,7 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   compares the overflowed sector's LLRs. The far-past tests still check that
   sector's packets only.
 * The case in which the 7,000-cycle bound fails (a first pass near the
-  2,000-cycle latency limit with G below about 500 cycles) is not in the
+  2,000-cycle latency limit with G below about 320 cycles) is not in the
   interface's contract and no test reaches it.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
   (a zone's `sync_threshold` set) the closed-loop model finds the mark at the
