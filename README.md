@@ -405,16 +405,19 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   decoder tests' own format (45 cycles with a 64-bit postamble and the two low
   words, which `test_top_decoder_whole_allowance` counts in its recording) is
   run late in every first pass and in the middle of every iteration, with
-  every answer exactly at the a-priori bound, and passes.
+  every answer exactly at the a-priori bound, and passes. The older
+  `test_top_decoder_at_bounds` places its holds at fixed times, and its third
+  sector's hold meets no waiting beat, so that hold tests nothing.
 * The a-priori margin is smaller than the sample buffer's derivation says. On
   three back-to-back 4 KB two-track sectors with the decoder otherwise at the
   bounds, the third sector overflows when the first sector's answer comes 434
   or more cycles past the 7,000-cycle bound, and not at 433
   (`test_top_decoder_apriori_margin`). With the measured gap G of 46 cycles
   and T of 1,019 cycles the derivation's bound leaves P at about 191 cycles,
-  so T + P is about 1,210 rather than the 1,000 of `doc/sample_buffer.rst`,
-  and the margin at G = 0 would be about 340 cycles rather than 550. P is
-  inferred this way and not measured.
+  so T + P is about 1,210 rather than the 1,000 first estimated in
+  `doc/sample_buffer.rst`, which now gives the measured margin, and the
+  margin at G = 0 would be about 340 cycles rather than 550. P is inferred
+  this way and not measured.
 * A TREADY hold late in every first pass overflows the third sector from 183
   cycles on, and not at 182, against an allowance of 45
   (`test_top_decoder_tready_margin`). The first sector's hold delays its
