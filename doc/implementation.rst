@@ -729,6 +729,22 @@ at the slow corner and the worst hold slack at the fast corner.
      - +217.8
      - +11.4
      - 5,749
+   * - ``sbr_bmu_lane``
+     - 43,758
+     - 46,334
+     - 46,334
+     - 0
+     - +51.9
+     - +9.4
+     - 13,070
+   * - ``sbr_regs``
+     - 30,614
+     - 30,865
+     - 30,865
+     - 0
+     - +403.9
+     - -15.5
+     - 3,650
 
 ``sbr_defect`` passes sign-off. It is 12,561 cells after synthesis, and the
 CTS hook set the port clock's latency to 144 ps and added 536 hold buffers.
@@ -737,6 +753,21 @@ slack +7.1 ps (flow metrics, global-route parasitics). Detailed routing
 closed in four iterations with no violation left. With extracted parasitics
 the hold slack at the slow corner is +37.0 ps and the setup slack at the fast
 corner +837.3 ps.
+
+The BMU lane passes sign-off. Its CTS hook set the port clock's latency to
+200 ps, and after global routing the flow reported +32.2 ps of setup and
++5.9 ps of hold slack. Detailed routing took seven iterations (12,904
+violations after the first, none after the last), 7,664 s at a peak of
+13.5 GB, run as a resumption from the global route after an earlier run
+stopped at an 8 GB limit. The time in the table is the sum of the flow's
+steps. With each corner against its own latency (238 ps slow, 134 ps fast)
+the worst hold path is inside the metric stage (``flags_r``). With the hook's
+latency at both corners the worst is an output port at -9.8 ps.
+
+The register unit routes cleanly but fails hold at the fast corner by
+15.5 ps, from ``i_pwdata`` into a zone RAM macro whose clock arrives 70 ps
+after the mean. Its detailed routing also resumed from the global route,
+took 1,890 s and peaked at 11.6 GB.
 
 The SOVA engine has not been routed. Its earlier run placed 42,999 standard
 cells and 8 macros at 45 % utilization, and after detailed placement the

@@ -226,6 +226,8 @@ register-file macros (`make synth-unit`).
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
+| `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
+| `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | RTL before the AGC's slower data tracking and the timing detector's residual limit, 1,081,636 cells in 58 modules with the hierarchy kept, 99,601 flip-flops, 304 RAM macros and 14 clock gates, 2,064 s (mapping 2.33 GB at its peak) |
 | Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 867 s and 7.2 GB to compile, 64 s to run) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model (Verilator build 595 s and 4.37 GB) |
@@ -282,24 +284,27 @@ release's RTL and model as that file's part of `make test-long` (two workers,
 
 ## Known issues
 
-* Layout sign-off is met only by `sbr_defect` (`make pnr`). The other units
-  have no routed figures. In this release's runs (`make pnr-unit`, two cores
-  each, three side by side on the RTL before the AGC and timing detector
-  changes, with an 8 GB address-space limit on each run) the BMU lane reached
-  global routing at +32.2 ps setup and +5.9 ps hold, the front-end lane at
-  +1.8 ps and +14.0 ps, and the engine, in its third attempt, at -1.0 ps setup
-  and +1.7 ps hold. Detailed routing then stopped in its first iteration in
-  all three: the engine and the BMU lane passed the 8 GB limit at 20 % of it,
-  and the machine's out-of-memory killer stopped the front-end lane at 70 %
-  with 2,102 violations open. The register unit (global routing at +387.9 ps
-  and +3.8 ps) and the LLR unit at its layout size (-12.1 ps and +0.2 ps)
-  followed and passed the same limit at 20 % and 40 % of the first iteration.
-  The detailed router needs more than 8 GB for 32,000 to 45,000 instances, so
-  these layouts must run one at a time on this machine. The timing unit failed
-  pin placement (3,875 pins against 2,976 positions at 45 % utilization), so
-  its entry now sets 25 %. The scheduler's run was stopped in clock-tree
-  synthesis to free the machine, and the AXI, reduced sample buffer, soft mark
-  search and equalizer track layouts were not run.
+* Layout sign-off is met by `sbr_defect` and the BMU lane only (`make
+  pnr-unit`). The register unit routes every net without a DRC violation but
+  fails hold at the fast corner by 15.5 ps, on an input into a zone RAM
+  macro, after two attempts (the first stopped at an 8 GB limit in detailed
+  routing, the second resumed there and finished). It is listed as a miss
+  with that figure. The engine reached global routing at -1.0 ps setup and
+  +1.7 ps hold in its third attempt and is listed as a miss with that figure.
+  The front-end lane reached global routing at +1.8 ps and +14.0 ps on the
+  RTL before the AGC change, and its detailed routing was stopped by the
+  out-of-memory killer. It has not been rerun on this release's RTL. The LLR
+  unit at its layout size reached global routing at -12.1 ps and +0.2 ps
+  before the a-priori read skid, which removed the failing port path. The
+  timing unit failed pin placement at 45 % utilization and now gets 25 %, and
+  the timing detector has since changed. The scheduler, AXI, reduced sample
+  buffer and soft mark search layouts were not run. The detailed router needs
+  9 to 14 GB for 30,000 to 45,000 instances, so on this 24 GB machine the
+  layouts run one at a time, about two to four hours each beside other work.
+* `sbr_defect` was signed off with the earlier sign-off script, which timed
+  both corners against the CTS hook's single port clock latency. Its result
+  was not kept, so it has not been timed again with each corner's own
+  latency.
 * The LLR unit is over 40,000 cells at the layout set with its two lanes
   (41,542), so it is laid out with one lane, and the equalizer track is
   43,397 cells at two taps a reader, so it is laid out with one, where the
@@ -319,9 +324,13 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   which leaves little for wires.
 * The layout's port delays refer to a virtual clock whose latency is set after
   clock-tree synthesis to the mean insertion delay of the unit's own
-  flip-flops (`syn/pnr_cts_post.tcl`, 144 ps on the defect unit). That a
-  neighbor's clock arrives with ours is unconfirmed until a block-level
-  layout.
+  flip-flops (`syn/pnr_cts_post.tcl`, 144 ps on the defect unit), one figure
+  for both corners. Sign-off (`syn/pnr_signoff.tcl`) sets each corner's own
+  mean on the routed tree (BMU lane 238 ps slow and 134 ps fast, register
+  unit 276 ps and 155 ps). The repair in the flow therefore sees the ports
+  against a latency up to about 100 ps off at the fast corner, which is what
+  leaves the register unit's macro input short of hold. That a neighbor's
+  clock arrives with ours is unconfirmed until a block-level layout.
 * The whole-netlist test (`make gate-test`) is built in pieces. Verilator
   would need about 11.5 GB for the simulation view in one verilation, and its
   `--hierarchical` mode parses the whole view first and passed 6.5 GB doing
