@@ -178,14 +178,7 @@ def test_top_decoder_at_bounds():
     for index in range(FULL_SECTORS):
         check_pass_packets(records, tag_of(index), FULL_SECTOR, PASS_FIRST, 0)
         check_pass_packets(records, tag_of(index), FULL_SECTOR, PASS_ITER, 1)
-    with model_decisions() as decisions:
-        result = tb_run.model_top().run(records.folder)
-    compare_tags(records, result, {tag_of(i) for i in range(FULL_SECTORS)})
-    afe = {c: (p, f) for c, p, f in records.afe()}
-    for cycle, phase, freq in result.afe:
-        if cycle >= tb_run.FIRST_COMPARED_CYCLE:
-            assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
-    check_signs(records, decisions)
+    check_full_model(records, {tag_of(i) for i in range(FULL_SECTORS)})
 
 
 @long_run
