@@ -3,7 +3,8 @@
 // values rebuilt from its decisions drives a proportional phase path and an
 // integral frequency path, both sent to the AFE as codes. Each sector starts
 // with a zero-phase start on the preamble and a settle period before tracking,
-// and a filtered phase error that stays too large raises loss of lock.
+// and the first sector after reset or clear also takes a frequency estimate
+// from the preamble. A filtered phase error that stays too large raises loss of lock.
 module sbr_timing
   import sbr_pkg::*;
   import sbr_equalizer_pkg::*;
@@ -47,11 +48,13 @@ module sbr_timing
   localparam int FA_W = FREQ_W + FREQ_FRAC;
   localparam int STEP_LIMIT = 1023;
   localparam int SHIFT_W = 5;
-  localparam logic [SHIFT_W-1:0] NO_K_KP_STEP = 2;
-  localparam logic [SHIFT_W-1:0] NO_K_KI_STEP = 4;
+  localparam logic [SHIFT_W-1:0] NO_K_KP_STEP = 1;
+  localparam logic [SHIFT_W-1:0] NO_K_KI_STEP = 2;
   localparam int RESIDUAL_W = IDEAL_W + 1;
   localparam logic signed [RESIDUAL_W-1:0] NO_K_RESIDUAL_LIMIT = 48;
   localparam int SETTLE_W = 6;
+  localparam int FINE_W = 14;
+  localparam int ESTIMATE_SHIFT = 5;
   localparam int PATTERNS = 32;
   localparam logic [SETTLE_W-1:0] SETTLE_START = SETTLE_W'(LOOP_LATENCY - 1);
   localparam logic signed [IDEAL_W-1:0] ONE_LEVEL = IDEAL_W'(1 << TAP_FRAC);
@@ -98,13 +101,20 @@ module sbr_timing
   assign trigger  = i_seq.active && i_seq.preamble && !preamble_prev_r;
   assign tracking = state_r == LOOP_TRACK;
 
-  sbr_timing_zps u_zps (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (i_clear),
-      .i_fe_sample(i_fe_sample),
-      .i_fe_valid (i_fe_valid),
-      .o_jump     (jump)
+  logic [FINE_W-1:0] angle;
+  logic [FINE_W-1:0] early_angle;
+
+  sbr_timing_zps #(
+      .FINE_W(FINE_W)
+  ) u_zps (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_fe_sample  (i_fe_sample),
+      .i_fe_valid   (i_fe_valid),
+      .o_jump       (jump),
+      .o_angle      (angle),
+      .o_early_angle(early_angle)
   );
 
   always_ff @(posedge i_clk) begin
@@ -128,6 +138,38 @@ module sbr_timing
       end
     end
   end
+
+  // Preamble frequency estimate
+  // The first sector after reset or clear has no frequency yet, and a sector read
+  // without K cannot take up an offset at its lower gains. So the phase of the
+  // preamble words of cycles y + 1 to y + 8 is compared with that of the words 32
+  // earlier, and the difference goes into FA in the first tracking cycle.
+  logic                     start_r;
+  logic                     acquired_r;
+  logic        [FINE_W-1:0] first_angle_r;
+  logic signed [FINE_W-1:0] estimate_r;
+  logic                     preset;
+  logic                     estimate_fits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      start_r       <= 1'b0;
+      acquired_r    <= 1'b0;
+      first_angle_r <= '0;
+      estimate_r    <= '0;
+    end else begin
+      start_r    <= i_seq.active && !trigger && state_r == LOOP_SETTLE && settle_r == '0;
+      acquired_r <= acquired_r || preset;
+      if (trigger) begin
+        first_angle_r <= early_angle;
+      end
+      estimate_r <= $signed(first_angle_r - angle);
+    end
+  end
+
+  // An estimate of a quarter bit or more over 32 words is not a preamble.
+  assign preset        = start_r && !acquired_r;
+  assign estimate_fits = estimate_r[FINE_W-1] == estimate_r[FINE_W-2];
 
   // Ideal values of T0 from its decisions and own taps
   logic signed [IDEAL_W-1:0] ideal_table_r[PATTERNS];
@@ -257,8 +299,8 @@ module sbr_timing
   end
 
   // Gains
-  // Words of a sector read without K use a quarter of the loop bandwidth,
-  // because T0's decisions then carry K's ITI. The shifts are registered next
+  // Words of a sector read without K use half the loop bandwidth, because T0's
+  // decisions then carry K's ITI. The shifts are registered next
   // to pe so that their add stays off the shifter's path, which is safe because
   // the zone does not change while the loop tracks.
   logic [SHIFT_W-1:0] kp_shift;
@@ -293,18 +335,22 @@ module sbr_timing
   end
 
   // Accumulators
-  logic        [    PA_W-1:0] phase_acc_r;
-  logic        [    PA_W-1:0] jump_step;
-  logic        [    PA_W-1:0] track_step;
-  logic                       track_update;
-  logic signed [    FA_W-1:0] freq_acc_r;
-  logic signed [INTEGRAL_W:0] freq_sum;
+  logic        [      PA_W-1:0] phase_acc_r;
+  logic        [      PA_W-1:0] jump_step;
+  logic        [      PA_W-1:0] track_step;
+  logic                         track_update;
+  logic                         freq_update;
+  logic signed [      FA_W-1:0] freq_acc_r;
+  logic signed [INTEGRAL_W-1:0] freq_step;
+  logic signed [  INTEGRAL_W:0] freq_sum;
 
   // A trigger while tracking keeps the update that is due in the same cycle.
   assign track_update = update_r[5] && tracking;
   assign jump_step    = trigger ? {jump, {PHASE_FRAC{1'b0}}} : '0;
   assign track_step   = track_update ? $unsigned(step_r) : '0;
-  assign freq_sum     = (INTEGRAL_W + 1)'(freq_acc_r) + (INTEGRAL_W + 1)'(integral_r);
+  assign freq_update  = track_update || (preset && estimate_fits);
+  assign freq_step    = preset ? (INTEGRAL_W'(estimate_r) <<< ESTIMATE_SHIFT) : integral_r;
+  assign freq_sum     = (INTEGRAL_W + 1)'(freq_acc_r) + (INTEGRAL_W + 1)'(freq_step);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -312,7 +358,7 @@ module sbr_timing
       freq_acc_r  <= '0;
     end else begin
       phase_acc_r <= phase_acc_r + jump_step + track_step;
-      if (track_update) begin
+      if (freq_update) begin
         if (freq_sum > (INTEGRAL_W + 1)'(FA_MAX)) begin
           freq_acc_r <= FA_MAX;
         end else if (freq_sum < (INTEGRAL_W + 1)'(FA_MIN)) begin
@@ -394,6 +440,12 @@ module sbr_timing
 
   a_trust_only_without_k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !no_k_r[2] |-> &trusted_r);
+
+  a_preset_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !(preset && track_update));
+
+  a_preset_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) acquired_r |-> !preset);
 
   a_lost_in_sector :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_lock_lost |-> tracking);

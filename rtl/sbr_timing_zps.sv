@@ -2,16 +2,21 @@
 // Every front-end word is reduced to one (c, s) pair, and a sliding sum over eight
 // words runs through a quadrant fold and eight CORDIC steps in every cycle, so the
 // jump for the last eight words the preamble detector saw is ready when the
-// sequencer reports the detection. The pipeline never stops and holds no sector state.
+// sequencer reports the detection. Four more steps refine the angle for the loop's
+// frequency estimate. The pipeline never stops and holds no sector state.
 module sbr_timing_zps
   import sbr_pkg::*;
-(
+#(
+    parameter int FINE_W = 14
+) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
     input  logic                                        i_clear,
     input  logic [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] i_fe_sample,
     input  logic                                        i_fe_valid,
-    output logic [    PHASE_W-1:0]                      o_jump
+    output logic [    PHASE_W-1:0]                      o_jump,
+    output logic [     FINE_W-1:0]                      o_angle,
+    output logic [     FINE_W-1:0]                      o_early_angle
 );
 
   localparam int MEASURE_WORDS = 8;
@@ -36,6 +41,24 @@ module sbr_timing_zps
       12'd10,
       12'd5
   };
+  localparam int FINE_STEPS = 12;
+  localparam logic [FINE_W-1:0] FINE_ATAN_TABLE[FINE_STEPS] = '{
+      FINE_W'(8192),
+      FINE_W'(4836),
+      FINE_W'(2555),
+      FINE_W'(1297),
+      FINE_W'(651),
+      FINE_W'(326),
+      FINE_W'(163),
+      FINE_W'(81),
+      FINE_W'(41),
+      FINE_W'(20),
+      FINE_W'(10),
+      FINE_W'(5)
+  };
+  // At a trigger in cycle y the early angle belongs to the words of cycles y - 31
+  // to y - 24, which the loop compares with the words 32 cycles later.
+  localparam int EARLY_DELAY = 9;
   localparam logic [PHASE_W-1:0] TARGET_PHASE = PHASE_W'(1 << (PHASE_W - 1));
 
   logic reset;
@@ -85,9 +108,10 @@ module sbr_timing_zps
   end
 
   // Quadrant fold, keeping the angle modulo 90 degrees
-  logic signed [CORDIC_W-1:0] x_r      [STEPS+1];
-  logic signed [CORDIC_W-1:0] y_r      [STEPS+1];
-  logic signed [ ANGLE_W-1:0] angle_r  [STEPS+1];
+  logic signed [CORDIC_W-1:0] x_r      [FINE_STEPS+1];
+  logic signed [CORDIC_W-1:0] y_r      [FINE_STEPS+1];
+  logic signed [ ANGLE_W-1:0] angle_r  [     STEPS+1];
+  logic        [  FINE_W-1:0] fine_r   [FINE_STEPS+1];
   logic signed [CORDIC_W-1:0] cos_wide;
   logic signed [CORDIC_W-1:0] sin_wide;
 
@@ -99,8 +123,10 @@ module sbr_timing_zps
       x_r[0]     <= '0;
       y_r[0]     <= '0;
       angle_r[0] <= '0;
+      fine_r[0]  <= '0;
     end else begin
       angle_r[0] <= '0;
+      fine_r[0]  <= '0;
       if (cos_sum_r > 0 && sin_sum_r >= 0) begin
         x_r[0] <= cos_wide;
         y_r[0] <= sin_wide;
@@ -121,19 +147,31 @@ module sbr_timing_zps
   end
 
   // CORDIC vectoring, one step a cycle
-  for (genvar step = 0; step < STEPS; step++) begin : g_cordic
+  for (genvar step = 0; step < FINE_STEPS; step++) begin : g_cordic
     always_ff @(posedge i_clk) begin
       if (reset) begin
-        x_r[step+1]     <= '0;
-        y_r[step+1]     <= '0;
+        x_r[step+1]    <= '0;
+        y_r[step+1]    <= '0;
+        fine_r[step+1] <= '0;
+      end else if (y_r[step] >= 0) begin
+        x_r[step+1]    <= x_r[step] + (y_r[step] >>> step);
+        y_r[step+1]    <= y_r[step] - (x_r[step] >>> step);
+        fine_r[step+1] <= fine_r[step] + FINE_ATAN_TABLE[step];
+      end else begin
+        x_r[step+1]    <= x_r[step] - (y_r[step] >>> step);
+        y_r[step+1]    <= y_r[step] + (x_r[step] >>> step);
+        fine_r[step+1] <= fine_r[step] - FINE_ATAN_TABLE[step];
+      end
+    end
+  end
+
+  for (genvar step = 0; step < STEPS; step++) begin : g_coarse
+    always_ff @(posedge i_clk) begin
+      if (reset) begin
         angle_r[step+1] <= '0;
       end else if (y_r[step] >= 0) begin
-        x_r[step+1]     <= x_r[step] + (y_r[step] >>> step);
-        y_r[step+1]     <= y_r[step] - (x_r[step] >>> step);
         angle_r[step+1] <= angle_r[step] + $signed(ATAN_TABLE[step]);
       end else begin
-        x_r[step+1]     <= x_r[step] - (y_r[step] >>> step);
-        y_r[step+1]     <= y_r[step] + (x_r[step] >>> step);
         angle_r[step+1] <= angle_r[step] - $signed(ATAN_TABLE[step]);
       end
     end
@@ -162,6 +200,25 @@ module sbr_timing_zps
   end
 
   assign o_jump = jump_r[JUMP_DELAY];
+
+  // Fine angle, also nine cycles late
+  logic [FINE_W-1:0] early_r[EARLY_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (reset) begin
+      for (int stage = 0; stage < EARLY_DELAY; stage++) begin
+        early_r[stage] <= '0;
+      end
+    end else begin
+      early_r[0] <= fine_r[FINE_STEPS];
+      for (int stage = 1; stage < EARLY_DELAY; stage++) begin
+        early_r[stage] <= early_r[stage-1];
+      end
+    end
+  end
+
+  assign o_angle       = fine_r[FINE_STEPS];
+  assign o_early_angle = early_r[EARLY_DELAY-1];
 
 `ifndef SYNTHESIS
   // Assertions

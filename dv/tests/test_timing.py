@@ -123,7 +123,7 @@ def test_clear_mid_sector(harness, tmp_path):
 
 def test_gains_without_k(harness, tmp_path, monkeypatch):
     """The same words with and without K. On data words read without K the
-    frequency path takes a sixteenth of the step for the same pe, and lanes far
+    frequency path takes a quarter of the step for the same pe, and lanes far
     from their ideal values are left out of pe. The stimulus's K ITI and slope
     push some lanes past the limit, so the RTL comparison covers those too."""
     sectors = [{"data_cycles": 600, "preamble_cycles": 40}]
@@ -151,7 +151,7 @@ def test_gains_without_k(harness, tmp_path, monkeypatch):
         per_pe[nbr_use] = moves[nbr_use] / sum(applied)
     assert abs(moves[1]) >= 100, f"the stimulus moved the frequency code by only {moves[1]}"
     ratio = per_pe[1] / per_pe[0] if per_pe[0] else 0
-    assert 12 <= ratio <= 20, f"frequency moved {ratio:.1f} times as far per unit of pe with K"
+    assert 3 <= ratio <= 5, f"frequency moved {ratio:.1f} times as far per unit of pe with K"
 
     # The same words without K and without the residual limit end elsewhere
     monkeypatch.setattr(timing, "NO_K_RESIDUAL_LIMIT", 1 << 20)

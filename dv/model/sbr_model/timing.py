@@ -1,24 +1,36 @@
 """Timing loop, bit for bit and cycle by cycle: Mueller-Muller detector on T0's error,
-second-order loop filter, zero-phase start and loss of lock."""
+second-order loop filter, zero-phase start, preamble frequency estimate and loss of lock."""
 
 from collections import deque
 
 D_LOOP = 23
 CORDIC_STEPS = (512, 302, 160, 81, 41, 20, 10, 5)
+# Fine angle of the same CORDIC in 1/65536 turn, with four more steps
+FINE_STEPS = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5)
+FINE_W = 14
 EQ_DELAY = 14
 # The loop hold for a front-end word comes this many cycles after the word
 HOLD_LATENCY = 7
 SERVO_DELAY = 21
 UPDATE_STAGE = 5
 # Shift steps of a data word read without K
-NO_K_KP_STEP = 2
-NO_K_KI_STEP = 4
+NO_K_KP_STEP = 1
+NO_K_KI_STEP = 2
 # Largest |2z - u| of a lane whose pairs count on a data word read without K
 NO_K_RESIDUAL_LIMIT = 48
 LOCK_DELAY = 2
 # The trigger in cycle y measures the front-end words of cycles y - 25 to y - 18
 MEASURE_FIRST = 25
 MEASURE_WORDS = 8
+# The frequency estimate of a first sector compares the words of cycles y - 31 to
+# y - 24 with those of y + 1 to y + 8, 32 words later, and lands in FA at the end
+# of the first tracking cycle y + 24
+ESTIMATE_FIRST = 31
+ESTIMATE_SECOND = 8
+ESTIMATE_SHIFT = 5
+# Fine-angle moves the estimate takes, under a quarter bit over 128 bits (about
+# 1,950 ppm, the range of the frequency code)
+ESTIMATE_RANGE = (-4096, 4095)
 
 IDLE, SETTLE, TRACK = range(3)
 
@@ -44,16 +56,39 @@ def fold(c, s):
     return -s, c
 
 
-def preamble_phase(c, s):
-    """theta in 1/256 turn from the folded vector, by eight CORDIC steps."""
+def preamble_angles(c, s):
+    """theta in 1/256 turn after eight CORDIC steps, and the fine angle in
+    1/65536 turn after twelve, modulo 90 degrees."""
     x, y = fold(c, s)
     angle = 0
-    for k, table in enumerate(CORDIC_STEPS):
+    fine = 0
+    for k, table in enumerate(FINE_STEPS):
+        coarse = CORDIC_STEPS[k] if k < len(CORDIC_STEPS) else 0
         if y >= 0:
-            x, y, angle = wrap(x + (y >> k), 18), wrap(y - (x >> k), 18), angle + table
+            x, y = wrap(x + (y >> k), 18), wrap(y - (x >> k), 18)
+            angle, fine = angle + coarse, fine + table
         else:
-            x, y, angle = wrap(x - (y >> k), 18), wrap(y + (x >> k), 18), angle - table
-    return (angle + 8) >> 4
+            x, y = wrap(x - (y >> k), 18), wrap(y + (x >> k), 18)
+            angle, fine = angle - coarse, fine - table
+    return (angle + 8) >> 4, fine % (1 << FINE_W)
+
+
+def preamble_phase(c, s):
+    """theta in 1/256 turn from the folded vector, by eight CORDIC steps."""
+    return preamble_angles(c, s)[0]
+
+
+def window_sums(terms):
+    return wrap(sum(c for _, c in terms), 16), wrap(sum(s for s, _ in terms), 16)
+
+
+def frequency_estimate(first, second):
+    """FA step from the fine angles of two windows 32 words apart, or None when
+    the phase moved too far for a preamble read at a plausible offset."""
+    moved = wrap(first - second, FINE_W)
+    if not ESTIMATE_RANGE[0] <= moved <= ESTIMATE_RANGE[1]:
+        return None
+    return moved << ESTIMATE_SHIFT
 
 
 def jump(theta):
@@ -68,7 +103,7 @@ class Timing:
 
     def __init__(self):
         self.history = deque(maxlen=SERVO_DELAY + 1)
-        self.preamble_terms = deque(maxlen=MEASURE_FIRST)
+        self.preamble_terms = deque(maxlen=ESTIMATE_FIRST)
         self.reset()
 
     def reset(self):
@@ -86,6 +121,8 @@ class Timing:
         self.pending = []                    # (cycle, kind, value)
         self.lock_lost = False
         self.lock_at = None
+        self.acquired = False
+        self.first_angle = 0
         self.tracking = {}
         self.history.clear()
         self.preamble_terms.clear()
@@ -112,6 +149,8 @@ class Timing:
                 self._apply(value, zone)
             elif kind == "jump":
                 self.pa = (self.pa + (value << 6)) % 4096
+            elif kind == "preset":
+                self.fa = min(max(self.fa + value, -131072), 131071)
         self.pending = [entry for entry in self.pending if entry[0] >= cycle]
         if self.lock_at is not None and cycle >= self.lock_at:
             self.lock_lost = True
@@ -122,6 +161,16 @@ class Timing:
             self.state = TRACK
             self.filtered = 0
             self.count = 0
+            if not self.acquired:
+                # Words y + 1 to y + 8 of the trigger in cycle y
+                terms = [(0, 0)] * (ESTIMATE_FIRST - len(self.preamble_terms)) + list(
+                    self.preamble_terms)
+                measured = terms[ESTIMATE_SECOND:ESTIMATE_SECOND + MEASURE_WORDS]
+                second = preamble_angles(*window_sums(measured))[1]
+                self.acquired = True
+                estimate = frequency_estimate(self.first_angle, second)
+                if estimate is not None:
+                    self.pending.append((cycle, "preset", estimate))
         self.tracking[cycle] = self.state == TRACK
         lock_output = int(self.lock_lost)
 
@@ -133,12 +182,12 @@ class Timing:
             self.lock_at = None
         if trigger:
             # Words older than the last reset or clear were never kept and count as zero
-            terms = [(0, 0)] * (MEASURE_FIRST - len(self.preamble_terms)) + list(
+            terms = [(0, 0)] * (ESTIMATE_FIRST - len(self.preamble_terms)) + list(
                 self.preamble_terms)
-            measured = terms[:MEASURE_WORDS]
-            s_sum = wrap(sum(s for s, _ in measured), 16)
-            c_sum = wrap(sum(c for _, c in measured), 16)
-            self.pending.append((cycle, "jump", jump(preamble_phase(c_sum, s_sum))))
+            offset = ESTIMATE_FIRST - MEASURE_FIRST
+            measured = terms[offset:offset + MEASURE_WORDS]
+            self.pending.append((cycle, "jump", jump(preamble_phase(*window_sums(measured)))))
+            self.first_angle = preamble_angles(*window_sums(terms[:MEASURE_WORDS]))[1]
             self.state = SETTLE
             self.track_from = cycle + 1 + D_LOOP
 
