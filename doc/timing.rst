@@ -6,7 +6,9 @@ detector works on T0's equalizer error and decisions, a proportional path
 moves the sampling phase and an integral path sets the sampling frequency. Both
 go to the AFE as codes. At the start of each sector the loop measures the phase
 of the 2T preamble on the front-end samples and jumps straight to it (zero-phase
-start) before it begins to track.
+start) before it begins to track. The first sector after reset or clear also
+measures the frequency offset on its preamble and loads it into the integral
+path before tracking starts.
 
 Ports
 -----
@@ -109,7 +111,8 @@ words read without K as described below), and round(v, s) =
 
   ``o_afe_phase`` = PA >> 6,  ``o_afe_freq`` = FA >> 8
 
-The clamp on P keeps a single step below 16 phase codes, so the AFE never
+FA also takes the preamble's frequency estimate once after each reset or clear
+(see the section on the frequency estimate below). The clamp on P keeps a single step below 16 phase codes, so the AFE never
 mistakes a step for a wrap. The four extra bits of I keep the integral path from
 stalling on small phase errors, since round(pe, ki) alone would drop every pe
 smaller in magnitude than 2^(ki-1). The integral path reaches the sampling phase only
@@ -348,8 +351,8 @@ points at theta.
 The hardware keeps a sliding eight-word sum and runs the fold and the CORDIC
 below in every cycle, with the result delayed so that the jump for words
 y − 25 to y − 18 is ready in cycle y. About 740 flops hold the word history,
-the pipeline and the delay. The unit needs no sector state for this, and
-nothing is measured after the trigger.
+the pipeline and the delay. The jump needs no sector state, and no word after
+the trigger is measured for it.
 
 Fold. A multiple of 90 degrees is removed to bring (C, S) into the first
 quadrant, which does not change theta modulo 90 degrees:
@@ -385,8 +388,69 @@ loop is due at the end of the same cycle (a trigger during tracking), PA takes
 both steps.
 
 Settle. Tracking starts in cycle y + 1 + D_LOOP = y + 24, so the first
-equalized word that updates the loop was sampled with the new code. The
-frequency accumulator is never changed by the start.
+equalized word that updates the loop was sampled with the new code. The start
+itself never changes the frequency accumulator.
+
+Frequency estimate
+------------------
+
+After reset or clear FA is zero, whatever the offset of the spindle. A sector
+read with K takes up an offset within a few thousand bits (see the section on
+frequency settling), but data words read without K run at lower gains and
+their decisions are poor until the loop is close, so a first sector read
+without K at ±300 ppm used to slip. The preamble is known data, so we measure
+the frequency there and load it into FA before tracking starts. Later sectors
+keep FA from the sector before, so the estimate is taken only once after each
+reset or clear.
+
+Angle. The CORDIC of the zero-phase start runs four more steps (k = 8 to 11)
+on the same x and y, and keeps a second angle Z_f, 14 bits wide and wrapping,
+in units of 1/65536 turn. Z_f starts at zero after the fold and follows the
+same directions as Z:
+
+  if y >= 0:  Z_f = Z_f + F_k,  else  Z_f = Z_f − F_k
+
+with F = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5 for k = 0
+to 11. Modulo 2^14, Z_f is the angle modulo 90 degrees, and one unit is
+2^-14 bit of sampling position. The eight extra steps of Z (k = 0 to 7) give
+only 1/1024 bit, which is too coarse for a phase difference of a few hundredths
+of a bit.
+
+Windows. For the trigger in cycle y, Z_A is Z_f of the front-end words of
+cycles y − 31 to y − 24 and Z_B that of the words of cycles y + 1 to y + 8,
+each from its own sums S and C as above. The two windows are 32 words (128
+bits) apart. Both are in the preamble, because the first sector after reset or
+clear is detected no earlier than eq word x + 25 (see the section on the
+preamble length), and both are sampled before the jump, which first reaches the
+front-end word of cycle y + 10. The hardware delays Z_f by nine cycles so that
+Z_A is at hand in cycle y, where it is registered.
+
+Load. In cycle y + 24, the first cycle of tracking, the loop takes
+
+  E = Z_A − Z_B, wrapped to 14 bits (−8192 to 8191)
+
+and, when −4096 <= E <= 4095, FA = clamp(FA + (E << 5), −131072, 131071) at
+the end of that cycle, so the new code is on ``o_afe_freq`` in cycle y + 25.
+A phase move of E units over 128 bits is E 2^-14 / 128 bit a bit, which is
+E × 32 LSBs of FA (2^-26 bit a sample). An E outside that range means more than
+a quarter bit over 128 bits, which is beyond the range of the code and cannot
+come from a preamble, so FA is left alone. In either case the estimate is not
+taken again until reset or clear. No tracking update falls in cycle y + 24,
+because the first one is for eq word y + 24 and lands at the end of cycle
+y + 29. The zero-phase start unit holds about 440 more flops for this (four
+CORDIC stages, Z_f and its delay) and the loop 30.
+
+Precision. On a clean preamble the estimate is limited by the ADC's
+quantization, not by the CORDIC. Near the phase at which the preamble is read
+before the jump, the samples near the zero crossings are only a few ADC steps,
+and one step moves the measured angle by a few hundredths of a bit. In the
+noiseless closed-loop runs below, the code at the mark (the estimate plus the
+few tracking updates on the rest of the preamble) was up to PRECISION. Data words read without K take
+up such a residual at their gains.
+
+We take the estimate only for the first sector because it comes from two
+windows of eight words. On a noisy preamble its spread has not been measured,
+and after the first sector the loop's own frequency is the better figure.
 
 Preamble length
 ---------------
@@ -487,7 +551,8 @@ Reset and clear
 ---------------
 
 Reset and ``i_clear`` zero PA, FA, F_pe, the counter and the detector history,
-so both codes are zero and the loop is idle.
+so both codes are zero and the loop is idle. They also clear the flag of the
+frequency estimate, so the next sector takes a new one.
 
 Assertions
 ----------
@@ -497,5 +562,6 @@ that the phase code moves outside tracking only by the zero-phase jump, that the
 frequency code moves only while tracking, that lanes are left out of pe only
 on data words read without K, that the sliding sums of the
 zero-phase start equal the sums of their eight words, that the fold lands in
-the first quadrant, that the settle counter stays in range, and that ``o_lock_lost`` is
-only high while tracking.
+the first quadrant, that the settle counter stays in range, that the frequency
+estimate is loaded at most once after reset or clear and never in a cycle with a
+tracking update, and that ``o_lock_lost`` is only high while tracking.

@@ -59,11 +59,13 @@ def write_stimulus(path, cycles, zone):
 
 
 def run(harness, tmp_path, seed, sectors, nbr_use=None, data_starts=None, hold_at=(),
-        **options):
+        edit=None, **options):
     rng = np.random.default_rng(seed)
     cycles, zone = stimulus.timing_run(rng, sectors, **options)
     for cycle in hold_at:
         cycles[cycle]["hold"] = 1
+    if edit is not None:
+        edit(cycles)
     if nbr_use is not None:
         starts = mark_data(cycles, nbr_use)
         if data_starts is not None:
@@ -176,6 +178,36 @@ def test_hold_of_its_own_word(harness, tmp_path):
     first = next(index for index, (free, held) in enumerate(zip(lines["free"], lines["held"]))
                  if free != held)
     assert first == 150 + 13, f"the hold in cycle 150 first changed the codes in cycle {first}"
+
+
+@pytest.mark.parametrize("ppm", [300, -300])
+def test_preamble_frequency_estimate(harness, tmp_path, ppm):
+    """A clean 2T preamble read at an offset around the trigger. The first sector
+    after reset loads the offset's code into FA in its first tracking cycle, and
+    the second sector, whose preamble is read at 1,000 ppm, takes no estimate."""
+    sectors = [{"data_cycles": 200, "preamble_cycles": 40},
+               {"data_cycles": 200, "preamble_cycles": 40}]
+    triggers = []
+
+    def preamble_at_offset(cycles):
+        triggers[:] = [c for c in range(1, len(cycles)) if cycles[c]["active"]
+                       and cycles[c]["preamble"] and not cycles[c - 1]["preamble"]]
+        for y, offset in zip(triggers, (ppm, 1000)):
+            for cycle in range(y - 31, y + 9):
+                positions = (4 * (cycle - y) + np.arange(4)) * (1 + offset * 1e-6)
+                wave = np.rint(100 * np.sin(np.pi * positions / 2 + 0.3)).astype(int)
+                cycles[cycle]["fe"] = [wave.tolist()] * 3
+                cycles[cycle]["fe_valid"] = 1
+
+    expected, actual = run(harness, tmp_path, 8, sectors, edit=preamble_at_offset,
+                           gains=(1, 2, 600, 0))
+    assert actual == expected, first_difference(expected, actual)
+    first, second = triggers
+    wanted = -ppm * 1e-6 / FREQ_LSB
+    assert actual[first + 24][2] == 0
+    assert abs(actual[first + 25][2] - wanted) <= 0.1 * abs(wanted), \
+        f"code {actual[first + 25][2]} after the estimate, offset's code {wanted:.1f}"
+    assert actual[second + 25][2] == actual[second + 24][2]
 
 
 # Closed loop on the model. The sample path drives a head model through its own

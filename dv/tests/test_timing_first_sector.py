@@ -4,15 +4,18 @@ import numpy as np
 import pytest
 
 from test_sync import CLOSED_SEEDS, closed_loop_marks
-from test_timing import closed_loop_sector
+from test_timing import FREQ_LSB, closed_loop_sector
 
 FIRST_SECTOR_PREAMBLE = 256
 # The first sector starts with the phase the loop held before, here about
 # 0.4 bit either side of the bit centres
 PHASES = {"early": 16.6, "late": 16.4}
 PPM = -300
-# Phase error in bits at which the loop has slipped a bit
-SLIPPED = 0.45
+# Largest phase error in bits of a sector that keeps lock, and the largest
+# distance in codes of its mean frequency code at the end from the offset's code
+# (10 % of the code of 300 ppm)
+LOCKED = 0.25
+FREQ_TOLERANCE = 8
 
 
 @pytest.mark.long
@@ -34,16 +37,26 @@ def test_first_sector_preamble(preamble, snr, phase):
         assert found == len(offsets)
 
 
+def without_k_params():
+    for mode, seed in ((0, 1), (0, 2), (1, 1), (2, 4)):
+        for ppm in (300, -300):
+            yield pytest.param(mode, seed, ppm, id=f"m{mode}-s{seed}-{ppm:+d}")
+    # Smaller offsets, where the preamble's estimate is furthest off in relative terms
+    for ppm in (150, -150, 100, -100, 50, -50):
+        yield pytest.param(0, 1, ppm, id=f"m0-s1-{ppm:+d}")
+
+
 @pytest.mark.long
-@pytest.mark.parametrize("ppm", [300, -300])
-@pytest.mark.parametrize("seed", [1, 2])
-def test_first_sector_without_k_at_offset(ppm, seed):
-    """A first one-track sector of 8,192 bits read without K at an offset slips.
-    The timing document relies on this to keep such sectors away from the
-    frequency acquisition, so the test fails once the loop holds them and the
-    document must change."""
-    error, freq = closed_loop_sector(0, 8192, seed, with_k=False, ppm=ppm)
-    print(f"first sector without K, {ppm:+d} ppm seed {seed}: phase error within "
-          f"{np.abs(error).max():.3f} bit, frequency code {freq.min()} to {freq.max()}, "
-          f"mean of the last 512 cycles {freq[-512:].mean():.1f}")
-    assert np.abs(error).max() >= SLIPPED
+@pytest.mark.parametrize("mode,seed,ppm", list(without_k_params()))
+def test_first_sector_without_k_at_offset(mode, seed, ppm):
+    """A first sector of 8,192 bits read without K at an offset keeps lock: the
+    preamble's frequency estimate leaves the data words only a residual to take up."""
+    error, freq = closed_loop_sector(mode, 8192, seed, with_k=False, ppm=ppm)
+    wanted = -ppm * 1e-6 / FREQ_LSB
+    mean = freq[-512:].mean()
+    print(f"first sector without K, mode {mode} seed {seed} {ppm:+d} ppm: phase error within "
+          f"{np.abs(error).max():.3f} bit, frequency code {freq[0]} at the mark, {freq.min()} "
+          f"to {freq.max()}, mean of the last 512 cycles {mean:.1f} (offset's code "
+          f"{wanted:.1f})")
+    assert np.abs(error).max() < LOCKED, f"phase error reached {np.abs(error).max():.2f} bit"
+    assert abs(mean - wanted) <= FREQ_TOLERANCE

@@ -54,12 +54,10 @@ def test_top_noiseless_short(mode):
     run_noiseless(mode, ppm, SHORT_LENGTHS, False, 800 + mode, f"noiseless_short_m{mode}")
 
 
-# Runs of each mode as (ppm, K late, seed). The first sector after reset must
-# have K to take up a frequency offset (the timing loop's gains without K are
-# four times lower), so runs with K late are at 0 ppm. Without that the
-# three-track run at -300 ppm lost its second sector's mark.
-RUNS = ((0, False, 0), (0, True, 1), (300, False, 2), (-300, False, 4), (300, False, 6),
-        (-300, False, 7))
+# Runs of each mode as (ppm, K late, seed). With K late every sector of the run,
+# the first after reset included, is read without K.
+RUNS = ((0, False, 0), (0, True, 1), (300, False, 2), (300, True, 3), (-300, False, 4),
+        (-300, True, 4), (300, False, 6), (-300, False, 7))
 
 def sweep_params():
     for mode in MODES:
