@@ -210,10 +210,15 @@ so the pipeline keeps its length. The test above checks that pe points back to
 the bit centre at 0.2 bit either side (+5.5 and −5.4 with the limit, −1.0 and
 −15.3 without).
 
-On those words the loop also uses kp + 2 and ki + 4, a quarter of the
-bandwidth with the same damping, because T0's decisions are still noisy and
-the limit lowers the detector gain to under half of that with K. Every
-other word keeps the zone's shifts.
+On those words the loop also uses kp + 1 and ki + 2, half the bandwidth with
+the same damping, because T0's decisions are still noisy and the limit lowers
+the detector gain to under half of that with K. Every other word keeps the
+zone's shifts. We chose the step by hand runs on the closed-loop harness
+below. With kp + 2 and ki + 4 (a quarter of the bandwidth) a first one-track
+sector read without K could not take up what the preamble's frequency estimate
+had left over. It slipped at −50 ppm and reached 0.35 bit at −150 ppm. With the
+zone's shifts it held, but the phase error of 4 KB sectors at 0 ppm rose to
+0.15 to 0.21 bit.
 
 The closed-loop test of the model (``test_closed_loop_4k_without_k`` in
 ``dv/tests/test_timing.py``, run by ``make test-long``) reads six noiseless
@@ -229,37 +234,122 @@ The test prints these figures with ``-s``:
      - Largest phase error (bit)
      - Frequency code
    * - One track, seed 1
-     - 0.100
-     - −3 to 5
+     - 0.114
+     - −7 to 7
    * - One track, seed 2
-     - 0.097
-     - −7 to 2
+     - 0.096
+     - −7 to 3
    * - Two tracks, seed 1
-     - 0.106
-     - −3 to 5
+     - 0.125
+     - −8 to 7
    * - Two tracks, seed 2
-     - 0.107
-     - −8 to 2
+     - 0.098
+     - −7 to 4
    * - Two tracks, seed 3
-     - 0.111
-     - −8 to 2
+     - 0.136
+     - −8 to 5
    * - Three tracks, seed 4
-     - 0.074
-     - −6 to 1
+     - 0.094
+     - −6 to 3
 
-Before the limit, seed 2 slipped in one and two tracks and the other four
-stayed within 0.092 to 0.132 bit.
+These are first sectors after reset, so their frequency code starts from the
+preamble's estimate, which is close to zero here. With kp + 2 and ki + 4 and no
+estimate the same six sectors stayed within 0.074 to 0.111 bit. Before the
+limit, seed 2 slipped in one and two tracks.
 
-The price of the lower gains is a slower frequency path, so a sector read
-without K should not be the one that acquires a frequency offset. A first
-one-track sector of 8,192 bits after reset, read without K at +300 or
-−300 ppm, still slips in all four closed-loop runs of
-``test_first_sector_without_k_at_offset``
-(``dv/tests/test_timing_first_sector.py``, run by ``make test-long``), with
-the mean frequency code over the last 512 cycles only 5 to 11 codes from
-zero instead of 79.
-Sectors that have K set the frequency code, which the loop keeps across
-sectors, so the sequencer should read with K whenever it can.
+The lower gains make a slow frequency path, so a first sector after reset read
+without K relies on the preamble's frequency estimate for most of the offset.
+The closed-loop test ``test_first_sector_without_k_at_offset``
+(``dv/tests/test_timing_first_sector.py``, run by ``make test-long``, figures
+printed with ``-s``) reads a noiseless first sector of 8,192 bits without K
+and requires the phase error to stay below 0.25 bit and the mean frequency
+code over the last 512 cycles to come within 8 codes of the offset's code.
+All 14 runs pass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Sector
+     - Offset's code
+     - Code at the mark
+     - Mean code, last 512 cycles
+     - Largest phase error (bit)
+   * - One track, seed 1, +300 ppm
+     - −78.6
+     - −82
+     - −77.4
+     - 0.117
+   * - One track, seed 1, −300 ppm
+     - 78.6
+     - 70
+     - 80.4
+     - 0.114
+   * - One track, seed 2, +300 ppm
+     - −78.6
+     - −82
+     - −80.9
+     - 0.126
+   * - One track, seed 2, −300 ppm
+     - 78.6
+     - 70
+     - 77.5
+     - 0.156
+   * - Two tracks, seed 1, +300 ppm
+     - −78.6
+     - −82
+     - −77.1
+     - 0.127
+   * - Two tracks, seed 1, −300 ppm
+     - 78.6
+     - 70
+     - 80.3
+     - 0.125
+   * - Three tracks, seed 4, +300 ppm
+     - −78.6
+     - −82
+     - −79.2
+     - 0.092
+   * - Three tracks, seed 4, −300 ppm
+     - 78.6
+     - 70
+     - 78.7
+     - 0.084
+   * - One track, seed 1, +150 ppm
+     - −39.3
+     - −51
+     - −37.6
+     - 0.122
+   * - One track, seed 1, −150 ppm
+     - 39.3
+     - 65
+     - 43.1
+     - 0.161
+   * - One track, seed 1, +100 ppm
+     - −26.2
+     - −8
+     - −21.9
+     - 0.144
+   * - One track, seed 1, −100 ppm
+     - 26.2
+     - 36
+     - 28.3
+     - 0.138
+   * - One track, seed 1, +50 ppm
+     - −13.1
+     - −3
+     - −10.9
+     - 0.128
+   * - One track, seed 1, −50 ppm
+     - 13.1
+     - 45
+     - 18.0
+     - 0.224
+
+The sector at −50 ppm is the closest to the limit, because its estimate is
+32 codes (about 120 ppm) off. Before the estimate, all four one-track runs at
+±300 ppm slipped. Sectors after the first keep the frequency the loop has
+found, whether they are read with K or not.
 
 Frequency settling
 ------------------
@@ -269,7 +359,9 @@ offset is taken up by the integral path with a single time constant of about
 Kp/Ki = 2^(ki − kp + 8) cycles, set by the loop filter alone. For kp = 1 and
 ki = 2 that is 512 cycles (2,048 bits). The code of an offset of p ppm is
 −p 2^18 10^-6, so −79 at +300 ppm. Without K the shifts of the data words are
-raised as above, and the time constant is four times longer.
+raised as above, and the time constant is twice as long. The first sector after
+reset or clear starts from the preamble's frequency estimate, so the loop only
+has to take up what the estimate left over.
 
 Every update moves FA by a multiple of pe, so the settled code is not still.
 It wanders around the offset's code, and a single reading can be far off while
@@ -282,36 +374,53 @@ error on data, a single reading at the end of the sector was only within about
 
 The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
 ``dv/tests/test_timing.py``, run by ``make test-long``, figures printed with
-``-s``) gives, for noiseless sectors with kp = 1 and ki = 2:
+``-s``) reads noiseless first sectors with kp = 1 and ki = 2, once as designed
+and once with the estimate left out of the model, which shows the loop filter
+on its own. With the estimate the code is close from the mark on, so the rise
+times count from the mark. Without it they count from the first update.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 40 15 15 15 15
 
    * - Quantity
-     - +300 ppm, 2 runs
-     - −300 ppm, 2 runs
-   * - Cycles from the first update to 63 % of the offset's code
-     - 442 and 449
-     - 442 and 493
-   * - Cycles from the first update to 90 % of the offset's code
-     - 1,000 and 836
-     - 1,187 and 1,134
+     - +300 ppm, estimate
+     - −300 ppm, estimate
+     - +300 ppm, loop alone
+     - −300 ppm, loop alone
+   * - Cycles to 63 % of the offset's code
+     - 5 and 4
+     - 12 and 16
+     - 472 and 469
+     - 441 and 487
+   * - Cycles to 90 % of the offset's code
+     - 20 and 19
+     - 30 and 45
+     - 1,005 and 841
+     - 1,183 and 1,138
    * - Standard deviation of the code over the last 1,024 cycles
+     - 2.1 and 2.3 codes
+     - 2.0 and 2.3 codes
      - 3.2 and 3.6 codes
-     - 3.0 and 3.0 codes
+     - 2.7 and 2.9 codes
    * - Largest distance from the offset's code, last 1,024 cycles
-     - 7 and 8 codes
-     - 14 and 13 codes
-   * - Mean of the code over the last 512 cycles
-     - −80.0 and −80.6 (offset's code −78.6)
-     - 73.7 and 74.6 (offset's code 78.6)
+     - 8 and 9 codes
+     - 8 and 7 codes
+     - 8 and 9 codes
+     - 13 and 12 codes
+   * - Mean of the code over the last 512 cycles (offset's code ∓78.6)
+     - −81.8 and −82.9
+     - 75.2 and 76.4
+     - −79.8 and −80.8
+     - 73.6 and 74.5
    * - Largest phase error from the mark to the end of the sector
-     - 0.10 and 0.12 bit
-     - 0.13 and 0.18 bit
+     - 0.08 and 0.09 bit
+     - 0.08 and 0.14 bit
+     - 0.11 and 0.12 bit
+     - 0.12 and 0.18 bit
 
-The measured time constant is a little below 512 cycles because the two poles
-of the loop are not far apart.
+Each pair is seeds 1 and 2. The measured time constant of the loop alone is a
+little below 512 cycles because the two poles of the loop are not far apart.
 
 Pipeline and latency
 --------------------
@@ -412,18 +521,19 @@ same directions as Z:
 
 with F = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5 for k = 0
 to 11. Modulo 2^14, Z_f is the angle modulo 90 degrees, and one unit is
-2^-14 bit of sampling position. The eight extra steps of Z (k = 0 to 7) give
-only 1/1024 bit, which is too coarse for a phase difference of a few hundredths
-of a bit.
+2^-14 bit of sampling position. Z alone, after eight steps, is good to about
+1/200 bit, which is too coarse for a phase move of a few hundredths of a bit.
 
 Windows. For the trigger in cycle y, Z_A is Z_f of the front-end words of
 cycles y − 31 to y − 24 and Z_B that of the words of cycles y + 1 to y + 8,
 each from its own sums S and C as above. The two windows are 32 words (128
-bits) apart. Both are in the preamble, because the first sector after reset or
-clear is detected no earlier than eq word x + 25 (see the section on the
-preamble length), and both are sampled before the jump, which first reaches the
-front-end word of cycle y + 10. The hardware delays Z_f by nine cycles so that
-Z_A is at hand in cycle y, where it is registered.
+bits) apart, and both are sampled before the jump, which first reaches the
+front-end word of cycle y + 10. Both lie in the preamble. The first sector
+after reset or clear is detected no earlier than eq word x + 25 (see the
+section on the preamble length), so window A starts at eq word x + 12 or
+later, and window B ends two words before the first word sampled with the
+jump, which the preamble budget keeps ahead of the mark. The hardware delays
+Z_f by nine cycles so that Z_A is at hand in cycle y, where it is registered.
 
 Load. In cycle y + 24, the first cycle of tracking, the loop takes
 
@@ -441,12 +551,15 @@ y + 29. The zero-phase start unit holds about 440 more flops for this (four
 CORDIC stages, Z_f and its delay) and the loop 30.
 
 Precision. On a clean preamble the estimate is limited by the ADC's
-quantization, not by the CORDIC. Near the phase at which the preamble is read
-before the jump, the samples near the zero crossings are only a few ADC steps,
-and one step moves the measured angle by a few hundredths of a bit. In the
-noiseless closed-loop runs below, the code at the mark (the estimate plus the
-few tracking updates on the rest of the preamble) was up to PRECISION. Data words read without K take
-up such a residual at their gains.
+quantization, not by the CORDIC. In the model's closed loop the preamble spans
+only about 16 ADC steps, so one step of a sample near a zero crossing moves the
+measured angle by a few hundredths of a bit, and a noiseless preamble gives
+every word of a window the same rounding. In the
+noiseless closed-loop runs of ``test_first_sector_without_k_at_offset`` (see
+the section on words read without K), the code at the mark, which is the
+estimate plus the few tracking updates on the rest of the preamble, was 3 to 9
+codes off at ±300 ppm and up to 32 codes off (about 120 ppm) at smaller
+offsets. The data words then take up the rest at their gains.
 
 We take the estimate only for the first sector because it comes from two
 windows of eight words. On a noisy preamble its spread has not been measured,

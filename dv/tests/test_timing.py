@@ -381,11 +381,15 @@ def test_detector_without_k_at_offset(offset, monkeypatch):
 
 
 @pytest.mark.long
+@pytest.mark.parametrize("estimate", ["estimate", "loop_alone"])
 @pytest.mark.parametrize("ppm,seed", [(300, 1), (-300, 1), (300, 2), (-300, 2)])
-def test_closed_loop_frequency_settling(ppm, seed):
+def test_closed_loop_frequency_settling(ppm, seed, estimate, monkeypatch):
     """A first one-track sector of 8,192 bits read with K takes up the offset.
     The figure is the mean code over the last 512 cycles, within 10 % of the
-    offset's code, because single readings wander by tens of codes."""
+    offset's code, because single readings wander by tens of codes. With the
+    preamble's estimate left out, the run shows the loop filter's own settling."""
+    if estimate == "loop_alone":
+        monkeypatch.setattr(timing, "frequency_estimate", lambda first, second: None)
     error, freq = closed_loop_sector(0, 8192, seed, with_k=True, ppm=ppm)
     wanted = -ppm * 1e-6 / FREQ_LSB
     moved = np.flatnonzero(freq != 0)
@@ -393,8 +397,8 @@ def test_closed_loop_frequency_settling(ppm, seed):
     smooth = np.convolve(freq / wanted, np.ones(64) / 64, mode="same")
     rise = [int(np.argmax(smooth[first:] >= level)) for level in (0.63, 0.9)]
     mean = freq[-512:].mean()
-    print(f"{ppm:+d} ppm seed {seed}: 63 % after {rise[0]} cycles, 90 % after {rise[1]}, "
-          f"last 1,024 cycles std {freq[-1024:].std():.1f} codes and at most "
+    print(f"{estimate}, {ppm:+d} ppm seed {seed}: 63 % after {rise[0]} cycles, 90 % after "
+          f"{rise[1]}, last 1,024 cycles std {freq[-1024:].std():.1f} codes and at most "
           f"{np.abs(freq[-1024:] - wanted).max():.0f} off, mean of the last 512 {mean:.1f} "
           f"(offset's code {wanted:.1f}), phase error within {np.abs(error).max():.2f} bit")
     assert np.abs(error).max() < 0.25, f"phase error reached {np.abs(error).max():.2f} bit"
