@@ -213,7 +213,7 @@ the bit centre at 0.2 bit either side (+5.5 and −5.4 with the limit, −1.0 an
 On those words the loop also uses kp + 1 and ki + 2, half the bandwidth with
 the same damping, because T0's decisions are still noisy and the limit lowers
 the detector gain to under half of that with K. Every other word keeps the
-zone's shifts. We chose the step by hand runs on the closed-loop harness
+zone's shifts. We chose the steps in hand runs of the closed-loop harness
 below. With kp + 2 and ki + 4 (a quarter of the bandwidth) a first one-track
 sector read without K could not take up what the preamble's frequency estimate
 had left over. It slipped at −50 ppm and reached 0.35 bit at −150 ppm. With the

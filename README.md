@@ -350,12 +350,23 @@ enters it.
   shifts and -39.0 ps on the release's RTL in the same flow, both on a path
   from the zone port into `dc_acc_r`. That flow's port constraints differ
   from the +83.8 ps of the table, which was timed through the unit models.
-* A first sector read without K at ±300 ppm cannot take up the offset at the
-  lower gains of data without K (`test_first_sector_without_k_at_offset`
-  asserts that it slips), so the noiseless sweep runs K late at 0 ppm only.
-  A one-off three-track run of the sweep's K-late lengths at -300 ppm (seed
-  834, not a test) still lost lock in its first 4,096-bit sector, with 1,199
-  T0 bit errors from bit 1,246 on.
+* The frequency estimate that the first sector after reset or clear takes on
+  its preamble is limited by the ADC's quantization of the preamble. In the
+  model's noiseless closed-loop runs of `test_first_sector_without_k_at_offset`
+  (`make test-long`) the code at the mark was 3 to 9 codes off at ±300 ppm but
+  up to 32 codes (about 120 ppm) off at ±50 to ±150 ppm, and the one-track
+  sector at -50 ppm read without K kept lock with a phase error of 0.224 bit
+  against the test's limit of 0.25 bit. The estimate's spread on a noisy
+  preamble has not been measured, and only the first sector takes one.
+* The synthesis, layout and gate-level figures do not include the preamble
+  frequency estimate, which adds about 470 flops to `sbr_timing`, or the
+  halved loop bandwidth on data read without K. Neither `make synth` nor
+  `make synth-unit` was run on them, so the new paths into the frequency
+  accumulator are not timed at 533 MHz.
+* The long runs listed above, other than the noiseless sweep and the timing
+  unit's closed-loop runs, were made before the preamble frequency estimate
+  and the new gains on data read without K. Those two change the timing loop
+  in every first sector after reset and in every sector read without K.
 * `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
   `test_top_throughput_random_decoder` (known failures): the noiseless
   two-track media gives isolated T1 bit errors. Both 200-sector runs on this
