@@ -3,8 +3,9 @@
 // values rebuilt from its decisions drives a proportional phase path and an
 // integral frequency path, both sent to the AFE as codes. Each sector starts
 // with a zero-phase start on the preamble and a settle period before tracking,
-// and the first sector after reset or clear also takes a frequency estimate
-// from the preamble. A filtered phase error that stays too large raises loss of lock.
+// and a first sector after reset or clear that is read without K also loads a
+// frequency estimate taken on its preamble. A filtered phase error that stays
+// too large raises loss of lock.
 module sbr_timing
   import sbr_pkg::*;
   import sbr_equalizer_pkg::*;
@@ -143,33 +144,50 @@ module sbr_timing
   // The first sector after reset or clear has no frequency yet, and a sector read
   // without K cannot take up an offset at its lower gains. So the phase of the
   // preamble words of cycles y + 1 to y + 8 is compared with that of the words 32
-  // earlier, and the difference goes into FA in the first tracking cycle.
+  // earlier, and the difference goes into FA when the data of the first sector
+  // starts without K. A sector with K acquires on its own, and the estimate is
+  // too noisy on a noisy preamble to be worth its risk there.
   logic                     start_r;
+  logic                     data_prev_r;
   logic                     acquired_r;
+  logic                     ready_r;
   logic        [FINE_W-1:0] first_angle_r;
   logic signed [FINE_W-1:0] estimate_r;
+  logic signed [FINE_W-1:0] held_r;
+  logic                     data_start;
   logic                     preset;
   logic                     estimate_fits;
+
+  // An estimate of a quarter bit or more over 32 words is not a preamble.
+  assign estimate_fits = estimate_r[FINE_W-1] == estimate_r[FINE_W-2];
+  assign data_start    = i_seq.data && !data_prev_r;
+  assign preset        = data_start && !i_seq.nbr_use && tracking && ready_r && !acquired_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       start_r       <= 1'b0;
+      data_prev_r   <= 1'b0;
       acquired_r    <= 1'b0;
+      ready_r       <= 1'b0;
       first_angle_r <= '0;
       estimate_r    <= '0;
+      held_r        <= '0;
     end else begin
-      start_r    <= i_seq.active && !trigger && state_r == LOOP_SETTLE && settle_r == '0;
-      acquired_r <= acquired_r || preset;
+      start_r     <= i_seq.active && !trigger && state_r == LOOP_SETTLE && settle_r == '0;
+      data_prev_r <= i_seq.data;
       if (trigger) begin
         first_angle_r <= early_angle;
       end
       estimate_r <= $signed(first_angle_r - angle);
+      if (data_start) begin
+        acquired_r <= 1'b1;
+        ready_r    <= 1'b0;
+      end else if (start_r && !acquired_r) begin
+        ready_r <= estimate_fits;
+        held_r  <= estimate_r;
+      end
     end
   end
-
-  // An estimate of a quarter bit or more over 32 words is not a preamble.
-  assign preset        = start_r && !acquired_r;
-  assign estimate_fits = estimate_r[FINE_W-1] == estimate_r[FINE_W-2];
 
   // Ideal values of T0 from its decisions and own taps
   logic signed [IDEAL_W-1:0] ideal_table_r[PATTERNS];
@@ -344,12 +362,14 @@ module sbr_timing
   logic signed [INTEGRAL_W-1:0] freq_step;
   logic signed [  INTEGRAL_W:0] freq_sum;
 
-  // A trigger while tracking keeps the update that is due in the same cycle.
+  // A trigger while tracking keeps the update that is due in the same cycle. The
+  // estimate takes the place of that update's integral step, so FA needs no
+  // three-input add.
   assign track_update = update_r[5] && tracking;
   assign jump_step    = trigger ? {jump, {PHASE_FRAC{1'b0}}} : '0;
   assign track_step   = track_update ? $unsigned(step_r) : '0;
-  assign freq_update  = track_update || (preset && estimate_fits);
-  assign freq_step    = preset ? (INTEGRAL_W'(estimate_r) <<< ESTIMATE_SHIFT) : integral_r;
+  assign freq_update  = track_update || preset;
+  assign freq_step    = preset ? (INTEGRAL_W'(held_r) <<< ESTIMATE_SHIFT) : integral_r;
   assign freq_sum     = (INTEGRAL_W + 1)'(freq_acc_r) + (INTEGRAL_W + 1)'(freq_step);
 
   always_ff @(posedge i_clk) begin
@@ -440,9 +460,6 @@ module sbr_timing
 
   a_trust_only_without_k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !no_k_r[2] |-> &trusted_r);
-
-  a_preset_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !(preset && track_update));
 
   a_preset_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) acquired_r |-> !preset);

@@ -256,13 +256,7 @@ def test_timing_zero_phase_start(timing_binary, tmp_path, theta_deg):
         wanted -= 90.0
     code = phases[jump_cycle] - 64 if phases[jump_cycle] >= 32 else phases[jump_cycle]
     assert abs(code - wanted * 64 / 90) <= 1.5, (code, wanted * 64 / 90)
-
-    # The first sector's frequency estimate, here of random words, is the only
-    # frequency move, and it shows after the first tracking cycle
-    preset_cycle = trigger + 25
-    assert all(row[2] == 0 for row in rows[:preset_cycle])
-    assert all(row[2] == rows[preset_cycle][2] for row in rows[preset_cycle:])
-    assert all(row[3] == 0 for row in rows)
+    assert all(row[2] == 0 and row[3] == 0 for row in rows)
 
 
 @pytest.mark.parametrize("seed", [7, 8])

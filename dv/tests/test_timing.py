@@ -180,14 +180,18 @@ def test_hold_of_its_own_word(harness, tmp_path):
     assert first == 150 + 13, f"the hold in cycle 150 first changed the codes in cycle {first}"
 
 
+@pytest.mark.parametrize("nbr_use", [0, 1])
 @pytest.mark.parametrize("ppm", [300, -300])
-def test_preamble_frequency_estimate(harness, tmp_path, ppm):
-    """A clean 2T preamble read at an offset around the trigger. The first sector
-    after reset loads the offset's code into FA in its first tracking cycle, and
-    the second sector, whose preamble is read at 1,000 ppm, takes no estimate."""
+def test_preamble_frequency_estimate(harness, tmp_path, ppm, nbr_use):
+    """A clean 2T preamble read at an offset around the trigger. Read without K,
+    the first sector after reset loads the offset's code into FA when its data
+    start, and the second sector, whose preamble is read at 1,000 ppm, takes no
+    estimate. Read with K, neither does. At the largest integral shift tracking
+    moves the code by a code or two at most, so every larger move is the estimate's."""
     sectors = [{"data_cycles": 200, "preamble_cycles": 40},
                {"data_cycles": 200, "preamble_cycles": 40}]
     triggers = []
+    starts = []
 
     def preamble_at_offset(cycles):
         triggers[:] = [c for c in range(1, len(cycles)) if cycles[c]["active"]
@@ -199,15 +203,19 @@ def test_preamble_frequency_estimate(harness, tmp_path, ppm):
                 cycles[cycle]["fe"] = [wave.tolist()] * 3
                 cycles[cycle]["fe_valid"] = 1
 
-    expected, actual = run(harness, tmp_path, 8, sectors, edit=preamble_at_offset,
-                           gains=(1, 2, 600, 0))
+    expected, actual = run(harness, tmp_path, 8, sectors, nbr_use=nbr_use, data_starts=starts,
+                           edit=preamble_at_offset, gains=(1, 15, 600, 0))
     assert actual == expected, first_difference(expected, actual)
-    first, second = triggers
-    wanted = -ppm * 1e-6 / FREQ_LSB
-    assert actual[first + 24][2] == 0
-    assert abs(actual[first + 25][2] - wanted) <= 0.1 * abs(wanted), \
-        f"code {actual[first + 25][2]} after the estimate, offset's code {wanted:.1f}"
-    assert actual[second + 25][2] == actual[second + 24][2]
+    codes = np.array([line[2] for line in actual])
+    first = starts[0]
+    assert np.abs(codes[:first + 1]).max() <= 2
+    if nbr_use:
+        assert np.abs(codes).max() <= 2
+    else:
+        wanted = -ppm * 1e-6 / FREQ_LSB
+        assert abs(codes[first + 1] - wanted) <= 0.1 * abs(wanted), \
+            f"code {codes[first + 1]} after the estimate, offset's code {wanted:.1f}"
+        assert np.abs(codes[first + 1:] - codes[first + 1]).max() <= 2
 
 
 # Closed loop on the model. The sample path drives a head model through its own
@@ -381,15 +389,11 @@ def test_detector_without_k_at_offset(offset, monkeypatch):
 
 
 @pytest.mark.long
-@pytest.mark.parametrize("estimate", ["estimate", "loop_alone"])
 @pytest.mark.parametrize("ppm,seed", [(300, 1), (-300, 1), (300, 2), (-300, 2)])
-def test_closed_loop_frequency_settling(ppm, seed, estimate, monkeypatch):
+def test_closed_loop_frequency_settling(ppm, seed):
     """A first one-track sector of 8,192 bits read with K takes up the offset.
     The figure is the mean code over the last 512 cycles, within 10 % of the
-    offset's code, because single readings wander by tens of codes. With the
-    preamble's estimate left out, the run shows the loop filter's own settling."""
-    if estimate == "loop_alone":
-        monkeypatch.setattr(timing, "frequency_estimate", lambda first, second: None)
+    offset's code, because single readings wander by tens of codes."""
     error, freq = closed_loop_sector(0, 8192, seed, with_k=True, ppm=ppm)
     wanted = -ppm * 1e-6 / FREQ_LSB
     moved = np.flatnonzero(freq != 0)
@@ -397,7 +401,7 @@ def test_closed_loop_frequency_settling(ppm, seed, estimate, monkeypatch):
     smooth = np.convolve(freq / wanted, np.ones(64) / 64, mode="same")
     rise = [int(np.argmax(smooth[first:] >= level)) for level in (0.63, 0.9)]
     mean = freq[-512:].mean()
-    print(f"{estimate}, {ppm:+d} ppm seed {seed}: 63 % after {rise[0]} cycles, 90 % after "
+    print(f"{ppm:+d} ppm seed {seed}: 63 % after {rise[0]} cycles, 90 % after "
           f"{rise[1]}, last 1,024 cycles std {freq[-1024:].std():.1f} codes and at most "
           f"{np.abs(freq[-1024:] - wanted).max():.0f} off, mean of the last 512 {mean:.1f} "
           f"(offset's code {wanted:.1f}), phase error within {np.abs(error).max():.2f} bit")

@@ -23,8 +23,8 @@ LOCK_DELAY = 2
 MEASURE_FIRST = 25
 MEASURE_WORDS = 8
 # The frequency estimate of a first sector compares the words of cycles y - 31 to
-# y - 24 with those of y + 1 to y + 8, 32 words later, and lands in FA at the end
-# of the first tracking cycle y + 24
+# y - 24 with those of y + 1 to y + 8, 32 words later, in the first tracking
+# cycle y + 24, and lands in FA when the data start without K
 ESTIMATE_FIRST = 31
 ESTIMATE_SECOND = 8
 ESTIMATE_SHIFT = 5
@@ -123,6 +123,10 @@ class Timing:
         self.lock_at = None
         self.acquired = False
         self.first_angle = 0
+        self.estimate = None
+        self.estimate_from = 0
+        self.previous_data = False
+        self.preset_now = False
         self.tracking = {}
         self.history.clear()
         self.preamble_terms.clear()
@@ -143,8 +147,11 @@ class Timing:
         zone = inputs["zone"]
         self.history.append(inputs)
 
-        # Accumulator updates due at the end of the previous cycle
-        for due, kind, value in [entry for entry in self.pending if entry[0] < cycle]:
+        # Accumulator updates due at the end of the previous cycle. The estimate
+        # takes the place of the integral step of an update in the same cycle.
+        due_now = [entry for entry in self.pending if entry[0] < cycle]
+        self.preset_now = any(kind == "preset" for _, kind, _ in due_now)
+        for due, kind, value in due_now:
             if kind == "update":
                 self._apply(value, zone)
             elif kind == "jump":
@@ -167,12 +174,20 @@ class Timing:
                     self.preamble_terms)
                 measured = terms[ESTIMATE_SECOND:ESTIMATE_SECOND + MEASURE_WORDS]
                 second = preamble_angles(*window_sums(measured))[1]
-                self.acquired = True
-                estimate = frequency_estimate(self.first_angle, second)
-                if estimate is not None:
-                    self.pending.append((cycle, "preset", estimate))
+                self.estimate = frequency_estimate(self.first_angle, second)
+                self.estimate_from = cycle + 1
         self.tracking[cycle] = self.state == TRACK
         lock_output = int(self.lock_lost)
+
+        # The first data after reset or clear load the estimate if they are read without K
+        data = bool(inputs.get("data", 0))
+        if data and not self.previous_data and not self.acquired:
+            ready = self.estimate is not None and cycle >= self.estimate_from
+            if ready and not inputs.get("nbr_use", 0) and self.tracking[cycle]:
+                self.pending.append((cycle, "preset", self.estimate))
+            self.acquired = True
+            self.estimate = None
+        self.previous_data = data
 
         trigger = inputs["active"] and inputs["preamble"] and not self.previous_preamble
         self.previous_preamble = bool(inputs["preamble"])
@@ -251,7 +266,8 @@ class Timing:
             kp, ki = kp + NO_K_KP_STEP, ki + NO_K_KI_STEP
         proportional = min(max(rounded(pe, kp), -1023), 1023)
         self.pa = (self.pa + proportional) % 4096
-        self.fa = min(max(self.fa + rounded(pe << 4, ki), -131072), 131071)
+        if not self.preset_now:
+            self.fa = min(max(self.fa + rounded(pe << 4, ki), -131072), 131071)
         self.filtered = wrap(self.filtered + ((pe - self.filtered) >> 4), 16)
         if abs(self.filtered) > zone["lol_threshold"]:
             self.count += 1
