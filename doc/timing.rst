@@ -7,8 +7,8 @@ moves the sampling phase and an integral path sets the sampling frequency. Both
 go to the AFE as codes. At the start of each sector the loop measures the phase
 of the 2T preamble on the front-end samples and jumps straight to it (zero-phase
 start) before it begins to track. The first sector after reset or clear also
-measures the frequency offset on its preamble and loads it into the integral
-path before tracking starts.
+measures the frequency offset on its preamble, and loads it into the integral
+path if its data are read without K.
 
 Ports
 -----
@@ -111,8 +111,8 @@ words read without K as described below), and round(v, s) =
 
   ``o_afe_phase`` = PA >> 6,  ``o_afe_freq`` = FA >> 8
 
-FA also takes the preamble's frequency estimate once after each reset or clear
-(see the section on the frequency estimate below). The clamp on P keeps a single step below 16 phase codes, so the AFE never
+FA can also take the preamble's frequency estimate once after each reset or
+clear (see the section on the frequency estimate below). The clamp on P keeps a single step below 16 phase codes, so the AFE never
 mistakes a step for a wrap. The four extra bits of I keep the integral path from
 stalling on small phase errors, since round(pe, ki) alone would drop every pe
 smaller in magnitude than 2^(ki-1). The integral path reaches the sampling phase only
@@ -272,82 +272,83 @@ All 14 runs pass:
 
    * - Sector
      - Offset's code
-     - Code at the mark
+     - Code 16 cycles after the mark
      - Mean code, last 512 cycles
      - Largest phase error (bit)
    * - One track, seed 1, +300 ppm
      - −78.6
-     - −82
-     - −77.4
-     - 0.117
+     - −84
+     - −77.8
+     - 0.123
    * - One track, seed 1, −300 ppm
      - 78.6
-     - 70
-     - 80.4
-     - 0.114
+     - 72
+     - 81.7
+     - 0.120
    * - One track, seed 2, +300 ppm
      - −78.6
-     - −82
-     - −80.9
-     - 0.126
+     - −84
+     - −81.5
+     - 0.097
    * - One track, seed 2, −300 ppm
      - 78.6
-     - 70
-     - 77.5
-     - 0.156
+     - 66
+     - 76.8
+     - 0.170
    * - Two tracks, seed 1, +300 ppm
      - −78.6
-     - −82
-     - −77.1
-     - 0.127
+     - −84
+     - −77.2
+     - 0.124
    * - Two tracks, seed 1, −300 ppm
      - 78.6
-     - 70
-     - 80.3
-     - 0.125
+     - 72
+     - 80.2
+     - 0.111
    * - Three tracks, seed 4, +300 ppm
      - −78.6
      - −82
-     - −79.2
-     - 0.092
+     - −79.6
+     - 0.116
    * - Three tracks, seed 4, −300 ppm
      - 78.6
-     - 70
-     - 78.7
-     - 0.084
+     - 73
+     - 79.2
+     - 0.103
    * - One track, seed 1, +150 ppm
      - −39.3
      - −51
-     - −37.6
-     - 0.122
+     - −37.4
+     - 0.125
    * - One track, seed 1, −150 ppm
      - 39.3
-     - 65
-     - 43.1
-     - 0.161
+     - 64
+     - 44.2
+     - 0.158
    * - One track, seed 1, +100 ppm
      - −26.2
-     - −8
-     - −21.9
-     - 0.144
+     - −10
+     - −22.5
+     - 0.145
    * - One track, seed 1, −100 ppm
      - 26.2
      - 36
-     - 28.3
+     - 28.0
      - 0.138
    * - One track, seed 1, +50 ppm
      - −13.1
-     - −3
-     - −10.9
-     - 0.128
+     - −4
+     - −11.1
+     - 0.132
    * - One track, seed 1, −50 ppm
      - 13.1
-     - 45
-     - 18.0
-     - 0.224
+     - 44
+     - 17.9
+     - 0.226
 
-The sector at −50 ppm is the closest to the limit, because its estimate is
-32 codes (about 120 ppm) off. Before the estimate, all four one-track runs at
+The estimate is loaded when the data start, a few cycles after the mark. The
+sector at −50 ppm is the closest to the limit, because its estimate is 31 codes
+(about 120 ppm) off. Before the estimate, all four one-track runs at
 ±300 ppm slipped. Sectors after the first keep the frequency the loop has
 found, whether they are read with K or not.
 
@@ -359,9 +360,9 @@ offset is taken up by the integral path with a single time constant of about
 Kp/Ki = 2^(ki − kp + 8) cycles, set by the loop filter alone. For kp = 1 and
 ki = 2 that is 512 cycles (2,048 bits). The code of an offset of p ppm is
 −p 2^18 10^-6, so −79 at +300 ppm. Without K the shifts of the data words are
-raised as above, and the time constant is twice as long. The first sector after
-reset or clear starts from the preamble's frequency estimate, so the loop only
-has to take up what the estimate left over.
+raised as above, and the time constant is twice as long. A first sector read
+without K starts its data from the preamble's frequency estimate, so the loop
+only has to take up what the estimate left over.
 
 Every update moves FA by a multiple of pe, so the settled code is not still.
 It wanders around the offset's code, and a single reading can be far off while
@@ -374,53 +375,36 @@ error on data, a single reading at the end of the sector was only within about
 
 The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
 ``dv/tests/test_timing.py``, run by ``make test-long``, figures printed with
-``-s``) reads noiseless first sectors with kp = 1 and ki = 2, once as designed
-and once with the estimate left out of the model, which shows the loop filter
-on its own. With the estimate the code is close from the mark on, so the rise
-times count from the mark. Without it they count from the first update.
+``-s``) gives, for noiseless sectors with kp = 1 and ki = 2:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 15 15
+   :widths: 52 24 24
 
    * - Quantity
-     - +300 ppm, estimate
-     - −300 ppm, estimate
-     - +300 ppm, loop alone
-     - −300 ppm, loop alone
-   * - Cycles to 63 % of the offset's code
-     - 5 and 4
-     - 12 and 16
+     - +300 ppm, 2 runs
+     - −300 ppm, 2 runs
+   * - Cycles from the first update to 63 % of the offset's code
      - 472 and 469
      - 441 and 487
-   * - Cycles to 90 % of the offset's code
-     - 20 and 19
-     - 30 and 45
+   * - Cycles from the first update to 90 % of the offset's code
      - 1,005 and 841
      - 1,183 and 1,138
    * - Standard deviation of the code over the last 1,024 cycles
-     - 2.1 and 2.3 codes
-     - 2.0 and 2.3 codes
      - 3.2 and 3.6 codes
      - 2.7 and 2.9 codes
    * - Largest distance from the offset's code, last 1,024 cycles
      - 8 and 9 codes
-     - 8 and 7 codes
-     - 8 and 9 codes
      - 13 and 12 codes
-   * - Mean of the code over the last 512 cycles (offset's code ∓78.6)
-     - −81.8 and −82.9
-     - 75.2 and 76.4
-     - −79.8 and −80.8
-     - 73.6 and 74.5
+   * - Mean of the code over the last 512 cycles
+     - −79.8 and −80.8 (offset's code −78.6)
+     - 73.6 and 74.5 (offset's code 78.6)
    * - Largest phase error from the mark to the end of the sector
-     - 0.08 and 0.09 bit
-     - 0.08 and 0.14 bit
      - 0.11 and 0.12 bit
      - 0.12 and 0.18 bit
 
-Each pair is seeds 1 and 2. The measured time constant of the loop alone is a
-little below 512 cycles because the two poles of the loop are not far apart.
+The measured time constant is a little below 512 cycles because the two poles
+of the loop are not far apart.
 
 Pipeline and latency
 --------------------
@@ -508,9 +492,9 @@ read with K takes up an offset within a few thousand bits (see the section on
 frequency settling), but data words read without K run at lower gains and
 their decisions are poor until the loop is close, so a first sector read
 without K at ±300 ppm used to slip. The preamble is known data, so we measure
-the frequency there and load it into FA before tracking starts. Later sectors
-keep FA from the sector before, so the estimate is taken only once after each
-reset or clear.
+the frequency there and load it into FA when the data of a first sector read
+without K start. Later sectors keep FA from the sector before, so the estimate
+is used at most once after each reset or clear.
 
 Angle. The CORDIC of the zero-phase start runs four more steps (k = 8 to 11)
 on the same x and y, and keeps a second angle Z_f, 14 bits wide and wrapping,
@@ -539,16 +523,30 @@ Load. In cycle y + 24, the first cycle of tracking, the loop takes
 
   E = Z_A − Z_B, wrapped to 14 bits (−8192 to 8191)
 
-and, when −4096 <= E <= 4095, FA = clamp(FA + (E << 5), −131072, 131071) at
-the end of that cycle, so the new code is on ``o_afe_freq`` in cycle y + 25.
-A phase move of E units over 128 bits is E 2^-14 / 128 bit a bit, which is
-E × 32 LSBs of FA (2^-26 bit a sample). An E outside that range means more than
-a quarter bit over 128 bits, which is beyond the range of the code and cannot
-come from a preamble, so FA is left alone. In either case the estimate is not
-taken again until reset or clear. No tracking update falls in cycle y + 24,
-because the first one is for eq word y + 24 and lands at the end of cycle
-y + 29. The zero-phase start unit holds about 440 more flops for this (four
-CORDIC stages, Z_f and its delay) and the loop 30.
+and holds it until the data start. A phase move of E units over 128 bits is
+E 2^-14 / 128 bit a bit, which is E × 32 LSBs of FA (2^-26 bit a sample). An E
+outside −4096 to 4095 means more than a quarter bit over 128 bits, which is
+beyond the range of the code and cannot come from a preamble, so it is not
+kept. A later trigger before the data start (a retry of the preamble) takes a
+new E in its own first tracking cycle.
+
+In the first cycle after reset or clear in which ``i_seq.data`` rises, the loop
+decides. If ``i_seq.nbr_use`` is low, the loop is tracking and a kept E
+is held, FA = clamp(FA + (E << 5), −131072, 131071) at the end of that cycle,
+so the new code is on ``o_afe_freq`` one cycle later. In every case the
+estimate is not used again until reset or clear. When a tracking update falls
+in the same cycle, its proportional step is made and E takes the place of its
+integral step.
+
+A sector read with K does not load the estimate, because its loop takes up the
+offset by itself within a few thousand bits, and an estimate taken on a noisy
+preamble can be far off. In a two-track run at 18 dB and 0 ppm
+(``test_top_twotrack_noisy_bitexact[18]``, in ``make test``), a version of the
+design that loaded the estimate in every first sector set the code to 47, and
+the 512-bit sector read with K could not take that out before the next
+sector, which then failed its sync. The zero-phase start unit holds about 440
+more flops for the estimate (four CORDIC stages, Z_f and its delay) and the
+loop 46.
 
 Precision. On a clean preamble the estimate is limited by the ADC's
 quantization, not by the CORDIC. In the model's closed loop the preamble spans
@@ -556,14 +554,14 @@ only about 16 ADC steps, so one step of a sample near a zero crossing moves the
 measured angle by a few hundredths of a bit, and a noiseless preamble gives
 every word of a window the same rounding. In the
 noiseless closed-loop runs of ``test_first_sector_without_k_at_offset`` (see
-the section on words read without K), the code at the mark, which is the
-estimate plus the few tracking updates on the rest of the preamble, was 3 to 9
-codes off at ±300 ppm and up to 32 codes off (about 120 ppm) at smaller
-offsets. The data words then take up the rest at their gains.
+the section on words read without K), the code 16 cycles after the mark, which
+is the estimate plus the tracking updates up to then, was 5 to 13 codes off at
+±300 ppm and up to 31 codes off (about 120 ppm) at smaller offsets. The data
+words then take up the rest at their gains.
 
-We take the estimate only for the first sector because it comes from two
-windows of eight words. On a noisy preamble its spread has not been measured,
-and after the first sector the loop's own frequency is the better figure.
+The estimate comes from two windows of eight words, so after the first sector
+the loop's own frequency is the better figure. Its spread on a noisy preamble
+has not been measured.
 
 Preamble length
 ---------------
@@ -676,5 +674,4 @@ frequency code moves only while tracking, that lanes are left out of pe only
 on data words read without K, that the sliding sums of the
 zero-phase start equal the sums of their eight words, that the fold lands in
 the first quadrant, that the settle counter stays in range, that the frequency
-estimate is loaded at most once after reset or clear and never in a cycle with a
-tracking update, and that ``o_lock_lost`` is only high while tracking.
+estimate is loaded at most once after reset or clear, and that ``o_lock_lost`` is only high while tracking.

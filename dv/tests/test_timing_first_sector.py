@@ -16,6 +16,8 @@ PPM = -300
 # (10 % of the code of 300 ppm)
 LOCKED = 0.25
 FREQ_TOLERANCE = 8
+# The estimate is loaded when the data start, a few cycles after the mark
+AFTER_MARK = 16
 
 
 @pytest.mark.long
@@ -55,7 +57,8 @@ def test_first_sector_without_k_at_offset(mode, seed, ppm):
     wanted = -ppm * 1e-6 / FREQ_LSB
     mean = freq[-512:].mean()
     print(f"first sector without K, mode {mode} seed {seed} {ppm:+d} ppm: phase error within "
-          f"{np.abs(error).max():.3f} bit, frequency code {freq[0]} at the mark, {freq.min()} "
+          f"{np.abs(error).max():.3f} bit, frequency code {freq[0]} at the mark and "
+          f"{freq[AFTER_MARK]} {AFTER_MARK} cycles later, {freq.min()} "
           f"to {freq.max()}, mean of the last 512 cycles {mean:.1f} (offset's code "
           f"{wanted:.1f})")
     assert np.abs(error).max() < LOCKED, f"phase error reached {np.abs(error).max():.2f} bit"

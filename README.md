@@ -350,16 +350,20 @@ enters it.
   shifts and -39.0 ps on the release's RTL in the same flow, both on a path
   from the zone port into `dc_acc_r`. That flow's port constraints differ
   from the +83.8 ps of the table, which was timed through the unit models.
-* The frequency estimate that the first sector after reset or clear takes on
-  its preamble is limited by the ADC's quantization of the preamble. In the
-  model's noiseless closed-loop runs of `test_first_sector_without_k_at_offset`
-  (`make test-long`) the code at the mark was 3 to 9 codes off at ±300 ppm but
-  up to 32 codes (about 120 ppm) off at ±50 to ±150 ppm, and the one-track
-  sector at -50 ppm read without K kept lock with a phase error of 0.224 bit
-  against the test's limit of 0.25 bit. The estimate's spread on a noisy
-  preamble has not been measured, and only the first sector takes one.
+* The frequency estimate that a first sector after reset or clear read
+  without K loads from its preamble is limited by the ADC's quantization of
+  the preamble. In the model's noiseless closed-loop runs of
+  `test_first_sector_without_k_at_offset` (`make test-long`) the code 16
+  cycles after the mark was 5 to 13 codes off at ±300 ppm but up to 31 codes
+  (about 120 ppm) off at ±50 to ±150 ppm, and the one-track sector at
+  -50 ppm kept lock with a phase error of 0.226 bit against the test's limit
+  of 0.25 bit. On a noisy preamble the estimate can be far worse (47 codes off
+  at 18 dB and 0 ppm in `test_top_twotrack_noisy_bitexact[18]` when it was
+  loaded with K as well), and its spread has not been measured. A first
+  sector read without K in noise may therefore start its data further off
+  than at reset.
 * The synthesis, layout and gate-level figures do not include the preamble
-  frequency estimate, which adds about 470 flops to `sbr_timing`, or the
+  frequency estimate, which adds about 480 flops to `sbr_timing`, or the
   halved loop bandwidth on data read without K. Neither `make synth` nor
   `make synth-unit` was run on them, so the new paths into the frequency
   accumulator are not timed at 533 MHz.
