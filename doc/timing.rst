@@ -235,22 +235,22 @@ The test prints these figures with ``-s``:
      - Frequency code
    * - One track, seed 1
      - 0.114
-     - −7 to 7
+     - −8 to 7
    * - One track, seed 2
-     - 0.096
+     - 0.097
      - −7 to 3
    * - Two tracks, seed 1
-     - 0.125
-     - −8 to 7
+     - 0.123
+     - −7 to 7
    * - Two tracks, seed 2
-     - 0.098
+     - 0.090
      - −7 to 4
    * - Two tracks, seed 3
-     - 0.136
-     - −8 to 5
+     - 0.135
+     - −8 to 4
    * - Three tracks, seed 4
-     - 0.094
-     - −6 to 3
+     - 0.121
+     - −7 to 3
 
 These are first sectors after reset, so their frequency code starts from the
 preamble's estimate, which is close to zero here. With kp + 2 and ki + 4 and no
