@@ -364,9 +364,12 @@ enters it.
   than at reset.
 * The synthesis, layout and gate-level figures do not include the preamble
   frequency estimate, which adds about 480 flops to `sbr_timing`, or the
-  halved loop bandwidth on data read without K. Neither `make synth` nor
-  `make synth-unit` was run on them, so the new paths into the frequency
-  accumulator are not timed at 533 MHz.
+  halved loop bandwidth on data read without K. `make synth` was not rerun.
+  `make synth-unit UNIT=sbr_timing FILELIST=rtl/sbr_timing.f` on an earlier
+  version of the change, which loaded the estimate in the first tracking
+  cycle instead of holding it until the data start, gave 20,613 cells,
+  +550.8 ps of setup slack at the slow corner and +1.2 ps of hold slack at
+  the fast corner. The final RTL has not been synthesized.
 * The long runs listed above, other than the noiseless sweep and the timing
   unit's closed-loop runs, were made before the preamble frequency estimate
   and the new gains on data read without K. Those two change the timing loop
