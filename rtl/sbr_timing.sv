@@ -318,9 +318,9 @@ module sbr_timing
 
   // Gains
   // Words of a sector read without K use half the loop bandwidth, because T0's
-  // decisions then carry K's ITI. The shifts are registered next
-  // to pe so that their add stays off the shifter's path, which is safe because
-  // the zone does not change while the loop tracks.
+  // decisions then carry K's ITI. The shifts are registered next to pe so that
+  // their add stays off the shifter's path, which is safe because the zone does
+  // not change while the loop tracks.
   logic [SHIFT_W-1:0] kp_shift;
   logic [SHIFT_W-1:0] ki_shift;
 
@@ -362,9 +362,9 @@ module sbr_timing
   logic signed [INTEGRAL_W-1:0] freq_step;
   logic signed [  INTEGRAL_W:0] freq_sum;
 
-  // A trigger while tracking keeps the update that is due in the same cycle. The
-  // estimate takes the place of that update's integral step, so FA needs no
-  // three-input add.
+  // A trigger while tracking keeps the update that is due in the same cycle. An
+  // estimate loaded in a cycle with a tracking update takes the place of the
+  // update's integral step, so FA needs no three-input add.
   assign track_update = update_r[5] && tracking;
   assign jump_step    = trigger ? {jump, {PHASE_FRAC{1'b0}}} : '0;
   assign track_step   = track_update ? $unsigned(step_r) : '0;
