@@ -220,7 +220,7 @@ register-file macros (`make synth-unit`).
 | Throughput, the same with a random decoder inside the contract | `make throughput` | the same RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; the same T1 bit errors |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow (figures of the RTL before the per-track variance floor; both tests pass on this release's RTL) |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
-| Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
+| Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | RTL with the preamble frequency estimate: 24 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | RTL before the AGC's slower data tracking and the timing detector's residual limit, 1,081,636 cells in 58 modules with the hierarchy kept, 99,601 flip-flops, 304 RAM macros and 14 clock gates, 2,064 s (mapping 2.33 GB at its peak) |
 | Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 867 s and 7.2 GB to compile, 64 s to run) |
@@ -365,15 +365,18 @@ enters it.
 * The synthesis, layout and gate-level figures do not include the preamble
   frequency estimate, which adds about 480 flops to `sbr_timing`, or the
   halved loop bandwidth on data read without K. `make synth` was not rerun.
-  `make synth-unit UNIT=sbr_timing FILELIST=rtl/sbr_timing.f` on an earlier
-  version of the change, which loaded the estimate in the first tracking
-  cycle instead of holding it until the data start, gave 20,613 cells,
-  +550.8 ps of setup slack at the slow corner and +1.2 ps of hold slack at
-  the fast corner. The final RTL has not been synthesized.
-* The long runs listed above, other than the noiseless sweep and the timing
-  unit's closed-loop runs, were made before the preamble frequency estimate
-  and the new gains on data read without K. Those two change the timing loop
-  in every first sector after reset and in every sector read without K.
+  On this RTL `make synth-unit UNIT=sbr_timing FILELIST=rtl/sbr_timing.f`
+  gave 20,453 cells, +548.6 ps of setup slack at the slow corner and +1.1 ps
+  of hold slack at the fast corner, with that flow's port constraints, which
+  differ from those of the table.
+* The long runs listed above were made before the preamble frequency
+  estimate and the halved loop bandwidth on data read without K, except the
+  24 runs of the noiseless sweep and the timing unit's 36 closed-loop,
+  open-loop and first-sector runs of `test_timing.py` and
+  `test_timing_first_sector.py` that do not search for the mark, which pass on
+  the new RTL and model. Both changes act only on a first sector after reset
+  or clear read without K and on data read without K, so runs whose sectors
+  all have K in time are unchanged by them.
 * `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
   `test_top_throughput_random_decoder` (known failures): the noiseless
   two-track media gives isolated T1 bit errors. Both 200-sector runs on this
