@@ -370,13 +370,13 @@ enters it.
   of hold slack at the fast corner, with that flow's port constraints, which
   differ from those of the table.
 * The long runs listed above were made before the preamble frequency
-  estimate and the halved loop bandwidth on data read without K, except the
-  24 runs of the noiseless sweep and the timing unit's 36 closed-loop,
-  open-loop and first-sector runs of `test_timing.py` and
-  `test_timing_first_sector.py` that do not search for the mark, which pass on
-  the new RTL and model. Both changes act only on a first sector after reset
-  or clear read without K and on data read without K, so runs whose sectors
-  all have K in time are unchanged by them.
+  estimate and the halved loop bandwidth on data read without K, except these,
+  which pass on the new RTL and model: the 24 runs of the noiseless sweep, the
+  timing unit's 34 long runs of `test_timing.py` and
+  `test_timing_first_sector.py`, and the 8 closed-loop mark runs of
+  `test_sync.py`. Both changes act only on a first sector after reset or
+  clear read without K and on data read without K, so runs whose sectors all
+  have K in time are unchanged by them.
 * `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
   `test_top_throughput_random_decoder` (known failures): the noiseless
   two-track media gives isolated T1 bit errors. Both 200-sector runs on this
