@@ -6,7 +6,9 @@ detector works on T0's equalizer error and decisions, a proportional path
 moves the sampling phase and an integral path sets the sampling frequency. Both
 go to the AFE as codes. At the start of each sector the loop measures the phase
 of the 2T preamble on the front-end samples and jumps straight to it (zero-phase
-start) before it begins to track.
+start) before it begins to track. The first sector after reset or clear also
+measures the frequency offset on its preamble, and loads it into the integral
+path if its data are read without K.
 
 Ports
 -----
@@ -109,7 +111,8 @@ words read without K as described below), and round(v, s) =
 
   ``o_afe_phase`` = PA >> 6,  ``o_afe_freq`` = FA >> 8
 
-The clamp on P keeps a single step below 16 phase codes, so the AFE never
+FA can also take the preamble's frequency estimate once after each reset or
+clear (see the section on the frequency estimate below). The clamp on P keeps a single step below 16 phase codes, so the AFE never
 mistakes a step for a wrap. The four extra bits of I keep the integral path from
 stalling on small phase errors, since round(pe, ki) alone would drop every pe
 smaller in magnitude than 2^(ki-1). The integral path reaches the sampling phase only
@@ -207,10 +210,15 @@ so the pipeline keeps its length. The test above checks that pe points back to
 the bit centre at 0.2 bit either side (+5.5 and −5.4 with the limit, −1.0 and
 −15.3 without).
 
-On those words the loop also uses kp + 2 and ki + 4, a quarter of the
-bandwidth with the same damping, because T0's decisions are still noisy and
-the limit lowers the detector gain to under half of that with K. Every
-other word keeps the zone's shifts.
+On those words the loop also uses kp + 1 and ki + 2, half the bandwidth with
+the same damping, because T0's decisions are still noisy and the limit lowers
+the detector gain to under half of that with K. Every other word keeps the
+zone's shifts. We chose the steps in hand runs of the closed-loop harness
+below. With kp + 2 and ki + 4 (a quarter of the bandwidth) a first one-track
+sector read without K could not take up what the preamble's frequency estimate
+had left over. It slipped at −50 ppm and reached 0.35 bit at −150 ppm. With the
+zone's shifts it held, but the phase error of 4 KB sectors at 0 ppm rose to
+0.15 to 0.21 bit.
 
 The closed-loop test of the model (``test_closed_loop_4k_without_k`` in
 ``dv/tests/test_timing.py``, run by ``make test-long``) reads six noiseless
@@ -226,37 +234,123 @@ The test prints these figures with ``-s``:
      - Largest phase error (bit)
      - Frequency code
    * - One track, seed 1
-     - 0.100
-     - −3 to 5
+     - 0.114
+     - −8 to 7
    * - One track, seed 2
      - 0.097
-     - −7 to 2
+     - −7 to 3
    * - Two tracks, seed 1
-     - 0.106
-     - −3 to 5
+     - 0.123
+     - −7 to 7
    * - Two tracks, seed 2
-     - 0.107
-     - −8 to 2
+     - 0.090
+     - −7 to 4
    * - Two tracks, seed 3
-     - 0.111
-     - −8 to 2
+     - 0.135
+     - −8 to 4
    * - Three tracks, seed 4
-     - 0.074
-     - −6 to 1
+     - 0.121
+     - −7 to 3
 
-Before the limit, seed 2 slipped in one and two tracks and the other four
-stayed within 0.092 to 0.132 bit.
+These are first sectors after reset, so their frequency code starts from the
+preamble's estimate, which is close to zero here. With kp + 2 and ki + 4 and no
+estimate the same six sectors stayed within 0.074 to 0.111 bit. Before the
+limit, seed 2 slipped in one and two tracks.
 
-The price of the lower gains is a slower frequency path, so a sector read
-without K should not be the one that acquires a frequency offset. A first
-one-track sector of 8,192 bits after reset, read without K at +300 or
-−300 ppm, still slips in all four closed-loop runs of
-``test_first_sector_without_k_at_offset``
-(``dv/tests/test_timing_first_sector.py``, run by ``make test-long``), with
-the mean frequency code over the last 512 cycles only 5 to 11 codes from
-zero instead of 79.
-Sectors that have K set the frequency code, which the loop keeps across
-sectors, so the sequencer should read with K whenever it can.
+The lower gains make a slow frequency path, so a first sector after reset read
+without K relies on the preamble's frequency estimate for most of the offset.
+The closed-loop test ``test_first_sector_without_k_at_offset``
+(``dv/tests/test_timing_first_sector.py``, run by ``make test-long``, figures
+printed with ``-s``) reads a noiseless first sector of 8,192 bits without K
+and requires the phase error to stay below 0.25 bit and the mean frequency
+code over the last 512 cycles to come within 8 codes of the offset's code.
+All 14 runs pass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Sector
+     - Offset's code
+     - Code 16 cycles after the mark
+     - Mean code, last 512 cycles
+     - Largest phase error (bit)
+   * - One track, seed 1, +300 ppm
+     - −78.6
+     - −84
+     - −77.8
+     - 0.123
+   * - One track, seed 1, −300 ppm
+     - 78.6
+     - 72
+     - 81.7
+     - 0.120
+   * - One track, seed 2, +300 ppm
+     - −78.6
+     - −84
+     - −81.5
+     - 0.097
+   * - One track, seed 2, −300 ppm
+     - 78.6
+     - 66
+     - 76.8
+     - 0.170
+   * - Two tracks, seed 1, +300 ppm
+     - −78.6
+     - −84
+     - −77.2
+     - 0.124
+   * - Two tracks, seed 1, −300 ppm
+     - 78.6
+     - 72
+     - 80.2
+     - 0.111
+   * - Three tracks, seed 4, +300 ppm
+     - −78.6
+     - −82
+     - −79.6
+     - 0.116
+   * - Three tracks, seed 4, −300 ppm
+     - 78.6
+     - 73
+     - 79.2
+     - 0.103
+   * - One track, seed 1, +150 ppm
+     - −39.3
+     - −51
+     - −37.4
+     - 0.125
+   * - One track, seed 1, −150 ppm
+     - 39.3
+     - 64
+     - 44.2
+     - 0.158
+   * - One track, seed 1, +100 ppm
+     - −26.2
+     - −10
+     - −22.5
+     - 0.145
+   * - One track, seed 1, −100 ppm
+     - 26.2
+     - 36
+     - 28.0
+     - 0.138
+   * - One track, seed 1, +50 ppm
+     - −13.1
+     - −4
+     - −11.1
+     - 0.132
+   * - One track, seed 1, −50 ppm
+     - 13.1
+     - 44
+     - 17.9
+     - 0.226
+
+The estimate is loaded when the data start, a few cycles after the mark. The
+sector at −50 ppm is the closest to the limit, because its estimate is 31 codes
+(about 120 ppm) off. Before the estimate, all four one-track runs at
+±300 ppm slipped. Sectors after the first keep the frequency the loop has
+found, whether they are read with K or not.
 
 Frequency settling
 ------------------
@@ -266,7 +360,9 @@ offset is taken up by the integral path with a single time constant of about
 Kp/Ki = 2^(ki − kp + 8) cycles, set by the loop filter alone. For kp = 1 and
 ki = 2 that is 512 cycles (2,048 bits). The code of an offset of p ppm is
 −p 2^18 10^-6, so −79 at +300 ppm. Without K the shifts of the data words are
-raised as above, and the time constant is four times longer.
+raised as above, and the time constant is twice as long. A first sector read
+without K starts its data from the preamble's frequency estimate, so the loop
+only has to take up what the estimate left over.
 
 Every update moves FA by a multiple of pe, so the settled code is not still.
 It wanders around the offset's code, and a single reading can be far off while
@@ -289,23 +385,23 @@ The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
      - +300 ppm, 2 runs
      - −300 ppm, 2 runs
    * - Cycles from the first update to 63 % of the offset's code
-     - 442 and 449
-     - 442 and 493
+     - 472 and 469
+     - 441 and 487
    * - Cycles from the first update to 90 % of the offset's code
-     - 1,000 and 836
-     - 1,187 and 1,134
+     - 1,005 and 841
+     - 1,183 and 1,138
    * - Standard deviation of the code over the last 1,024 cycles
      - 3.2 and 3.6 codes
-     - 3.0 and 3.0 codes
+     - 2.7 and 2.9 codes
    * - Largest distance from the offset's code, last 1,024 cycles
-     - 7 and 8 codes
-     - 14 and 13 codes
+     - 8 and 9 codes
+     - 13 and 12 codes
    * - Mean of the code over the last 512 cycles
-     - −80.0 and −80.6 (offset's code −78.6)
-     - 73.7 and 74.6 (offset's code 78.6)
+     - −79.8 and −80.8 (offset's code −78.6)
+     - 73.6 and 74.5 (offset's code 78.6)
    * - Largest phase error from the mark to the end of the sector
-     - 0.10 and 0.12 bit
-     - 0.13 and 0.18 bit
+     - 0.11 and 0.12 bit
+     - 0.12 and 0.18 bit
 
 The measured time constant is a little below 512 cycles because the two poles
 of the loop are not far apart.
@@ -348,8 +444,8 @@ points at theta.
 The hardware keeps a sliding eight-word sum and runs the fold and the CORDIC
 below in every cycle, with the result delayed so that the jump for words
 y − 25 to y − 18 is ready in cycle y. About 740 flops hold the word history,
-the pipeline and the delay. The unit needs no sector state for this, and
-nothing is measured after the trigger.
+the pipeline and the delay. The jump needs no sector state, and no word after
+the trigger is measured for it.
 
 Fold. A multiple of 90 degrees is removed to bring (C, S) into the first
 quadrant, which does not change theta modulo 90 degrees:
@@ -385,8 +481,87 @@ loop is due at the end of the same cycle (a trigger during tracking), PA takes
 both steps.
 
 Settle. Tracking starts in cycle y + 1 + D_LOOP = y + 24, so the first
-equalized word that updates the loop was sampled with the new code. The
-frequency accumulator is never changed by the start.
+equalized word that updates the loop was sampled with the new code. The start
+itself never changes the frequency accumulator.
+
+Frequency estimate
+------------------
+
+After reset or clear FA is zero, whatever the offset of the spindle. A sector
+read with K takes up an offset within a few thousand bits (see the section on
+frequency settling), but data words read without K run at lower gains and
+their decisions are poor until the loop is close, so a first sector read
+without K at ±300 ppm used to slip. The preamble is known data, so we measure
+the frequency there and load it into FA when the data of a first sector read
+without K start. Later sectors keep FA from the sector before, so the estimate
+is used at most once after each reset or clear.
+
+Angle. The CORDIC of the zero-phase start runs four more steps (k = 8 to 11)
+on the same x and y, and keeps a second angle Z_f, 14 bits wide and wrapping,
+in units of 1/65536 turn. Z_f starts at zero after the fold and follows the
+same directions as Z:
+
+  if y >= 0:  Z_f = Z_f + F_k,  else  Z_f = Z_f − F_k
+
+with F = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5 for k = 0
+to 11. Modulo 2^14, Z_f is the angle modulo 90 degrees, and one unit is
+2^-14 bit of sampling position. Z alone, after eight steps, is good to about
+1/200 bit, which is too coarse for a phase move of a few hundredths of a bit.
+
+Windows. For the trigger in cycle y, Z_A is Z_f of the front-end words of
+cycles y − 31 to y − 24 and Z_B that of the words of cycles y + 1 to y + 8,
+each from its own sums S and C as above. The two windows are 32 words (128
+bits) apart, and both are sampled before the jump, which first reaches the
+front-end word of cycle y + 10. Both lie in the preamble. The first sector
+after reset or clear is detected no earlier than eq word x + 25 (see the
+section on the preamble length), so window A starts at eq word x + 12 or
+later, and window B ends two words before the first word sampled with the
+jump, which the preamble budget keeps ahead of the mark. The hardware delays
+Z_f by nine cycles so that Z_A is at hand in cycle y, where it is registered.
+
+Load. In cycle y + 24, the first cycle of tracking, the loop takes
+
+  E = Z_A − Z_B, wrapped to 14 bits (−8192 to 8191)
+
+and holds it until the data start. A phase move of E units over 128 bits is
+E 2^-14 / 128 bit a bit, which is E × 32 LSBs of FA (2^-26 bit a sample). An E
+outside −4096 to 4095 means more than a quarter bit over 128 bits, which is
+beyond the range of the code and cannot come from a preamble, so it is not
+kept. A later trigger before the data start (a retry of the preamble) takes a
+new E in its own first tracking cycle.
+
+In the first cycle after reset or clear in which ``i_seq.data`` rises, the loop
+decides. If ``i_seq.nbr_use`` is low, the loop is tracking and a kept E
+is held, FA = clamp(FA + (E << 5), −131072, 131071) at the end of that cycle,
+so the new code is on ``o_afe_freq`` one cycle later. In every case the
+estimate is not used again until reset or clear. When a tracking update falls
+in the same cycle, its proportional step is made and E takes the place of its
+integral step.
+
+A sector read with K does not load the estimate, because its loop takes up the
+offset by itself within a few thousand bits, and an estimate taken on a noisy
+preamble can be far off. In a two-track run at 18 dB and 0 ppm
+(``test_top_twotrack_noisy_bitexact[18]``, in ``make test``), a version of the
+design that loaded the estimate in every first sector set the code to 47, and
+the 512-bit sector read with K could not take that out before the next
+sector, which then failed its sync. The zero-phase start unit holds about 440
+more flops for the estimate (four CORDIC stages, Z_f and its delay) and the
+loop 46.
+
+Precision. On a clean preamble the estimate is limited by the ADC's
+quantization, not by the CORDIC. In the model's closed loop the preamble spans
+only about 16 ADC steps, so one step of a sample near a zero crossing moves the
+measured angle by a few hundredths of a bit, and a noiseless preamble gives
+every word of a window the same rounding. In the
+noiseless closed-loop runs of ``test_first_sector_without_k_at_offset`` (see
+the section on words read without K), the code 16 cycles after the mark, which
+is the estimate plus the tracking updates up to then, was 5 to 13 codes off at
+±300 ppm and up to 31 codes off (about 120 ppm) at smaller offsets. The data
+words then take up the rest at their gains.
+
+The estimate comes from two windows of eight words, so after the first sector
+the loop's own frequency is the better figure. Its spread on a noisy preamble
+has not been measured.
 
 Preamble length
 ---------------
@@ -487,7 +662,8 @@ Reset and clear
 ---------------
 
 Reset and ``i_clear`` zero PA, FA, F_pe, the counter and the detector history,
-so both codes are zero and the loop is idle.
+so both codes are zero and the loop is idle. They also clear the flag of the
+frequency estimate, so the next sector takes a new one.
 
 Assertions
 ----------
@@ -497,5 +673,5 @@ that the phase code moves outside tracking only by the zero-phase jump, that the
 frequency code moves only while tracking, that lanes are left out of pe only
 on data words read without K, that the sliding sums of the
 zero-phase start equal the sums of their eight words, that the fold lands in
-the first quadrant, that the settle counter stays in range, and that ``o_lock_lost`` is
-only high while tracking.
+the first quadrant, that the settle counter stays in range, that the frequency
+estimate is loaded at most once after reset or clear, and that ``o_lock_lost`` is only high while tracking.

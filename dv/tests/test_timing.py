@@ -59,11 +59,13 @@ def write_stimulus(path, cycles, zone):
 
 
 def run(harness, tmp_path, seed, sectors, nbr_use=None, data_starts=None, hold_at=(),
-        **options):
+        edit=None, **options):
     rng = np.random.default_rng(seed)
     cycles, zone = stimulus.timing_run(rng, sectors, **options)
     for cycle in hold_at:
         cycles[cycle]["hold"] = 1
+    if edit is not None:
+        edit(cycles)
     if nbr_use is not None:
         starts = mark_data(cycles, nbr_use)
         if data_starts is not None:
@@ -123,7 +125,7 @@ def test_clear_mid_sector(harness, tmp_path):
 
 def test_gains_without_k(harness, tmp_path, monkeypatch):
     """The same words with and without K. On data words read without K the
-    frequency path takes a sixteenth of the step for the same pe, and lanes far
+    frequency path takes a quarter of the step for the same pe, and lanes far
     from their ideal values are left out of pe. The stimulus's K ITI and slope
     push some lanes past the limit, so the RTL comparison covers those too."""
     sectors = [{"data_cycles": 600, "preamble_cycles": 40}]
@@ -151,7 +153,7 @@ def test_gains_without_k(harness, tmp_path, monkeypatch):
         per_pe[nbr_use] = moves[nbr_use] / sum(applied)
     assert abs(moves[1]) >= 100, f"the stimulus moved the frequency code by only {moves[1]}"
     ratio = per_pe[1] / per_pe[0] if per_pe[0] else 0
-    assert 12 <= ratio <= 20, f"frequency moved {ratio:.1f} times as far per unit of pe with K"
+    assert 3 <= ratio <= 5, f"frequency moved {ratio:.1f} times as far per unit of pe with K"
 
     # The same words without K and without the residual limit end elsewhere
     monkeypatch.setattr(timing, "NO_K_RESIDUAL_LIMIT", 1 << 20)
@@ -176,6 +178,44 @@ def test_hold_of_its_own_word(harness, tmp_path):
     first = next(index for index, (free, held) in enumerate(zip(lines["free"], lines["held"]))
                  if free != held)
     assert first == 150 + 13, f"the hold in cycle 150 first changed the codes in cycle {first}"
+
+
+@pytest.mark.parametrize("nbr_use", [0, 1])
+@pytest.mark.parametrize("ppm", [300, -300])
+def test_preamble_frequency_estimate(harness, tmp_path, ppm, nbr_use):
+    """A clean 2T preamble read at an offset around the trigger. Read without K,
+    the first sector after reset loads the offset's code into FA when its data
+    start, and the second sector, whose preamble is read at 1,000 ppm, takes no
+    estimate. Read with K, neither does. At the largest integral shift tracking
+    moves the code by a code or two at most, so every larger move is the estimate's."""
+    sectors = [{"data_cycles": 200, "preamble_cycles": 40},
+               {"data_cycles": 200, "preamble_cycles": 40}]
+    triggers = []
+    starts = []
+
+    def preamble_at_offset(cycles):
+        triggers[:] = [c for c in range(1, len(cycles)) if cycles[c]["active"]
+                       and cycles[c]["preamble"] and not cycles[c - 1]["preamble"]]
+        for y, offset in zip(triggers, (ppm, 1000)):
+            for cycle in range(y - 31, y + 9):
+                positions = (4 * (cycle - y) + np.arange(4)) * (1 + offset * 1e-6)
+                wave = np.rint(100 * np.sin(np.pi * positions / 2 + 0.3)).astype(int)
+                cycles[cycle]["fe"] = [wave.tolist()] * 3
+                cycles[cycle]["fe_valid"] = 1
+
+    expected, actual = run(harness, tmp_path, 8, sectors, nbr_use=nbr_use, data_starts=starts,
+                           edit=preamble_at_offset, gains=(1, 15, 600, 0))
+    assert actual == expected, first_difference(expected, actual)
+    codes = np.array([line[2] for line in actual])
+    first = starts[0]
+    assert np.abs(codes[:first + 1]).max() <= 2
+    if nbr_use:
+        assert np.abs(codes).max() <= 2
+    else:
+        wanted = -ppm * 1e-6 / FREQ_LSB
+        assert abs(codes[first + 1] - wanted) <= 0.1 * abs(wanted), \
+            f"code {codes[first + 1]} after the estimate, offset's code {wanted:.1f}"
+        assert np.abs(codes[first + 1:] - codes[first + 1]).max() <= 2
 
 
 # Closed loop on the model. The sample path drives a head model through its own
@@ -361,8 +401,8 @@ def test_closed_loop_frequency_settling(ppm, seed):
     smooth = np.convolve(freq / wanted, np.ones(64) / 64, mode="same")
     rise = [int(np.argmax(smooth[first:] >= level)) for level in (0.63, 0.9)]
     mean = freq[-512:].mean()
-    print(f"{ppm:+d} ppm seed {seed}: 63 % after {rise[0]} cycles, 90 % after {rise[1]}, "
-          f"last 1,024 cycles std {freq[-1024:].std():.1f} codes and at most "
+    print(f"{ppm:+d} ppm seed {seed}: 63 % after {rise[0]} cycles, 90 % after "
+          f"{rise[1]}, last 1,024 cycles std {freq[-1024:].std():.1f} codes and at most "
           f"{np.abs(freq[-1024:] - wanted).max():.0f} off, mean of the last 512 {mean:.1f} "
           f"(offset's code {wanted:.1f}), phase error within {np.abs(error).max():.2f} bit")
     assert np.abs(error).max() < 0.25, f"phase error reached {np.abs(error).max():.2f} bit"

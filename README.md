@@ -224,7 +224,7 @@ register-file macros (`make synth-unit`).
 | Throughput, the same with a random decoder inside the contract | `make throughput` | the same RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; the same T1 bit errors |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
-| Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
+| Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | RTL with the preamble frequency estimate: 24 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
 | `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
@@ -376,12 +376,33 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   shifts and -39.0 ps on the release's RTL in the same flow, both on a path
   from the zone port into `dc_acc_r`. That flow's port constraints differ
   from the +83.8 ps of the table, which was timed through the unit models.
-* A first sector read without K at ±300 ppm cannot take up the offset at the
-  lower gains of data without K (`test_first_sector_without_k_at_offset`
-  asserts that it slips), so the noiseless sweep runs K late at 0 ppm only.
-  A one-off three-track run of the sweep's K-late lengths at -300 ppm (seed
-  834, not a test) still lost lock in its first 4,096-bit sector, with 1,199
-  T0 bit errors from bit 1,246 on.
+* The frequency estimate that a first sector after reset or clear read
+  without K loads from its preamble is limited by the ADC's quantization of
+  the preamble. In the model's noiseless closed-loop runs of
+  `test_first_sector_without_k_at_offset` (`make test-long`) the code 16
+  cycles after the mark was 5 to 13 codes off at ±300 ppm but up to 31 codes
+  (about 120 ppm) off at ±50 to ±150 ppm, and the one-track sector at
+  -50 ppm kept lock with a phase error of 0.226 bit against the test's limit
+  of 0.25 bit. On a noisy preamble the estimate can be far worse (47 codes off
+  at 18 dB and 0 ppm in `test_top_twotrack_noisy_bitexact[18]` when it was
+  loaded with K as well), and its spread has not been measured. A first
+  sector read without K in noise may therefore start its data further off
+  than at reset.
+* The synthesis, layout and gate-level figures do not include the preamble
+  frequency estimate, which adds about 480 flops to `sbr_timing`, or the
+  halved loop bandwidth on data read without K. `make synth` was not rerun.
+  On this RTL `make synth-unit UNIT=sbr_timing FILELIST=rtl/sbr_timing.f`
+  gave 20,453 cells, +548.6 ps of setup slack at the slow corner and +1.1 ps
+  of hold slack at the fast corner, with that flow's port constraints, which
+  differ from those of the table.
+* The long runs listed above were made before the preamble frequency
+  estimate and the halved loop bandwidth on data read without K, except these,
+  which pass on the new RTL and model: the 24 runs of the noiseless sweep, the
+  timing unit's 34 long runs of `test_timing.py` and
+  `test_timing_first_sector.py`, and the 8 closed-loop mark runs of
+  `test_sync.py`. Both changes act only on a first sector after reset or
+  clear read without K and on data read without K, so runs whose sectors all
+  have K in time are unchanged by them.
 * `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
   `test_top_throughput_random_decoder` (known failures): the noiseless
   two-track media gives isolated T1 bit errors. Both 200-sector runs on this
