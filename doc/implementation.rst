@@ -737,6 +737,14 @@ at the slow corner and the worst hold slack at the fast corner.
      - +51.9
      - +9.4
      - 13,070
+   * - ``sbr_equalizer_track``
+     - 27,287
+     - 27,455
+     - 27,455
+     - 0
+     - +147.1
+     - +14.0
+     - 4,219
    * - ``sbr_regs``
      - 30,614
      - 30,865
@@ -763,6 +771,13 @@ stopped at an 8 GB limit. The time in the table is the sum of the flow's
 steps. With each corner against its own latency (238 ps slow, 134 ps fast)
 the worst hold path is inside the metric stage (``flags_r``). With the hook's
 latency at both corners the worst is an output port at -9.8 ps.
+
+The equalizer track at its layout size (one tap a reader) passes sign-off.
+Its CTS hook set the port clock's latency to 149 ps, global routing left
++167.7 ps of setup and +15.5 ps of hold slack, and detailed routing closed in
+four iterations (5,544 violations after the first) in 1,380 s at a peak of
+9.2 GB. The worst setup path runs from the ``i_var_shift`` port into the
+variance accumulator.
 
 The register unit routes cleanly but fails hold at the fast corner by
 15.5 ps, from ``i_pwdata`` into a zone RAM macro whose clock arrives 70 ps

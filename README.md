@@ -227,6 +227,7 @@ register-file macros (`make synth-unit`).
 | Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | RTL with the preamble frequency estimate: 24 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
 | `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
+| `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | RTL before the AGC's slower data tracking and the timing detector's residual limit, 1,081,636 cells in 58 modules with the hierarchy kept, 99,601 flip-flops, 304 RAM macros and 14 clock gates, 2,064 s (mapping 2.33 GB at its peak) |
 | Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 867 s and 7.2 GB to compile, 64 s to run) |
@@ -284,8 +285,8 @@ release's RTL and model as that file's part of `make test-long` (two workers,
 
 ## Known issues
 
-* Layout sign-off is met by `sbr_defect` and the BMU lane only (`make
-  pnr-unit`). The register unit routes every net without a DRC violation but
+* Layout sign-off is met by `sbr_defect`, the BMU lane and the equalizer
+  track at its layout size only (`make pnr-unit`). The register unit routes every net without a DRC violation but
   fails hold at the fast corner by 15.5 ps, on an input into a zone RAM
   macro, after two attempts (the first stopped at an 8 GB limit in detailed
   routing, the second resumed there and finished). It is listed as a miss
