@@ -172,9 +172,9 @@ pass yet.
 
 ## Measured results
 
-Synthesis figures are from one `make synth` run on the RTL before the AGC's
-slower data tracking and the timing detector's residual limit, at
-533 MHz on ASAP7 before placement (gate delays, no wires), with the worst
+Synthesis figures are from one `make synth` run on this release's final RTL,
+with the AGC's slower data tracking and the timing detector's residual limit,
+at 533 MHz on ASAP7 before placement (gate delays, no wires), with the worst
 setup slack at the slow corner and the worst hold slack at the fast corner.
 Cells exclude the RAM macros. The report checked every unit against the
 digest of its RTL.
@@ -183,8 +183,8 @@ digest of its RTL.
 | --- | --- | --- | --- | --- | --- |
 | `sbr_regs` | 1 | 27,207 | 8 | +689.0 ps | -8.0 ps |
 | `sbr_axi` with capture | 1 | 36,770 | 40 | +635.3 ps | -7.9 ps |
-| `sbr_frontend` | 1 | 149 + 3 x 23,541 | 0 | +83.8 ps | +1.1 ps |
-| `sbr_timing` | 1 | 17,992 | 0 | +514.9 ps | +1.1 ps |
+| `sbr_frontend` | 1 | 149 + 3 x 23,843 | 0 | +59.8 ps | +1.1 ps |
+| `sbr_timing` | 1 | 18,866 | 0 | +535.9 ps | +1.1 ps |
 | `sbr_sync` | 1 | 85,442 | 0 | +461.9 ps | -7.9 ps |
 | `sbr_equalizer` | 1 | 365,570 | 0 | +186.0 ps | +1.1 ps |
 | `sbr_defect` | 1 | 15,287 | 0 | +510.5 ps | +1.1 ps |
@@ -193,14 +193,19 @@ digest of its RTL.
 | `sbr_llr` | 1 | 177,646 | 54 | +235.2 ps | -50.0 ps |
 | `sbr_bmu_lane` | 10 | 44,167 | 0 | +585.0 ps | +4.7 ps |
 | `sbr_sova_engine` | 10 | 331,881 | 8 | +347.2 ps | +15.6 ps |
-| `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +225.4 ps | -8.0 ps |
+| `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +230.1 ps | -8.0 ps |
 
-The block is 4,848,989 cells and 606 macros, of which the ten engines are
+The block is 4,850,769 cells and 606 macros, of which the ten engines are
 3.3 million cells. The plan's figure for the whole block is about two million
-(see Known issues). The run took 3,298 s of wall time with three units at a
-time on an 8-core machine, while CI, a layout and simulations shared it. The
-LLR unit was 281,389 cells before its lanes' side queues moved into
-register-file macros (`make synth-unit`).
+(see Known issues). The run took 5,398 s of wall time with two units at a
+time (`SYNTH_JOBS=2`) on an 8-core machine, while a layout and simulations
+shared it, and 10,722 s of synthesis and timing summed over the units. The
+package change made every unit stale, so all fourteen were synthesized again.
+Only the front-end lane, the timing unit and the top differ from the run on
+the earlier RTL. The front end's worst path is now the AGC's tracking select
+into `gain_acc_r`, and the front end's unit figures are discussed in Known
+issues. The LLR unit was 281,389 cells before its lanes' side queues moved
+into register-file macros (`make synth-unit`).
 
 | Check | Make target | Result |
 | --- | --- | --- |
@@ -342,14 +347,37 @@ enters it.
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* The synthesis, layout and gate-level figures above are of the RTL before the timing detector's residual limit on words read
-  without K and the AGC's slower data tracking, which change `sbr_timing` and
-  `sbr_frontend_lane`. Neither `make synth` nor layout was rerun. The front
-  end alone (`make synth-unit UNIT=sbr_frontend FILELIST=rtl/sbr_frontend.f`)
-  gave -36.7 ps of setup slack at the slow corner with the registered AGC
-  shifts and -39.0 ps on the release's RTL in the same flow, both on a path
-  from the zone port into `dc_acc_r`. That flow's port constraints differ
-  from the +83.8 ps of the table, which was timed through the unit models.
+* The layout and gate-level figures above are of the RTL before the timing
+  detector's residual limit on words read without K and the AGC's slower data
+  tracking, which change `sbr_timing` and `sbr_frontend_lane`. Layout was not
+  rerun on this RTL.
+* The front end's unit figures disagree. `make synth-unit UNIT=sbr_frontend
+  FILELIST=rtl/sbr_frontend.f` gives -36.7 ps of setup slack at the slow
+  corner on this release's RTL, from the zone's DC shift (`i_zone.dc_shift`)
+  into `dc_acc_r`, and `make synth` gives the same path +141.3 ps. Both flows
+  put 375.2 ps of input delay (a fifth of the period, `syn/unit.sdc`) on every
+  port, and they differ after the port. The flat netlist needs three buffer
+  stages (153 ps) to spread a shift bit over the three lanes. In `make synth`
+  the lane is timed alone and the front end drives the three lane models
+  straight from its port, so that buffering is counted nowhere. In the block,
+  the zone is a register of `sbr_sync_seq` that reaches the front end at
+  103.2 ps, and the tracking select (`i_seq.data`) arrives at 212.1 ps. With
+  these arrivals in place of the 375.2 ps, the flat netlist has +235.3 ps on
+  the DC shift path and +187.6 ps from the tracking select into `gain_acc_r`,
+  against +413.4 ps and +230.1 ps at the top of `make synth`. These four
+  figures were queried with `sta` on the netlists and models of the two runs,
+  which no make target does. We take the flat figures with the block's
+  arrivals as the front end's figures in the block, because they contain both
+  the real driver and the fanout buffering. The top's +230.1 ps in the table
+  is therefore 42.5 ps optimistic on the tracking select, and the block's worst
+  setup slack before placement stays the scheduler's +109.3 ps.
+* The front-end lane's port paths are a layout risk. The lane spends 1,538 ps
+  of the 1,876 ps period between its DC shift port and `dc_acc_r` (shift, add
+  and saturate) and 1,476 ps after the tracking select, which leaves about
+  340 ps and 400 ps from the clock edge in the sequencer to the lanes' ports,
+  wires included. Registering the DC shift and the tracking select in the
+  lane, as the AGC shifts are, would take both ports off these paths. The RTL
+  was not changed for it.
 * A first sector read without K at ±300 ppm cannot take up the offset at the
   lower gains of data without K (`test_first_sector_without_k_at_offset`
   asserts that it slips), so the noiseless sweep runs K late at 0 ppm only.
