@@ -370,7 +370,8 @@ enters it.
   arrivals as the front end's figures in the block, because they contain both
   the real driver and the fanout buffering. The top's +230.1 ps in the table
   is therefore 42.5 ps optimistic on the tracking select, and the block's worst
-  setup slack before placement stays the scheduler's +109.3 ps.
+  setup slack before placement is then the scheduler's +109.3 ps, on a path
+  inside that unit.
 * The front-end lane's port paths are a layout risk. The lane spends 1,538 ps
   of the 1,876 ps period between its DC shift port and `dc_acc_r` (shift, add
   and saturate) and 1,476 ps after the tracking select, which leaves about
