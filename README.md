@@ -228,7 +228,7 @@ into register-file macros (`make synth-unit`).
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | this release's final RTL, 1,086,451 cells in 58 modules with the hierarchy kept, 99,633 flip-flops, 304 RAM macros and 14 clock gates, 2,337 s (mapping 2.30 GB at its peak) |
-| Gate level, reset from X, reduced top | `make gate-reset` | RTL before the AGC's slower data tracking and the timing detector's residual limit, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 867 s and 7.2 GB to compile, 64 s to run) |
+| Gate level, reset from X, reduced top | `make gate-reset` | this release's final RTL, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 329 s and 7.35 GB to compile, 55 s to run) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | RTL before the AGC's slower data tracking and the timing detector's residual limit, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 595 s and 4.37 GB) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's final RTL, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 174 s and 1.10 GB) |
 | Gate level, the same test on the whole netlist | `make gate-test` | RTL before the AGC's slower data tracking and the timing detector's residual limit, passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 2.41 GB at the peak, 38 minutes to build and 28 s to run) |
@@ -320,9 +320,15 @@ enters it.
   netlist, because synthesis flattened its top into `sbr_top`, but its lanes,
   retirement and a-priori modules stay separate and run in the whole-netlist
   test.
-* The Icarus compile of the simulation view (`make gate-reset`) needs 7.2 GB.
-  It was stopped by the out-of-memory killer three times on the shared
-  machine before it ran through.
+* The gate-level runs are heavy for the shared machine. Yosys needs 6.7 GB to
+  write the simulation view that `make gate-reset` and the gate tests read,
+  and the Icarus compile of `make gate-reset` needs 7.35 GB. On the earlier
+  RTL the out-of-memory killer stopped that compile three times before it ran
+  through. On this release's RTL the reduced top's netlist (2.3 GB) was made
+  at the fourth attempt, because the first three were stopped when a layout
+  and other runs left the machine short of memory, once by the out-of-memory
+  killer. The reset check then ran beside the last five minutes of the port
+  units' test build.
 * Hold before placement fails by 50.0 ps in `sbr_llr` and by 7.9 to 8.0 ps
   in `sbr_regs`, `sbr_sync`, `sbr_axi` and the top (`make synth`), with an
   ideal clock and a minimum input delay of zero. Hold buffers are added in
@@ -347,10 +353,12 @@ enters it.
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* The layout and gate-level figures above are of the RTL before the timing
-  detector's residual limit on words read without K and the AGC's slower data
-  tracking, which change `sbr_timing` and `sbr_frontend_lane`. Layout was not
-  rerun on this RTL.
+* The layout figures above, and the gate-level results of `make gate-test`
+  and `make gate-test-engine`, are of the RTL before the timing detector's
+  residual limit on words read without K and the AGC's slower data tracking,
+  which change `sbr_timing` and `sbr_frontend_lane`. Layout was not rerun on
+  this RTL, and the 38-minute whole-netlist build did not fit in the time
+  left after the netlist.
 * The front end's unit figures disagree. `make synth-unit UNIT=sbr_frontend
   FILELIST=rtl/sbr_frontend.f` gives -36.7 ps of setup slack at the slow
   corner on this release's RTL, from the zone's DC shift (`i_zone.dc_shift`)
