@@ -372,9 +372,9 @@ enters it.
   103.2 ps, and the tracking select (`i_seq.data`) arrives at 212.1 ps. With
   these arrivals in place of the 375.2 ps, the flat netlist has +235.3 ps on
   the DC shift path and +187.6 ps from the tracking select into `gain_acc_r`,
-  against +413.4 ps and +230.1 ps at the top of `make synth`. These four
-  figures were queried with `sta` on the netlists and models of the two runs,
-  which no make target does. We take the flat figures with the block's
+  against +413.4 ps and +230.1 ps at the top of `make synth`. The arrivals
+  and these slacks, except the table's +230.1 ps, come from `sta` queries on
+  the netlists and models of the two runs, which no make target makes. We take the flat figures with the block's
   arrivals as the front end's figures in the block, because they contain both
   the real driver and the fanout buffering. The top's +230.1 ps in the table
   is therefore 42.5 ps optimistic on the tracking select, and the block's worst
