@@ -229,7 +229,7 @@ into register-file macros (`make synth-unit`).
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | this release's final RTL, 1,086,451 cells in 58 modules with the hierarchy kept, 99,633 flip-flops, 304 RAM macros and 14 clock gates, 2,337 s (mapping 2.30 GB at its peak) |
 | Gate level, reset from X, reduced top | `make gate-reset` | this release's final RTL, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 329 s and 7.35 GB to compile, 55 s to run) |
-| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | RTL before the AGC's slower data tracking and the timing detector's residual limit, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 595 s and 4.37 GB) |
+| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's final RTL, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 413 s and 4.36 GB) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's final RTL, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 174 s and 1.10 GB) |
 | Gate level, the same test on the whole netlist | `make gate-test` | RTL before the AGC's slower data tracking and the timing detector's residual limit, passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 2.41 GB at the peak, 38 minutes to build and 28 s to run) |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass with the residual limit and the slower AGC data tracking (in its first form, which differs only in the cycle after a zone's AGC shift changes) |
@@ -353,12 +353,11 @@ enters it.
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* The layout figures above, and the gate-level results of `make gate-test`
-  and `make gate-test-engine`, are of the RTL before the timing detector's
-  residual limit on words read without K and the AGC's slower data tracking,
-  which change `sbr_timing` and `sbr_frontend_lane`. Layout was not rerun on
-  this RTL, and the 38-minute whole-netlist build did not fit in the time
-  left after the netlist.
+* The layout figures above and the whole-netlist result of `make gate-test`
+  are of the RTL before the timing detector's residual limit on words read
+  without K and the AGC's slower data tracking, which change `sbr_timing` and
+  `sbr_frontend_lane`. Layout was not rerun on this RTL, and the 38-minute
+  whole-netlist build did not fit in the time left after the netlist.
 * The front end's unit figures disagree. `make synth-unit UNIT=sbr_frontend
   FILELIST=rtl/sbr_frontend.f` gives -36.7 ps of setup slack at the slow
   corner on this release's RTL, from the zone's DC shift (`i_zone.dc_shift`)
