@@ -172,9 +172,9 @@ pass yet.
 
 ## Measured results
 
-Synthesis figures are from one `make synth` run on the RTL before the AGC's
-slower data tracking and the timing detector's residual limit, at
-533 MHz on ASAP7 before placement (gate delays, no wires), with the worst
+Synthesis figures are from one `make synth` run on the RTL with the AGC's
+slower data tracking and the timing detector's residual limit, before the
+a-priori read skid and the preamble frequency estimate, at 533 MHz on ASAP7 before placement (gate delays, no wires), with the worst
 setup slack at the slow corner and the worst hold slack at the fast corner.
 Cells exclude the RAM macros. The report checked every unit against the
 digest of its RTL.
@@ -183,8 +183,8 @@ digest of its RTL.
 | --- | --- | --- | --- | --- | --- |
 | `sbr_regs` | 1 | 27,207 | 8 | +689.0 ps | -8.0 ps |
 | `sbr_axi` with capture | 1 | 36,770 | 40 | +635.3 ps | -7.9 ps |
-| `sbr_frontend` | 1 | 149 + 3 x 23,541 | 0 | +83.8 ps | +1.1 ps |
-| `sbr_timing` | 1 | 17,992 | 0 | +514.9 ps | +1.1 ps |
+| `sbr_frontend` | 1 | 149 + 3 x 23,843 | 0 | +59.8 ps | +1.1 ps |
+| `sbr_timing` | 1 | 18,866 | 0 | +535.9 ps | +1.1 ps |
 | `sbr_sync` | 1 | 85,442 | 0 | +461.9 ps | -7.9 ps |
 | `sbr_equalizer` | 1 | 365,570 | 0 | +186.0 ps | +1.1 ps |
 | `sbr_defect` | 1 | 15,287 | 0 | +510.5 ps | +1.1 ps |
@@ -193,14 +193,19 @@ digest of its RTL.
 | `sbr_llr` | 1 | 177,646 | 54 | +235.2 ps | -50.0 ps |
 | `sbr_bmu_lane` | 10 | 44,167 | 0 | +585.0 ps | +4.7 ps |
 | `sbr_sova_engine` | 10 | 331,881 | 8 | +347.2 ps | +15.6 ps |
-| `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +225.4 ps | -8.0 ps |
+| `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +230.1 ps | -8.0 ps |
 
-The block is 4,848,989 cells and 606 macros, of which the ten engines are
+The block is 4,850,769 cells and 606 macros, of which the ten engines are
 3.3 million cells. The plan's figure for the whole block is about two million
-(see Known issues). The run took 3,298 s of wall time with three units at a
-time on an 8-core machine, while CI, a layout and simulations shared it. The
-LLR unit was 281,389 cells before its lanes' side queues moved into
-register-file macros (`make synth-unit`).
+(see Known issues). The run took 5,398 s of wall time with two units at a
+time (`SYNTH_JOBS=2`) on an 8-core machine, while a layout and simulations
+shared it, and 10,722 s of synthesis and timing summed over the units. The
+package change made every unit stale, so all fourteen were synthesized again.
+Only the front-end lane, the timing unit and the top differ from the run on
+the earlier RTL. The front end's worst path is now the AGC's tracking select
+into `gain_acc_r`, and the front end's unit figures are discussed in Known
+issues. The LLR unit was 281,389 cells before its lanes' side queues moved
+into register-file macros (`make synth-unit`).
 
 | Check | Make target | Result |
 | --- | --- | --- |
@@ -229,11 +234,11 @@ register-file macros (`make synth-unit`).
 | `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
 | `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
-| Gate level, synthesis of the reduced top | `make gate-netlist` | RTL before the AGC's slower data tracking and the timing detector's residual limit, 1,081,636 cells in 58 modules with the hierarchy kept, 99,601 flip-flops, 304 RAM macros and 14 clock gates, 2,064 s (mapping 2.33 GB at its peak) |
-| Gate level, reset from X, reduced top | `make gate-reset` | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 867 s and 7.2 GB to compile, 64 s to run) |
-| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model (Verilator build 595 s and 4.37 GB) |
-| Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, every LLR beat, AFE code and status word equal to the model (Verilator build 505 s and 1.11 GB) |
-| Gate level, the same test on the whole netlist | `make gate-test` | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 2.41 GB at the peak, 38 minutes to build and 28 s to run) |
+| Gate level, synthesis of the reduced top | `make gate-netlist` | RTL before the a-priori read skid and the preamble frequency estimate, 1,086,451 cells in 58 modules with the hierarchy kept, 99,633 flip-flops, 304 RAM macros and 14 clock gates, 2,337 s (mapping 2.30 GB at its peak) |
+| Gate level, reset from X, reduced top | `make gate-reset` | RTL before the a-priori read skid and the preamble frequency estimate, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 329 s and 7.35 GB to compile, 55 s to run) |
+| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | RTL before the a-priori read skid and the preamble frequency estimate, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 413 s and 4.36 GB) |
+| Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | RTL before the a-priori read skid and the preamble frequency estimate, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 174 s and 1.10 GB) |
+| Gate level, the same test on the whole netlist | `make gate-test` | RTL before the AGC's slower data tracking and the timing detector's residual limit, passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 2.41 GB at the peak, 38 minutes to build and 28 s to run) |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass on this release's RTL |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
@@ -342,9 +347,15 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   netlist, because synthesis flattened its top into `sbr_top`, but its lanes,
   retirement and a-priori modules stay separate and run in the whole-netlist
   test.
-* The Icarus compile of the simulation view (`make gate-reset`) needs 7.2 GB.
-  It was stopped by the out-of-memory killer three times on the shared
-  machine before it ran through.
+* The gate-level runs are heavy for the shared machine. Yosys needs 6.7 GB to
+  write the simulation view that `make gate-reset` and the gate tests read,
+  and the Icarus compile of `make gate-reset` needs 7.35 GB. On the earlier
+  RTL the out-of-memory killer stopped that compile three times before it ran
+  through. On this release's RTL the reduced top's netlist (2.3 GB) was made
+  at the fourth attempt, because the first three were stopped when a layout
+  and other runs left the machine short of memory, once by the out-of-memory
+  killer. The reset check then ran beside the last five minutes of the port
+  units' test build.
 * Hold before placement fails by 50.0 ps in `sbr_llr` and by 7.9 to 8.0 ps
   in `sbr_regs`, `sbr_sync`, `sbr_axi` and the top (`make synth`), with an
   ideal clock and a minimum input delay of zero. Hold buffers are added in
@@ -369,14 +380,39 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* The synthesis, layout and gate-level figures above are of the RTL before the timing detector's residual limit on words read
+* The layout figures above and the whole-netlist result of `make gate-test`
+  are of the RTL before the timing detector's residual limit on words read
   without K and the AGC's slower data tracking, which change `sbr_timing` and
-  `sbr_frontend_lane`. Neither `make synth` nor layout was rerun. The front
-  end alone (`make synth-unit UNIT=sbr_frontend FILELIST=rtl/sbr_frontend.f`)
-  gave -36.7 ps of setup slack at the slow corner with the registered AGC
-  shifts and -39.0 ps on the release's RTL in the same flow, both on a path
-  from the zone port into `dc_acc_r`. That flow's port constraints differ
-  from the +83.8 ps of the table, which was timed through the unit models.
+  `sbr_frontend_lane`. Layout was not rerun on this RTL, and the 38-minute
+  whole-netlist build did not fit in the time left after the netlist.
+* The front end's unit figures disagree. `make synth-unit UNIT=sbr_frontend
+  FILELIST=rtl/sbr_frontend.f` gives -36.7 ps of setup slack at the slow
+  corner on this release's RTL, from the zone's DC shift (`i_zone.dc_shift`)
+  into `dc_acc_r`, and `make synth` gives the same path +141.3 ps. Both flows
+  put 375.2 ps of input delay (a fifth of the period, `syn/unit.sdc`) on every
+  port, and they differ after the port. The flat netlist needs three buffer
+  stages (153 ps) to spread a shift bit over the three lanes. In `make synth`
+  the lane is timed alone and the front end drives the three lane models
+  straight from its port, so that buffering is counted nowhere. In the block,
+  the zone is a register of `sbr_sync_seq` that reaches the front end at
+  103.2 ps, and the tracking select (`i_seq.data`) arrives at 212.1 ps. With
+  these arrivals in place of the 375.2 ps, the flat netlist has +235.3 ps on
+  the DC shift path and +187.6 ps from the tracking select into `gain_acc_r`,
+  against +413.4 ps and +230.1 ps at the top of `make synth`. The arrivals
+  and these slacks, except the table's +230.1 ps, come from `sta` queries on
+  the netlists and models of the two runs, which no make target makes. We take the flat figures with the block's
+  arrivals as the front end's figures in the block, because they contain both
+  the real driver and the fanout buffering. The top's +230.1 ps in the table
+  is therefore 42.5 ps optimistic on the tracking select, and the block's worst
+  setup slack before placement is then the scheduler's +109.3 ps, on a path
+  inside that unit.
+* The front-end lane's port paths are a layout risk. The lane spends 1,538 ps
+  of the 1,876 ps period between its DC shift port and `dc_acc_r` (shift, add
+  and saturate) and 1,476 ps after the tracking select, which leaves about
+  340 ps and 400 ps from the clock edge in the sequencer to the lanes' ports,
+  wires included. Registering the DC shift and the tracking select in the
+  lane, as the AGC shifts are, would take both ports off these paths. The RTL
+  was not changed for it.
 * The frequency estimate that a first sector after reset or clear read
   without K loads from its preamble is limited by the ADC's quantization of
   the preamble. In the model's noiseless closed-loop runs of
