@@ -1,11 +1,12 @@
 """Sample-path model rules checked on the model alone."""
 
 import copy
+import pickle
 
 import numpy as np
 import pytest
 
-from sbr_model import equalizer, sample_path, stimulus, sync
+from sbr_model import equalizer, frontend, records, sample_path, stimulus, sync, timing
 from sbr_model.params import FULL
 
 MARK = 0xA3B5
@@ -175,3 +176,45 @@ def test_variance_seed_of_new_track():
     # One to two tracks seeds T1, one to three T1 and T2, three to three and
     # three to two nothing
     assert seeded == [[], [1], [], [1, 2], [], []]
+
+
+
+def state_sizes(unit, step, count, every=500):
+    """Pickled size of a unit's state every `every` of `count` cycles."""
+    sizes = []
+    for cycle in range(count):
+        step(cycle)
+        if cycle % every == every - 1:
+            sizes.append(len(pickle.dumps(unit)))
+    return sizes
+
+
+def test_replay_states_stay_bounded():
+    # The sample path is replayed from deep copies of these states every
+    # CHECKPOINT cycles, so a state that grows with the run makes the model's
+    # memory grow with the square of a recording's length
+    rng = np.random.default_rng(12)
+    cycles, zone = stimulus.timing_run(rng, [{"data_cycles": 6000, "preamble_cycles": 40}])
+    loop = timing.Timing()
+    sizes = {"timing": state_sizes(
+        loop, lambda cycle: loop.step(cycle, dict(cycles[cycle], zone=zone)), len(cycles))}
+
+    eq_cycles, zones, neighbors = stimulus.equalizer_run(
+        rng, [stimulus.EqSector(1, 4 * 6000, True)])
+    model = equalizer.Equalizer(FULL, neighbors[0][1])
+    sizes["equalizer"] = state_sizes(
+        model, lambda cycle: model.step(dict(eq_cycles[cycle],
+                                             zone=zones[min(cycle + 1, len(zones) - 1)])),
+        len(eq_cycles))
+
+    entries, _ = stimulus.frontend_run(rng, cycles_total=6000)
+    front = frontend.Frontend()
+    fe_zone = dict(records.empty_zone(), dc_shift=6, agc_shift=8, agc_target=256,
+                   agc_pre_target=587, preamble_len=160)
+    sizes["front end"] = state_sizes(front, lambda cycle: front.step(entries[cycle], fe_zone),
+                                     len(entries))
+
+    for name, values in sizes.items():
+        assert len(values) >= 10, name
+        settled = values[2:]
+        assert max(settled) - min(settled) < 2048, f"{name} state grows: {values}"

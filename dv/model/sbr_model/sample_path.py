@@ -184,6 +184,13 @@ def _drain_and_epoch(total, ctrl, clears, resets):
 CHECKPOINT = 1024
 
 
+def _copy_state(state):
+    """Deep copy of the unit states. The zone and the K bits are never
+    changed in place, so the copies share them to keep the checkpoints small."""
+    shared = (state["zone"], state["equalizer"].neighbor)
+    return copy.deepcopy(state, {id(value): value for value in shared if value is not None})
+
+
 class _Replay:
     """Unit states along the run, kept every CHECKPOINT cycles so that a later
     round restarts at the first cycle whose sequencer or defect input changed."""
@@ -208,12 +215,12 @@ class _Replay:
                      "equalizer": Equalizer(self.package), "zone": self.zero_zone}
             start = 0
         else:
-            state = copy.deepcopy(self.checkpoints[start])
+            state = _copy_state(self.checkpoints[start])
         self.checkpoints = {c: v for c, v in self.checkpoints.items() if c <= start}
         del self.fe_cycles[start:], self.eq_cycles[start:], self.afe[start:]
         for cycle in range(start, len(self.adc)):
             if cycle % CHECKPOINT == 0 and cycle not in self.checkpoints:
-                self.checkpoints[cycle] = copy.deepcopy(state)
+                self.checkpoints[cycle] = _copy_state(state)
             self._cycle(cycle, state, seq, defect_out)
 
     def _cycle(self, cycle, state, seq, defect_out):

@@ -19,6 +19,10 @@ LOCK_DELAY = 2
 # The trigger in cycle y measures the front-end words of cycles y - 25 to y - 18
 MEASURE_FIRST = 25
 MEASURE_WORDS = 8
+# Cycles of the tracking flag kept. An update reads the flag of the cycle
+# before, and the model is replayed from deep copies every 1,024 cycles, so a
+# flag kept since reset made every copy grow with the run.
+TRACKING_KEPT = 64
 
 IDLE, SETTLE, TRACK = range(3)
 
@@ -123,6 +127,7 @@ class Timing:
             self.filtered = 0
             self.count = 0
         self.tracking[cycle] = self.state == TRACK
+        self.tracking.pop(cycle - TRACKING_KEPT, None)
         lock_output = int(self.lock_lost)
 
         trigger = inputs["active"] and inputs["preamble"] and not self.previous_preamble
