@@ -24,6 +24,9 @@ FETCH_VISIBLE = 2
 BEAT_BITS = 128
 READER_FAIL = 0x0014
 READERS = 3
+# Sequencer outputs the replay reads
+SEQ_KEYS = ("pop", "active", "mode", "slot", "preamble", "data", "sync_pulse", "end_pulse",
+            "nbr_use", "seed_set", "step", "command")
 
 
 def neighbor_fetches(commands, axi_r, package=FULL):
@@ -286,6 +289,11 @@ def _first_change(old, new):
     return next((cycle for cycle, (a, b) in enumerate(zip(old, new)) if a != b), None)
 
 
+def _first_seq_change(old, new):
+    return next((cycle for cycle, (a, b) in enumerate(zip(old, new))
+                 if any(a[key] != b[key] for key in SEQ_KEYS)), None)
+
+
 def run(adc, commands, ctrl, axi_r, package=FULL, clears=(), fail_clears=(), axi_ar=()):
     """Converged sample path: AFE codes, sync lines and the per-cycle inputs.
 
@@ -302,22 +310,23 @@ def run(adc, commands, ctrl, axi_r, package=FULL, clears=(), fail_clears=(), axi
                      _nbr_complete(total, commands, fetches, fetch_starts(commands, axi_ar)),
                      package, clears, drain, epoch,
                      _fail_clear(total, fail_clears))
-    seq = [dict(pop=0, active=0, mode=0, slot=0, preamble=0, data=0, sync_pulse=0,
-                end_pulse=0, nbr_use=0, seed_set=0, step=0, command=-1) for _ in range(total)]
+    seq = [dict.fromkeys(SEQ_KEYS, 0) | {"command": -1} for _ in range(total)]
     defect_out = [(0, 0, 0, 0, 0, 0)] * total
 
+    # The replay reads the sequencer lines of the last round as they are,
+    # because a copy of them costs several hundred bytes a cycle on a long run
     change = 0
     for _ in range(MAX_ROUNDS):
+        lines = None
         replay.run(seq, defect_out, change)
         lines = sync.run_sync(replay.eq_cycles, _sectors(commands), package)
-        new_seq = [{key: entry[key] for key in seq[0]} for entry in lines["seq"]]
-        new_defect = _defect(replay.fe_cycles, _zone_per_cycle(new_seq, commands, total))
-        changes = [c for c in (_first_change(seq, new_seq), _first_change(defect_out, new_defect))
-                   if c is not None]
+        new_defect = _defect(replay.fe_cycles, _zone_per_cycle(lines["seq"], commands, total))
+        changes = [c for c in (_first_seq_change(seq, lines["seq"]),
+                               _first_change(defect_out, new_defect)) if c is not None]
         if not changes:
             break
         change = min(changes)
-        seq, defect_out = new_seq, new_defect
+        seq, defect_out = lines["seq"], new_defect
     else:
         raise RuntimeError("sample path did not converge")
     lines["start"] = [line + (index,) for line, index in zip(lines["start"],
