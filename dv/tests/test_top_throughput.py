@@ -568,7 +568,6 @@ t1_errors = pytest.mark.xfail(
     "sector 7, bit 32,003 of the iteration, in block and model alike", strict=True)
 
 
-@t1_errors
 @pytest.mark.long
 def test_top_throughput_short():
     run_throughput(SHORT_SECTORS, "bounds", f"throughput_{SHORT_SECTORS}", target=False)
