@@ -560,12 +560,10 @@ def check_throughput(records, sectors, decoder, groups, early, failures, target)
     return records
 
 
-# Listed in the README's known issues. The block agrees with the model on
-# sector 7, so its error is the detector's and not a difference between them.
-t1_errors = pytest.mark.xfail(
-    reason="known issue: noiseless two-track sectors have isolated T1 bit errors, 6 bits in "
-    "5 of the 200 sectors (2 in first passes, 4 in iterations) and none on T0, the first at "
-    "sector 7, bit 32,003 of the iteration, in block and model alike", strict=True)
+# Listed in the README's known issues
+sector_100_open = pytest.mark.xfail(
+    reason="known issue: every check of the 200-sector runs passes on this RTL, with no bit "
+    "error, but the model comparison of sector 100 has not run to the end", strict=True)
 
 
 @pytest.mark.long
@@ -573,13 +571,13 @@ def test_top_throughput_short():
     run_throughput(SHORT_SECTORS, "bounds", f"throughput_{SHORT_SECTORS}", target=False)
 
 
-@t1_errors
+@sector_100_open
 @pytest.mark.long
 def test_top_throughput_twotrack_iteration():
     run_throughput(SECTORS, "bounds", f"throughput_{SECTORS}")
 
 
-@t1_errors
+@sector_100_open
 @pytest.mark.long
 def test_top_throughput_random_decoder():
     run_throughput(SECTORS, "random", f"throughput_{SECTORS}_random")

@@ -216,8 +216,8 @@ register-file macros (`make synth-unit`).
 | Latency, 4 KB one-track sector | `make latency` | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector, no overflow, every beat equal to the model (figures of the RTL before this release's LLR, defect and BMU changes; the test, which bounds them, passes on the final RTL) |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | RTL before the AGC and timing detector changes: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; known failure for T1 bit errors (see Known issues) |
-| Throughput, the same with a random decoder inside the contract | `make throughput` | the same RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, the first ten sectors equal to the model, sector 100 not compared; the same T1 bit errors |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | RTL with the AGC's slower data tracking and the timing detector's residual limit: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors equal to the model, sector 100 not compared (see Known issues) |
+| Throughput, the same with a random decoder inside the contract | `make throughput` | the same RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors equal to the model, sector 100 not compared |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow (figures of the RTL before the per-track variance floor; both tests pass on this release's RTL) |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
@@ -356,29 +356,21 @@ enters it.
   A one-off three-track run of the sweep's K-late lengths at -300 ppm (seed
   834, not a test) still lost lock in its first 4,096-bit sector, with 1,199
   T0 bit errors from bit 1,246 on.
-* `test_top_throughput_short`, `test_top_throughput_twotrack_iteration` and
-  `test_top_throughput_random_decoder` (known failures): the noiseless
-  two-track media gives isolated T1 bit errors. Both 200-sector runs on this
-  release's RTL have the same 6 errors in 5 sectors and none on T0: sector 7
-  (iteration, bit 32,003), 58 (first pass, bit 7,561), 70 (both passes, bit
-  7,587), 73 (iteration, bit 22,670) and 180 (iteration, bit 280). The
-  10-sector run has the error of sector 7 only. That one is in block and
-  model alike, and the others lie in sectors not compared with the model.
-  Occupancy, overflow, aborts, status records and the first ten sectors'
-  comparison with the model pass. These runs were not repeated with the
-  slower AGC data tracking, which removed the single T1 bit errors of
-  noiseless two-track sectors in `test_top_random_long[15]` and `[20]`
-  (both pass now), so their strict known-failure marks may no longer hold.
-* The comparison of sector 100 in the 200-sector runs has not run to the
-  end. On its cut the model passed 13.5 GB within 9 minutes, still in the
-  sample path, and stopped at a 14 GB cap. In the test runs themselves the
-  machine's out-of-memory killer stopped it at 9.5 and 11.1 GB while other
-  jobs shared the machine, so the other figures of those runs were taken
-  with the test's own checks on the finished recordings. On a 30,788-cycle
-  cut the model's peak was 7.8 KB a cycle, of which the sample path's records
-  of every cycle (front end, equalizer, sequencer lines and checkpoints) were
-  about 4.5 KB. On the sector-100 cut it passed 14 KB a cycle, so something
-  grows faster than the cycle count. The cause is not found.
+* `test_top_throughput_twotrack_iteration` and
+  `test_top_throughput_random_decoder` (known failures): the model
+  comparison of sector 100 has not run to the end on this release's RTL.
+  Every other check of both 200-sector runs passes, and the isolated T1 bit
+  errors of the older RTL are gone (no bit error in either pass of any
+  sector, and none in the 10-sector run, which passes). The runs were
+  simulated with the test's script alone and checked by the test on the
+  finished recordings (`SBR_TB_RECORDED=1`), so that the model did not share
+  the machine's memory with the simulations. The model's memory used to grow
+  faster than the cycle count, because the timing model kept a flag for every
+  cycle since reset and the sample path's replay copied it into every
+  checkpoint. With that fixed, its peak on a 142,028-cycle cut fell from
+  1.28 GB to 0.73 GB, and it grows by about 4 KB a cycle. On the cut after
+  sector 100 (about 960,000 cycles) the machine's out-of-memory killer still
+  stopped it at 3.3 GB while a layout shared the machine.
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
   between sectors, while the testbench leaves two (read gate is low for 2
