@@ -19,9 +19,9 @@ LOCK_DELAY = 2
 # The trigger in cycle y measures the front-end words of cycles y - 25 to y - 18
 MEASURE_FIRST = 25
 MEASURE_WORDS = 8
-# Cycles of the tracking flag kept. An update reads the flag of the cycle
-# before, and the model is replayed from deep copies every 1,024 cycles, so a
-# flag kept since reset made every copy grow with the run.
+# Cycles of the tracking flag kept. An update reads only the flag of the
+# cycle before, and the sample path keeps a deep copy of this state every
+# 1,024 cycles, so flags kept since reset would grow every copy with the run.
 TRACKING_KEPT = 64
 
 IDLE, SETTLE, TRACK = range(3)
