@@ -361,16 +361,21 @@ enters it.
   comparison of sector 100 has not run to the end on this release's RTL.
   Every other check of both 200-sector runs passes, and the isolated T1 bit
   errors of the older RTL are gone (no bit error in either pass of any
-  sector, and none in the 10-sector run, which passes). The runs were
-  simulated with the test's script alone and checked by the test on the
+  sector, and none in the 10-sector run, which passes). The 200-sector runs
+  were simulated with the test's script alone and checked by the test on the
   finished recordings (`SBR_TB_RECORDED=1`), so that the model did not share
-  the machine's memory with the simulations. The model's memory used to grow
-  faster than the cycle count, because the timing model kept a flag for every
-  cycle since reset and the sample path's replay copied it into every
-  checkpoint. With that fixed, its peak on a 142,028-cycle cut fell from
-  1.28 GB to 0.73 GB, and it grows by about 4 KB a cycle. On the cut after
-  sector 100 (about 960,000 cycles) the machine's out-of-memory killer still
-  stopped it at 3.3 GB while a layout shared the machine.
+  the machine's memory with the simulations. The cut after sector 100 holds
+  about 958,000 cycles. On it the machine's out-of-memory killer stopped the
+  model three times while a layout shared the machine, at 3.3 GB and 3.6 GB
+  early in the sample path and at 4.6 GB after 32 minutes.
+* The model's memory used to grow faster than the cycle count. The timing
+  model kept a flag for every cycle since reset, and the sample path's replay
+  copied it into every checkpoint, which made the memory grow with the square
+  of the cut's length. That is fixed, and the records are unchanged. On a
+  142,028-cycle cut of the 200-sector run the peak fell from 1.28 GB to
+  0.73 GB (9.0 to 5.2 KB a cycle). The rest grows with the cut, mostly the
+  per-cycle records of the front end and the equalizer (about 3 KB a cycle),
+  so the sector-100 cut needs more than 4.6 GB.
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
   between sectors, while the testbench leaves two (read gate is low for 2
