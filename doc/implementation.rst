@@ -395,6 +395,12 @@ cells. Every unit meets timing.
      - ``pre_margin_r[2]``
      - ``u_erase_span/remaining_r[0]``
 
+The ``make synth`` figures of ``sbr_llr`` in both tables are of the RTL
+before the a-priori read port got its request skid, when ready came straight
+from the grant. That RTL has not been through ``make synth`` again. In
+``make synth-unit`` at full size the unit now has +247.7 ps, from
+``i_apr_rd_word[75]`` into the grant's address register ``grant_addr_r``.
+
 Engine cells
 ------------
 
@@ -491,9 +497,9 @@ with the hierarchy kept (``HIER=1``), whose totals differ by about 1 %.
      - +349.9 ps
      - 37 ``fakeram7_64x21``
    * - ``sbr_llr``
-     - 85,448
-     - 28,187
-     - +118.4 ps
+     - 85,514
+     - 28,637
+     - +445.8 ps
      - 12 ``fakeregfile_128x64``, 1 ``fakeregfile_32x46``
    * - ``sbr_equalizer_track``
      - 57,496
@@ -538,24 +544,26 @@ LLR unit
 
 At ``SBR_SMALL`` the two a-priori ring banks are 32 by 128 bits, exactly
 4,096 bits each, and the RAM wrapper only maps larger arrays to macros, so
-the ring sits in flip-flops. With the hierarchy kept the banks are 44,572 of
-the unit's 85,372 cells. The rest is two conversion lanes of about 7,100
+the ring sits in flip-flops. With the hierarchy kept, on the RTL before the
+read skid, the banks are 44,572 of the unit's 85,372 cells. The rest is two conversion lanes of about 7,100
 cells, four a-priori response FIFOs of 2,280, the ring logic (6,723), the
 retirement (6,712) and its output FIFO (3,608).
 
 The layout set gives the ring 256 words, which puts it into
 ``fakeregfile_128x64`` macros as at full size and holds the 183 beats of a
 three-track window range with the 480-step core. With two lanes that is
-still 41,624 cells. ``SBR_LAYOUT_LLR`` then takes one engine lane, which
-leaves 28,187 cells: one whole conversion lane, the retirement with its write
-arbiter and sender, and the ring with two requesters. Its worst path after
-synthesis runs from ``i_apr_rd_word`` through the a-priori read grant to
-``o_apr_rd_ready``. The scheduler's decision store has no one-lane form (its
-lane index would have no bits), which is why this is a define of its own and
-only the LLR unit's entry sets it.
+still 41,542 cells. ``SBR_LAYOUT_LLR`` then takes one engine lane, which
+leaves 28,637 cells: one whole conversion lane, the retirement with its write
+arbiter and sender, and the ring with two requesters and their request skids.
+Its worst path after synthesis runs from ``i_sector_cfg`` into the first
+register stage of the ring's release tree (+445.8 ps). Before the skid it ran
+from ``i_apr_rd_word`` through the a-priori read grant to ``o_apr_rd_ready``
+(28,187 cells, +118.4 ps). The scheduler's decision store has no one-lane
+form (its lane index would have no bits), which is why this is a define of
+its own and only the LLR unit's entry sets it.
 
-As a check, the three parts of the two-lane layout set synthesize alone to
-16,883 cells (``sbr_llr_apr``), 11,267 (``sbr_llr_retire``) and 7,038
+As a check, the three parts of the two-lane layout set, before the skid,
+synthesize alone to 16,883 cells (``sbr_llr_apr``), 11,267 (``sbr_llr_retire``) and 7,038
 (``sbr_llr_lane``).
 
 Equalizer track
@@ -651,6 +659,20 @@ hang on the same block clock tree as the unit's own, so once the tree is
 built, ``syn/pnr_cts_post.tcl`` gives the virtual clock the mean insertion
 delay of the unit's flip-flops as its latency. Before that it has no latency,
 like the ideal core clock. On the defect unit this latency is 144 ps.
+
+The insertion delay differs between the corners, and it changes from the
+tree before routing to the routed one. On the register unit the hook found a
+mean of 237 ps at CTS (the earliest arrival over the corners, with placement
+parasitics), while the routed tree has 276 ps at the slow corner and 155 ps
+at the fast one. The flow works with one constraint set for both corners, so
+the hook's single figure drives the repair, and sign-off sets each corner's
+latency to that corner's own mean on the routed tree before it takes the
+corner's slacks. Timed with the hook's figure at both corners, the routed
+register unit fails hold at the fast corner by 28.6 ps on an output. Timed
+against each corner's own mean, that output has +53.4 ps, and an input into
+a zone RAM macro fails hold by 15.5 ps, because the macro's clock arrives
+70 ps after the mean and the repair saw the input launched about 80 ps
+later than it is.
 
 The latency is set as a source latency because clock tree synthesis marks
 every clock propagated, the virtual one too, and a propagated clock loses its
@@ -758,13 +780,13 @@ alone, as the flow does after global placement.
      - 2,778 of 5,052
      - 1,337
    * - ``sbr_llr``
-     - 28,187
+     - 28,637
      - 13
-     - 130.3
-     - -32.4
+     - 130.7
+     - +332.0
      - -50.0
-     - 2,663 of 5,364
-     - 1,072
+     - 2,663, not rechecked
+     - 1,232
    * - ``sbr_equalizer_track``
      - 27,699
      - 0
@@ -779,12 +801,23 @@ the LLR unit are paths into macros, from a bank address register and from
 ``i_engine_out`` into a side-queue macro. Hold is repaired only in the CTS
 hook, once the port clock has its latency.
 
-The LLR unit fails setup after the floorplan on the path from
+The LLR unit used to fail setup after the floorplan, by 32.4 ps after the
+floorplan's repair and by 89.2 ps before it, on the path from
 ``i_apr_rd_word`` through the a-priori read grant to ``o_apr_rd_ready``. That
-path runs from port to port without a register. The layout's constraints give
-each end a quarter period and add 20 ps of uncertainty, which leaves 918 ps,
-against 1,126 ps under the constraints of ``make synth-unit``, where the same
-path has +118.4 ps. The floorplan's repair took it from -89.2 ps to -32.4 ps.
+path ran from port to port without a register, and the layout's constraints
+leave such a path 918 ps (a quarter period at each end and 20 ps of
+uncertainty). The a-priori read port now takes its requests into a skid and
+drives ready from a flop (see :doc:`llr`), and the floorplan meets setup with
+no repair. Its worst path runs from ``i_sector_cfg`` into the first register
+stage of the ring's release tree. The LLR row is of that RTL, and the pins of
+its slightly larger die were not placed again.
+
+Two paths from an input port to an output port are left in the LLR unit, both
+from ``i_rst_n``, which holds ``o_apr_tready`` and ``o_llr_tvalid`` low
+during reset. Each passes one AND gate behind the reset's buffers and has
++751.8 ps or +846.2 ps under the layout's constraints at the layout set. We
+listed them with OpenSTA on the synthesized netlist, asking for every path
+from each input port to any output port.
 
 The BMU lane, timing, front-end lane, register, AXI, reduced sample buffer
 and soft mark search layouts have not been run.

@@ -44,7 +44,8 @@ file, which the test compares with the model.
        wrong-sign a-priori.
    * - ``test_llr_unit.py``
      - Retirement order, packets and TUSER, the a-priori ring and its discard
-       rule, the ring's release with interleaved three-track windows, drain
+       rule, the read port's skid and registered ready, the ring's release
+       with interleaved three-track windows, drain
        and clear, reset in mid-traffic, with the retirement checker of the
        formal proofs bound in.
    * - ``test_llr_model.py``
@@ -135,9 +136,13 @@ watch every port. A cycle watchdog fails a run that hangs.
        of a noiseless iteration.
    * - ``test_top_decoder.py``
      - The decoder contract: 4 KB two-track sectors with an iteration with the
-       decoder at every bound at once, past each bound (late or slow a-priori,
-       TREADY held too long), a random decoder inside the contract, LLR
-       backpressure during an iteration, a soft reset in mid-iteration.
+       decoder at every bound at once, TREADY low for the whole allowance late
+       in each first pass or in the middle of each iteration, far past each
+       bound (late or slow a-priori, TREADY held too long) and just past them
+       (an answer a few cycles past the measured margin, a hold one cycle over
+       the allowance), searches for the smallest lateness and hold that
+       overflow, a random decoder inside the contract, LLR backpressure during
+       an iteration, a soft reset in mid-iteration.
    * - ``test_top_defect.py``
      - Asperities and drop-outs through the front end, defect monitor and
        erasure spans (LLRs over a span zero, AFE codes unchanged in every
@@ -442,8 +447,9 @@ run of the same sectors without asperities. The spans that the status records
 of that clean run count are the false alarms. A few sectors are compared with
 the model bit for bit.
 
-``make robustness`` on this release's RTL, with the per-track variance floor
-of the zone and the timing detector on T0's error, gave the figures below.
+``make robustness`` on this release's RTL, with the timing detector's residual
+limit on words read without K and the AGC's slower data tracking, gave the
+figures below.
 
 .. list-table::
    :header-rows: 1
@@ -453,17 +459,19 @@ of the zone and the timing detector on T0's error, gave the figures below.
      - Result
      - Target
    * - Asperities flagged within 8 bits
-     - 480 of 500 (96.0 %)
+     - 486 of 500 (97.2 %)
      - 95 %
    * - BER outside the spans
-     - 2.10e-3 against 1.87e-3 clean, 1.12 times
+     - 1.84e-3 against 1.52e-3 clean, 1.21 times
      - 1.5 times
    * - False spans in the 500 clean sectors
-     - 19, in 19 sectors, 0.43 % of their data bits erased
+     - 25, in 25 sectors, 0.57 % of their data bits erased
      -
 
-Before those two changes the same run gave 486 of 500 (97.2 %), 1.11 times
-the clean BER and 16 false spans.
+Before those two changes the same run gave 480 of 500 (96.0 %), 1.12 times
+the clean BER and 19 false spans. Before the zone's per-track variance floor
+and the timing detector on T0's error it gave 486 of 500, 1.11 times and 16
+false spans.
 
 Accuracy
 --------

@@ -562,8 +562,8 @@ def check_throughput(records, sectors, decoder, groups, early, failures, target)
 
 # Listed in the README's known issues
 sector_100_open = pytest.mark.xfail(
-    reason="known issue: every check of the 200-sector runs passes on this RTL, with no bit "
-    "error, but the model comparison of sector 100 has not run to the end", strict=True)
+    reason="known issue: every other check of the 200-sector runs passes, with no bit error, "
+    "but the model comparison of sector 100 has not run to the end", strict=True)
 
 
 @pytest.mark.long

@@ -88,7 +88,7 @@ flow's own synthesis.
 | --- | --- | --- | --- |
 | `sbr_sova_engine` | path depth 8, reliability depth 2 | 41,890 | one reliability update a state, the 11-bit ACS loop, the reliability update and the best-state tree |
 | `sbr_scheduler` | window core 480 steps, sectors of up to 9,216 data steps | 32,593 | 20 windows a slot, the issue stage, the retirement-slot free list and the sector table of `SBR_SMALL` |
-| `sbr_llr` | a-priori ring of 256 words, one lane (`SBR_LAYOUT_LLR`) | 28,187 | one whole conversion lane, the retirement and the ring in register-file macros as at full size |
+| `sbr_llr` | a-priori ring of 256 words, one lane (`SBR_LAYOUT_LLR`) | 28,637 | one whole conversion lane, the retirement and the ring in register-file macros as at full size |
 | `sbr_equalizer_track` | one tap a reader (`FIR_TAPS` 1) | 27,699 | the full-width FIR and LMS multiplies and the three-input adder of the sum tree |
 
 The sample buffer is laid out at `SBR_SMALL` (`NUM_SEGMENTS` 8, `SEG_WORDS`
@@ -96,7 +96,7 @@ The sample buffer is laid out at `SBR_SMALL` (`NUM_SEGMENTS` 8, `SEG_WORDS`
 search `sbr_sync_soft` (28,839 cells), which holds the unit's worst path. One
 whole BMU lane and the defect, timing, front-end lane, register and AXI units
 are laid out whole. At `SBR_SMALL` the scheduler is 84,141 cells, the LLR unit
-85,448 and an equalizer track 57,496, and `doc/implementation.rst` says
+85,514 and an equalizer track 57,496, and `doc/implementation.rst` says
 where those cells go.
 
 ## Features
@@ -207,19 +207,23 @@ register-file macros (`make synth-unit`).
 | Accuracy, one track | `make accuracy` | fixed point 23.31 dB, floating point 23.29 dB at BER 1e-3, gap 0.01 dB (limit 0.3) |
 | Accuracy, two tracks | `make accuracy` | 23.61 dB and 23.65 dB, gap -0.04 dB |
 | Accuracy, three tracks | `make accuracy` | 26.07 dB and 25.78 dB, gap 0.29 dB |
-| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 45 in 9,072 (26 dB), every beat equal to the model |
+| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 13 in 9,072 (26 dB, this release's RTL), every beat equal to the model |
 | Scheduler window order, hand-over to retirement and issue progress | `make formal` | unbounded (k-induction, depth 3), passes |
 | Buffer segment ownership with its invariants | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | LLR retirement order: windows leave the LLR stream whole, once and in hand-over order within their pass class | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | ACS metric spread, one and two tracks | `make formal-open` | not closed, the induction step times out |
-| Latency, 4 KB one-track sector | `make latency` | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
-| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector, no overflow, every beat equal to the model (figures of the RTL before this release's LLR, defect and BMU changes; the test, which bounds them, passes on the final RTL) |
+| Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
+| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | RTL with the AGC's slower data tracking and the timing detector's residual limit: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors equal to the model, sector 100 not compared (see Known issues) |
+| Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | both placements: no overflow, a held beat waiting at the end of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
+| A-priori margin, the same sectors, first sector's answer late | `make test-long` | the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
+| TREADY margin, the same sectors, hold late in every first pass | `make test-long` | the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
+| Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | RTL with the AGC's slower data tracking and the timing detector's residual limit, before the a-priori read skid: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors equal to the model, sector 100 not compared (see Known issues) |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | the same RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors equal to the model, sector 100 not compared |
-| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: latency 1,406 cycles, no overflow (figures of the RTL before the per-track variance floor; both tests pass on this release's RTL) |
-| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | 480 of 500 flagged within 8 bits (96.0 %, target 95 %), BER outside the spans 2.10e-3 against 1.87e-3 clean (1.12 times, limit 1.5), 19 false spans in 500 clean sectors (0.43 % of their data bits erased) |
+| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
+| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
 | Noiseless sweep, 18 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late | `make test-long` | 18 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | RTL before the AGC's slower data tracking and the timing detector's residual limit, 1,081,636 cells in 58 modules with the hierarchy kept, 99,601 flip-flops, 304 RAM macros and 14 clock gates, 2,064 s (mapping 2.33 GB at its peak) |
@@ -227,9 +231,9 @@ register-file macros (`make synth-unit`).
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | passes, every LLR beat, AFE code and status word equal to the model (Verilator build 595 s and 4.37 GB) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | passes, every LLR beat, AFE code and status word equal to the model (Verilator build 505 s and 1.11 GB) |
 | Gate level, the same test on the whole netlist | `make gate-test` | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 2.41 GB at the peak, 38 minutes to build and 28 s to run) |
-| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass with the residual limit and the slower AGC data tracking (in its first form, which differs only in the cycle after a zone's AGC shift changes) |
+| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass on this release's RTL |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
-| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | soft search 31, 32, 32, 32 at 14, 18, 20, 24 dB, the sliced-bit search 8, 23, 27, 31 (model with the residual limit and the slower AGC data tracking) |
+| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
 | Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 267 s in the 8-core CI run |
 | Coverage of `rtl/` over the test tier | `make coverage` | line points 97.2 % (923 of 950), branch points 99.1 % (1,326 of 1,338), target 90 % each; 37 of 37 cover points hit |
 | Unit and top-level tests | `make coverage` (the `make test` tier) | 281 passed, no known failure, long runs deselected |
@@ -249,25 +253,32 @@ layout shared the machine. A second run of the same code under `taskset -c
 passed and 0 failed: `make formal` 86 s alone, then side by side `make
 coverage` 2,017 s, lint 2,103 s, elaboration 1,870 s and mutants 1,326 s.
 
-The long tier was not rerun as a whole on this release's RTL. These long runs
-were made on the RTL before the AGC and timing detector changes: the 18 runs
-of the noiseless sweep (all pass), the three-track back-to-back run (passes),
-the eight long random seeds (6 pass, 2 known failures), the 10-sector
-throughput run (known failure), the two context budget runs (pass), the
-decoder at every bound and inside it (pass), `make latency` (1,011 cycles),
-the timing unit's closed-loop runs (4 pass, 2 known failures) and both
-200-sector throughput runs of `make throughput` (known failures, run with
-`--runxfail`, sector 100 not compared).
+On this release's RTL, with the timing detector's residual limit on words
+read without K and the AGC's slower data tracking, the long tier was rerun
+apart from the throughput, decoder, timing and noiseless files. One
+`pytest -m long` run on two workers passed all 72 of its top-level runs in
+18 minutes. They are every long run of the capture, statistics, defect,
+one-track, two-track, three-track, iteration, retry, re-sync, occupancy,
+context budget and random files and the robustness run against the model.
+`make robustness`, `make latency` and the 8 closed-loop mark runs of
+`test_sync.py` pass as well.
+`make accuracy` and `test_accuracy.py` were not rerun, because they use ideal
+timing and a fixed gain, which neither change enters.
 
-The timing detector's residual limit on words read without K and the AGC's
-slower data tracking came after those runs. On the RTL and model with both,
-these long runs were made and pass: the 18 runs of the noiseless sweep, the
-timing unit's 16 closed-loop and open-loop runs, the 16 first-sector preamble
-runs, the 8 closed-loop mark runs of `test_sync.py` and
-`test_top_random_long[15]` and `[20]`. The other long runs,
-`make robustness`, `make throughput` and the synthesis were not repeated.
-`make accuracy` runs with ideal timing and a fixed gain, so neither change
-enters it.
+These long runs were made on the RTL before the AGC and timing detector
+changes: the 18 runs of the noiseless sweep (all pass), the 10-sector
+throughput run (known failure), the decoder at every bound and inside it
+(pass), the timing unit's closed-loop runs (4 pass, 2 known failures) and
+both 200-sector throughput runs of `make throughput` (known failures, run
+with `--runxfail`, sector 100 not compared). On the RTL and model with both
+changes, the 18 runs of the noiseless sweep, the timing unit's 16
+closed-loop and open-loop runs and the 16 first-sector preamble runs were
+made and pass. `make throughput` and the synthesis were not repeated.
+
+The 15 long tests of `test_top_decoder.py`, the new ones at and just past the
+decoder bounds and the two margin searches among them, were run on this
+release's RTL and model as that file's part of `make test-long` (two workers,
+689 s) and pass. The decoder rows of the table come from that run.
 
 ## Known issues
 
@@ -290,16 +301,22 @@ enters it.
   synthesis to free the machine, and the AXI, reduced sample buffer, soft mark
   search and equalizer track layouts were not run.
 * The LLR unit is over 40,000 cells at the layout set with its two lanes
-  (41,624), so it is laid out with one lane, and the equalizer track is
+  (41,542), so it is laid out with one lane, and the equalizer track is
   43,397 cells at two taps a reader, so it is laid out with one, where the
   LMS error and step size reach 3 gradient products against 21 at full size.
-* The LLR unit's layout build fails setup by 32.4 ps after the floorplan, on
-  the combinational path from `i_apr_rd_word` through the a-priori read grant
-  to `o_apr_rd_ready`. The layout SDC leaves 918 ps for a path from port to
-  port (a quarter period at each end and 20 ps of uncertainty), against
-  1,126 ps in `make synth-unit`, where the path has +118.4 ps. The full-size
-  unit, with 20 requesters on that grant, has not been timed against the
-  layout SDC.
+* Two paths in the LLR unit still run from an input port to an output port
+  without a register. Both start at `i_rst_n`, which holds `o_apr_tready` and
+  `o_llr_tvalid` low during reset, and each passes one AND gate behind the
+  reset's buffers (+751.8 ps and +846.2 ps against the layout SDC at the
+  layout size). OpenSTA found no other such path in the `make synth-unit`
+  netlists at the layout size and at full size. The path from
+  `i_apr_rd_word` through the a-priori read grant to `o_apr_rd_ready`, which
+  failed the layout build's floorplan by 32.4 ps, is gone because ready now
+  comes from a flop behind a one-entry request skid. The floorplan meets
+  setup at +332.0 ps (`make -f syn/pnr.mk pnr-unit UNIT=sbr_llr
+  PNR_TARGET=floorplan`). At full size the request ports reach the grant's
+  address register with +133.9 ps against the layout SDC before placement,
+  which leaves little for wires.
 * The layout's port delays refer to a virtual clock whose latency is set after
   clock-tree synthesis to the mean insertion delay of the unit's own
   flip-flops (`syn/pnr_cts_post.tcl`, 144 ps on the defect unit). That a
@@ -357,17 +374,17 @@ enters it.
   834, not a test) still lost lock in its first 4,096-bit sector, with 1,199
   T0 bit errors from bit 1,246 on.
 * `test_top_throughput_twotrack_iteration` and
-  `test_top_throughput_random_decoder` (known failures): the model
-  comparison of sector 100 has not run to the end on this release's RTL.
-  Every other check of both 200-sector runs passes, and the isolated T1 bit
-  errors of the older RTL are gone (no bit error in either pass of any
-  sector, and none in the 10-sector run, which passes). The 200-sector runs
-  were simulated with the test's script alone and checked by the test on the
-  finished recordings (`SBR_TB_RECORDED=1`), so that the model did not share
-  the machine's memory with the simulations. The cut after sector 100 holds
-  about 958,000 cycles. On it the machine's out-of-memory killer stopped the
-  model three times while a layout shared the machine, at 3.3 GB and 3.6 GB
-  early in the sample path and at 4.6 GB after 32 minutes.
+  `test_top_throughput_random_decoder` (known failures): the model comparison
+  of sector 100 has not run to the end. The runs were made on the RTL before
+  the a-priori read skid. Every other check of both 200-sector runs passes,
+  and the isolated T1 bit errors of the older RTL are gone (no bit error in
+  either pass of any sector, and none in the 10-sector run, which passes). The
+  200-sector runs were simulated with the test's script alone and checked by
+  the test on the finished recordings (`SBR_TB_RECORDED=1`), so that the model
+  did not share the machine's memory with the simulations. The cut after
+  sector 100 holds about 958,000 cycles. On it the machine's out-of-memory
+  killer stopped the model three times while a layout shared the machine, at
+  3.3 GB and 3.6 GB early in the sample path and at 4.6 GB after 32 minutes.
 * The model's memory used to grow faster than the cycle count. The timing
   model kept a flag for every cycle since reset, and the sample path's replay
   copied it into every checkpoint, which made the memory grow with the square
@@ -379,26 +396,52 @@ enters it.
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
   between sectors, while the testbench leaves two (read gate is low for 2
-  cycles between sectors in the recordings), which allows 37.
-  `test_top_decoder_at_bounds` counts both words and holds TREADY for the
-  whole allowance of its own format (45 cycles with a 64-bit postamble). The
-  throughput runs' hold is placed at the start of each sector's first pass,
-  and the random decoder's within the first 8,000 cycles of a sector, so no
-  hold falls near the end of a first pass, where the past-bound test shows
-  that a hold matters.
-* The tests past the bounds are far past them: a-priori 12,000 cycles late,
-  at 4 LLRs a cycle, or TREADY low for 3,000 cycles. Nothing between the
-  bounds and these is run, so the margin of about 550 cycles that the sample
-  buffer's derivation gives is not measured. The overflowed sector's LLRs up
-  to its end step are checked for their packets but not against the model.
-  The case in which the 7,000-cycle bound fails (a first pass near the
-  2,000-cycle latency limit with G below about 500 cycles) is not in the
+  cycles between sectors in the recordings), which allows 37. Their hold is
+  placed at the start of each sector's first pass, and the random decoder's
+  within the first 8,000 cycles of a sector. The whole allowance of the
+  decoder tests' own format (45 cycles with a 64-bit postamble and the two low
+  words, which `test_top_decoder_whole_allowance` counts in its recording) is
+  run late in every first pass and in the middle of every iteration, with
+  every answer exactly at the a-priori bound, and passes. The older
+  `test_top_decoder_at_bounds` places its holds at fixed times, and its third
+  sector's hold meets no waiting beat, so that hold tests nothing.
+* The a-priori margin is smaller than the sample buffer's derivation says. On
+  three back-to-back 4 KB two-track sectors with the decoder otherwise at the
+  bounds, the third sector overflows when the first sector's answer comes 434
+  or more cycles past the 7,000-cycle bound, and not at 433
+  (`test_top_decoder_apriori_margin`). With the measured gap G of 46 cycles
+  and T of 1,019 cycles the derivation's bound leaves P at about 191 cycles,
+  so T + P is about 1,210 rather than the 1,000 first estimated in
+  `doc/sample_buffer.rst`, which now gives the measured margin, and the
+  margin at G = 0 would be about 340 cycles rather than 550. P is inferred
+  this way and not measured.
+* A TREADY hold late in every first pass overflows the third sector from 183
+  cycles on, and not at 182, against an allowance of 45
+  (`test_top_decoder_tready_margin`). The first sector's hold delays its
+  answer, and the second sector's hold falls while the first sector's
+  iteration packets leave. Both searches assume that more
+  lateness or a longer hold never undoes an overflow. One cycle over the
+  allowance (`test_top_decoder_tready_just_long`) overflows nothing.
+* The model keeps no segment count, so it cannot tell when the buffer
+  overflows, and it takes an aborted sector's end step from the sequencer's
+  record rather than the lower of that and `o_written`. For an overflowed
+  sector the two differ (4,116 against 4,096 in
+  `test_top_decoder_apriori_just_late`), and the model then sends LLRs for
+  steps that the block erases. That test therefore gives the model the
+  overflow cycle from the block's end record and cuts the end step back to
+  the segment boundary, as the sample buffer chapter specifies, before it
+  compares the overflowed sector's LLRs. The far-past tests still check that
+  sector's packets only.
+* The case in which the 7,000-cycle bound fails (a first pass near the
+  2,000-cycle latency limit with G below about 320 cycles) is not in the
   interface's contract and no test reaches it.
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark search
   (a zone's `sync_threshold` set) the closed-loop model finds the mark at the
-  right step in 31 of 32 sectors at 14 dB and in every sector at 18, 20 and
-  24 dB. The search on sliced bits, which zones with a threshold of 0 still
-  use, finds 8, 23, 27 and 31. The first sector after a reset or clear
+  right step in 30 of 32 sectors at 14 dB and in every sector at 18, 20 and
+  24 dB (`make test-long`, `test_sync.py`, this release's model). Of the two
+  at 14 dB, one sector misses its mark and one locks 4 steps off, a false
+  lock. The search on sliced bits, which zones with a threshold of 0 still
+  use, finds 9, 24, 28 and 32. The first sector after a reset or clear
   needs 256 preamble bits. With the fixed closed-loop harness the model
   finds every first sector's mark with 224 bits too, so the 256-bit rule
   rests on the detection budget alone.
@@ -425,8 +468,10 @@ enters it.
   gain and taps.
 * The 7,000-cycle decoder bound holds only while the sector's last first-pass
   LLR time plus the retirement latency stays within 1,552 cycles plus twice the
-  gap between sectors (`doc/sample_buffer.rst`). The test at every bound
-  measured 1,019 cycles at a 65-cycle gap on the earlier release's RTL.
+  gap between sectors (`doc/sample_buffer.rst`). The decoder tests measured a
+  last first-pass LLR 1,019 cycles after the last sample at a gap of 46 cycles,
+  and the margin test puts the retirement latency at about 191 cycles, so a
+  sector at the 2,000-cycle latency limit needs a gap of about 320 cycles.
 * `make elab` checks each module of the full-size design separately, so a
   combinational loop that closes through the ports of two modules is found only
   in the reduced build, which is checked flat.
