@@ -383,8 +383,9 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   the test on the finished recordings (`SBR_TB_RECORDED=1`), so that the model
   did not share the machine's memory with the simulations. The cut after
   sector 100 holds about 958,000 cycles. On it the machine's out-of-memory
-  killer stopped the model three times while a layout shared the machine, at
-  3.3 GB and 3.6 GB early in the sample path and at 4.6 GB after 32 minutes.
+  killer stopped the model four times while a layout shared the machine, at
+  3.3 GB to 3.9 GB within 13 minutes and, on the random decoder's recording,
+  at 4.6 GB after about 30 minutes.
 * The model's memory used to grow faster than the cycle count. The timing
   model kept a flag for every cycle since reset, and the sample path's replay
   copied it into every checkpoint, which made the memory grow with the square
