@@ -571,7 +571,6 @@ def test_top_throughput_short():
     run_throughput(SHORT_SECTORS, "bounds", f"throughput_{SHORT_SECTORS}", target=False)
 
 
-@sector_100_open
 @pytest.mark.long
 def test_top_throughput_twotrack_iteration():
     run_throughput(SECTORS, "bounds", f"throughput_{SECTORS}")

@@ -220,7 +220,7 @@ register-file macros (`make synth-unit`).
 | A-priori margin, the same sectors, first sector's answer late | `make test-long` | the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
 | TREADY margin, the same sectors, hold late in every first pass | `make test-long` | the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
 | Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | RTL with the AGC's slower data tracking and the timing detector's residual limit, before the a-priori read skid: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors equal to the model, sector 100 not compared (see Known issues) |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | RTL with the AGC's slower data tracking and the timing detector's residual limit, before the a-priori read skid: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (sector 100 compared on the finished recording) |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | the same RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors equal to the model, sector 100 not compared |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
@@ -373,19 +373,20 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   A one-off three-track run of the sweep's K-late lengths at -300 ppm (seed
   834, not a test) still lost lock in its first 4,096-bit sector, with 1,199
   T0 bit errors from bit 1,246 on.
-* `test_top_throughput_twotrack_iteration` and
-  `test_top_throughput_random_decoder` (known failures): the model comparison
-  of sector 100 has not run to the end. The runs were made on the RTL before
-  the a-priori read skid. Every other check of both 200-sector runs passes,
-  and the isolated T1 bit errors of the older RTL are gone (no bit error in
-  either pass of any sector, and none in the 10-sector run, which passes). The
-  200-sector runs were simulated with the test's script alone and checked by
-  the test on the finished recordings (`SBR_TB_RECORDED=1`), so that the model
-  did not share the machine's memory with the simulations. The cut after
-  sector 100 holds about 958,000 cycles. On it the machine's out-of-memory
-  killer stopped the model four times while a layout shared the machine, at
-  3.3 GB to 3.9 GB within 13 minutes and, on the random decoder's recording,
-  at 4.6 GB after about 30 minutes.
+* `test_top_throughput_random_decoder` (known failure): the model comparison
+  of sector 100 has not run to the end on the random decoder's recording.
+  Every other check of both 200-sector runs passes, with no bit error in
+  either pass of any sector, and the run at the decoder's bounds also passes
+  the comparison of sector 100 (9,216 beats). The isolated T1 bit errors of
+  the older RTL are gone, and the 10-sector run passes as well. The 200-sector
+  runs were made on the RTL before the a-priori read skid. They were simulated
+  with the test's script alone and checked by the test on the finished
+  recordings (`SBR_TB_RECORDED=1`), so that the model did not share the
+  machine's memory with the simulations. The cut after sector 100 holds about
+  958,000 cycles. The comparison at the bounds took 25 minutes and 4.8 GB at
+  its peak. Before that, while a layout shared the machine, the out-of-memory
+  killer stopped the model four times, at 3.3 GB to 3.9 GB within 13 minutes
+  and, on the random decoder's recording, at 4.6 GB after about 30 minutes.
 * The model's memory used to grow faster than the cycle count. The timing
   model kept a flag for every cycle since reset, and the sample path's replay
   copied it into every checkpoint, which made the memory grow with the square
@@ -393,7 +394,7 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   142,028-cycle cut of the 200-sector run the peak fell from 1.28 GB to
   0.73 GB (9.0 to 5.2 KB a cycle). The rest grows with the cut, mostly the
   per-cycle records of the front end and the equalizer (about 3 KB a cycle),
-  so the sector-100 cut needs more than 4.6 GB.
+  so the sector-100 cut needs 4.8 GB.
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
   between sectors, while the testbench leaves two (read gate is low for 2
