@@ -31,6 +31,10 @@ ESTIMATE_SHIFT = 5
 # Fine-angle moves the estimate takes, under a quarter bit over 128 bits (about
 # 1,950 ppm, the range of the frequency code)
 ESTIMATE_RANGE = (-4096, 4095)
+# Cycles of the tracking flag kept. An update reads only the flag of the
+# cycle before, and the sample path keeps a deep copy of this state every
+# 1,024 cycles, so flags kept since reset would grow every copy with the run.
+TRACKING_KEPT = 64
 
 IDLE, SETTLE, TRACK = range(3)
 
@@ -177,6 +181,7 @@ class Timing:
                 self.estimate = frequency_estimate(self.first_angle, second)
                 self.estimate_from = cycle + 1
         self.tracking[cycle] = self.state == TRACK
+        self.tracking.pop(cycle - TRACKING_KEPT, None)
         lock_output = int(self.lock_lost)
 
         # The first data after reset or clear load the estimate if they are read without K
