@@ -116,8 +116,8 @@ latency:
 	rm -f $$log; exit $$status
 
 # Engine occupancy of 200 back-to-back 4 KB two-track sectors with one global
-# iteration each, printed as measured. About 1.9 million cycles, several hours
-# at full size.
+# iteration each, printed as measured. About 1.9 million cycles, 20 to 45
+# minutes of simulation a run at full size, then the model comparisons.
 throughput:
 	@log=$$(mktemp); \
 	$(PYTEST) dv/tests/test_top_throughput.py -s 2>&1 | tee $$log; \

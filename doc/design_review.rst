@@ -75,7 +75,7 @@ README.
      - A slow decoder makes the buffer overflow or the backlog grow.
      - The decoder contract in :doc:`interface`, and an a-priori ring of ten
        window ranges.
-     - ``test_top_decoder.py::test_top_decoder_at_bounds`` (every bound at once, no overflow) and ``::test_top_decoder_random_inside``, ``test_top_throughput.py`` (``make throughput``: occupancy 92.3 % at the bounds and 92.4 % with the random decoder, no overflow or abort, a known failure for T1 bit errors, README, Known issues), ``test_top_onetrack_control.py::test_top_onetrack_llr_backpressure`` (TREADY low for the contract's whole allowance)
+     - ``test_top_decoder.py::test_top_decoder_at_bounds`` (every bound at once, no overflow) and ``::test_top_decoder_random_inside``, ``test_top_throughput.py`` (``make throughput``: occupancy 92.3 % at the bounds and 92.4 % with the random decoder, no overflow or abort, no bit error, README), ``::test_top_decoder_whole_allowance``, ``::test_top_decoder_apriori_margin`` and ``::test_top_decoder_tready_margin`` (the whole TREADY allowance late in a first pass and in an iteration, and the measured margin past each bound), ``test_top_onetrack_control.py::test_top_onetrack_llr_backpressure`` (TREADY low for the contract's whole allowance)
    * - R9
      - serious
      - The 200-sector throughput proof alone fills the CI budget.
