@@ -172,9 +172,7 @@ pass yet.
 
 ## Measured results
 
-Synthesis figures are from one `make synth` run on the RTL with the AGC's
-slower data tracking and the timing detector's residual limit, before the
-a-priori read skid and the preamble frequency estimate, at 533 MHz on ASAP7 before placement (gate delays, no wires), with the worst
+Synthesis figures are from `make synth` on this release's RTL, at 533 MHz on ASAP7 before placement (gate delays, no wires), with the worst
 setup slack at the slow corner and the worst hold slack at the fast corner.
 Cells exclude the RAM macros. The report checked every unit against the
 digest of its RTL.
@@ -184,28 +182,29 @@ digest of its RTL.
 | `sbr_regs` | 1 | 27,207 | 8 | +689.0 ps | -8.0 ps |
 | `sbr_axi` with capture | 1 | 36,770 | 40 | +635.3 ps | -7.9 ps |
 | `sbr_frontend` | 1 | 149 + 3 x 23,843 | 0 | +59.8 ps | +1.1 ps |
-| `sbr_timing` | 1 | 18,866 | 0 | +535.9 ps | +1.1 ps |
+| `sbr_timing` | 1 | 21,668 | 0 | +499.5 ps | +1.1 ps |
 | `sbr_sync` | 1 | 85,442 | 0 | +461.9 ps | -7.9 ps |
 | `sbr_equalizer` | 1 | 365,570 | 0 | +186.0 ps | +1.1 ps |
 | `sbr_defect` | 1 | 15,287 | 0 | +510.5 ps | +1.1 ps |
 | `sbr_sample_buffer` | 1 | 219,756 | 280 | +743.7 ps | +8.3 ps |
 | `sbr_scheduler` | 1 | 72,067 | 144 | +109.3 ps | +3.0 ps |
-| `sbr_llr` | 1 | 177,646 | 54 | +235.2 ps | -50.0 ps |
+| `sbr_llr` | 1 | 178,039 | 54 | +268.7 ps | -50.0 ps |
 | `sbr_bmu_lane` | 10 | 44,167 | 0 | +585.0 ps | +4.7 ps |
 | `sbr_sova_engine` | 10 | 331,881 | 8 | +347.2 ps | +15.6 ps |
-| `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +230.1 ps | -8.0 ps |
+| `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +213.9 ps | -8.0 ps |
 
-The block is 4,850,769 cells and 606 macros, of which the ten engines are
+The block is 4,853,964 cells and 606 macros, of which the ten engines are
 3.3 million cells. The plan's figure for the whole block is about two million
-(see Known issues). The run took 5,398 s of wall time with two units at a
+(see Known issues). A full run on the RTL before the a-priori read skid and
+the preamble frequency estimate took 5,398 s of wall time with two units at a
 time (`SYNTH_JOBS=2`) on an 8-core machine, while a layout and simulations
 shared it, and 10,722 s of synthesis and timing summed over the units. The
-package change made every unit stale, so all fourteen were synthesized again.
-Only the front-end lane, the timing unit and the top differ from the run on
-the earlier RTL. The front end's worst path is now the AGC's tracking select
-into `gain_acc_r`, and the front end's unit figures are discussed in Known
-issues. The LLR unit was 281,389 cells before its lanes' side queues moved
-into register-file macros (`make synth-unit`).
+run after those two changes redid only the LLR unit, the timing unit and the
+top, whose RTL digests had changed, in 524 s, and its report found every
+unit's netlist of the current RTL. The front end's worst path is the AGC's
+tracking select into `gain_acc_r`, and the front end's unit figures are
+discussed in Known issues. The LLR unit was 281,389 cells before its lanes'
+side queues moved into register-file macros (`make synth-unit`).
 
 | Check | Make target | Result |
 | --- | --- | --- |
@@ -380,11 +379,13 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* The layout figures above and the whole-netlist result of `make gate-test`
-  are of the RTL before the timing detector's residual limit on words read
-  without K and the AGC's slower data tracking, which change `sbr_timing` and
-  `sbr_frontend_lane`. Layout was not rerun on this RTL, and the 38-minute
-  whole-netlist build did not fit in the time left after the netlist.
+* The gate-level figures are of the RTL before the a-priori read skid and the
+  preamble frequency estimate, which change `sbr_llr` and `sbr_timing`, and
+  the whole-netlist result of `make gate-test` is older still, of the RTL
+  before the AGC's slower data tracking and the timing detector's residual
+  limit. The 38-minute whole-netlist build did not fit in the time. The
+  layouts of the defect unit, the BMU lane, the register unit and the
+  equalizer track are of RTL that this release does not change.
 * The front end's unit figures disagree. `make synth-unit UNIT=sbr_frontend
   FILELIST=rtl/sbr_frontend.f` gives -36.7 ps of setup slack at the slow
   corner on this release's RTL, from the zone's DC shift (`i_zone.dc_shift`)
@@ -398,14 +399,16 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   103.2 ps, and the tracking select (`i_seq.data`) arrives at 212.1 ps. With
   these arrivals in place of the 375.2 ps, the flat netlist has +235.3 ps on
   the DC shift path and +187.6 ps from the tracking select into `gain_acc_r`,
-  against +413.4 ps and +230.1 ps at the top of `make synth`. The arrivals
-  and these slacks, except the table's +230.1 ps, come from `sta` queries on
-  the netlists and models of the two runs, which no make target makes. We take the flat figures with the block's
-  arrivals as the front end's figures in the block, because they contain both
-  the real driver and the fanout buffering. The top's +230.1 ps in the table
-  is therefore 42.5 ps optimistic on the tracking select, and the block's worst
-  setup slack before placement is then the scheduler's +109.3 ps, on a path
-  inside that unit.
+  against +413.4 ps and +230.1 ps at the top of the full `make synth` run
+  before the a-priori read skid and the frequency estimate. The arrivals and
+  these slacks, except the +230.1 ps, come from `sta` queries on the
+  netlists and models of the two runs, which no make target makes. We take
+  the flat figures with the block's arrivals as the front end's figures in
+  the block, because they contain both the real driver and the fanout
+  buffering. The top's figure in the table (+213.9 ps on the same path in
+  the final run) is therefore optimistic on the tracking select by about
+  40 ps, and the block's worst setup slack before placement is then the
+  scheduler's +109.3 ps, on a path inside that unit.
 * The front-end lane's port paths are a layout risk. The lane spends 1,538 ps
   of the 1,876 ps period between its DC shift port and `dc_acc_r` (shift, add
   and saturate) and 1,476 ps after the tracking select, which leaves about
@@ -425,13 +428,6 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   loaded with K as well), and its spread has not been measured. A first
   sector read without K in noise may therefore start its data further off
   than at reset.
-* The synthesis, layout and gate-level figures do not include the preamble
-  frequency estimate, which adds about 480 flops to `sbr_timing`, or the
-  halved loop bandwidth on data read without K. `make synth` was not rerun.
-  On this RTL `make synth-unit UNIT=sbr_timing FILELIST=rtl/sbr_timing.f`
-  gave 20,453 cells, +548.6 ps of setup slack at the slow corner and +1.1 ps
-  of hold slack at the fast corner, with that flow's port constraints, which
-  differ from those of the table.
 * The long runs listed above were made before the preamble frequency
   estimate and the halved loop bandwidth on data read without K, except these,
   which pass on the new RTL and model: the 24 runs of the noiseless sweep, the
