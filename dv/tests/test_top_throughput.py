@@ -560,12 +560,6 @@ def check_throughput(records, sectors, decoder, groups, early, failures, target)
     return records
 
 
-# Listed in the README's known issues
-sector_100_open = pytest.mark.xfail(
-    reason="known issue: every other check of the 200-sector runs passes, with no bit error, "
-    "but the model comparison of sector 100 has not run to the end", strict=True)
-
-
 @pytest.mark.long
 def test_top_throughput_short():
     run_throughput(SHORT_SECTORS, "bounds", f"throughput_{SHORT_SECTORS}", target=False)
@@ -576,7 +570,6 @@ def test_top_throughput_twotrack_iteration():
     run_throughput(SECTORS, "bounds", f"throughput_{SECTORS}")
 
 
-@sector_100_open
 @pytest.mark.long
 def test_top_throughput_random_decoder():
     run_throughput(SECTORS, "random", f"throughput_{SECTORS}_random")
