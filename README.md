@@ -211,24 +211,24 @@ side queues moved into register-file macros (`make synth-unit`).
 | Accuracy, one track | `make accuracy` | fixed point 23.31 dB, floating point 23.29 dB at BER 1e-3, gap 0.01 dB (limit 0.3) |
 | Accuracy, two tracks | `make accuracy` | 23.61 dB and 23.65 dB, gap -0.04 dB |
 | Accuracy, three tracks | `make accuracy` | 26.07 dB and 25.78 dB, gap 0.29 dB |
-| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 13 in 9,072 (26 dB, this release's RTL), every beat equal to the model |
+| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 13 in 9,072 (26 dB, the RTL before the a-priori read skid and the preamble frequency estimate), every beat equal to the model |
 | Scheduler window order, hand-over to retirement and issue progress | `make formal` | unbounded (k-induction, depth 3), passes |
 | Buffer segment ownership with its invariants | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | LLR retirement order: windows leave the LLR stream whole, once and in hand-over order within their pass class | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | ACS metric spread, one and two tracks | `make formal-open` | not closed, the induction step times out |
 | Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
-| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
+| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | the RTL before the a-priori read skid and the preamble frequency estimate (the test passes on this release's RTL): latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
 | Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | both placements: no overflow, a held beat waiting at the end of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
 | A-priori margin, the same sectors, first sector's answer late | `make test-long` | the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
 | TREADY margin, the same sectors, hold late in every first pass | `make test-long` | the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
 | Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | RTL with the AGC's slower data tracking and the timing detector's residual limit, before the a-priori read skid: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (sector 100 compared on the finished recording) |
-| Throughput, the same with a random decoder inside the contract | `make throughput` | the same RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors equal to the model, sector 100 not compared |
-| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | this release's RTL: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats) |
+| Throughput, the same with a random decoder inside the contract | `make throughput` | this release's RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors and sector 100 equal to the model |
+| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | the RTL before the a-priori read skid and the preamble frequency estimate (both tests pass on this release's RTL): no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
-| Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | RTL with the preamble frequency estimate: 24 runs without a bit error and equal to the model, each sector's status records in pass order |
+| Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's RTL: 24 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
 | `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
 | `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
@@ -260,32 +260,23 @@ layout shared the machine. A second run of the same code under `taskset -c
 passed and 0 failed: `make formal` 86 s alone, then side by side `make
 coverage` 2,017 s, lint 2,103 s, elaboration 1,870 s and mutants 1,326 s.
 
-On this release's RTL, with the timing detector's residual limit on words
-read without K and the AGC's slower data tracking, the long tier was rerun
-apart from the throughput, decoder, timing and noiseless files. One
-`pytest -m long` run on two workers passed all 72 of its top-level runs in
-18 minutes. They are every long run of the capture, statistics, defect,
-one-track, two-track, three-track, iteration, retry, re-sync, occupancy,
-context budget and random files and the robustness run against the model.
-`make robustness`, `make latency` and the 8 closed-loop mark runs of
-`test_sync.py` pass as well.
-`make accuracy` and `test_accuracy.py` were not rerun, because they use ideal
-timing and a fixed gain, which neither change enters.
-
-These long runs were made on the RTL before the AGC and timing detector
-changes: the 18 runs of the noiseless sweep (all pass), the 10-sector
-throughput run (known failure), the decoder at every bound and inside it
-(pass), the timing unit's closed-loop runs (4 pass, 2 known failures) and
-both 200-sector throughput runs of `make throughput` (known failures, run
-with `--runxfail`, sector 100 not compared). On the RTL and model with both
-changes, the 18 runs of the noiseless sweep, the timing unit's 16
-closed-loop and open-loop runs and the 16 first-sector preamble runs were
-made and pass. `make throughput` and the synthesis were not repeated.
-
-The 15 long tests of `test_top_decoder.py`, the new ones at and just past the
-decoder bounds and the two margin searches among them, were run on this
-release's RTL and model as that file's part of `make test-long` (two workers,
-689 s) and pass. The decoder rows of the table come from that run.
+On this release's RTL and model, with the a-priori read skid and the
+preamble frequency estimate, one `pytest -m long` run on three workers passed
+all 110 long top-level runs of the capture, statistics, defect, defect-sync,
+one-track, one-track control, two-track, three-track, iteration, retry,
+re-sync, occupancy, context budget, random, decoder (15) and noiseless sweep
+(24) files in 25 minutes. `make robustness` and `make latency` passed on the
+same build with the figures of the table, and both 200-sector runs of `make
+throughput` passed every check. That `pytest` run printed no figures, so the
+rows of the three-track, context budget and decoder tests give the figures
+that the same tests measured on the RTL before those two changes. The
+robustness run against the model (`test_top_robustness.py`, not its target
+test) passed on that earlier RTL and was not repeated. The long model runs
+of `test_timing.py`, `test_timing_first_sector.py` and `test_sync.py` passed
+with the final timing model before the model's memory change, which leaves
+every record unchanged (checked byte for byte on a 40,056-cycle cut).
+`make accuracy` and `test_accuracy.py` were not rerun, because they use
+ideal timing and a fixed gain, which none of these changes enters.
 
 ## Known issues
 
@@ -428,36 +419,21 @@ release's RTL and model as that file's part of `make test-long` (two workers,
   loaded with K as well), and its spread has not been measured. A first
   sector read without K in noise may therefore start its data further off
   than at reset.
-* The long runs listed above were made before the preamble frequency
-  estimate and the halved loop bandwidth on data read without K, except these,
-  which pass on the new RTL and model: the 24 runs of the noiseless sweep, the
-  timing unit's 34 long runs of `test_timing.py` and
-  `test_timing_first_sector.py`, and the 8 closed-loop mark runs of
-  `test_sync.py`. Both changes act only on a first sector after reset or
-  clear read without K and on data read without K, so runs whose sectors all
-  have K in time are unchanged by them.
-* `test_top_throughput_random_decoder` (known failure): the model comparison
-  of sector 100 has not run to the end on the random decoder's recording.
-  Every other check of both 200-sector runs passes, with no bit error in
-  either pass of any sector, and the run at the decoder's bounds also passes
-  the comparison of sector 100 (9,216 beats). The isolated T1 bit errors of
-  the older RTL are gone, and the 10-sector run passes as well. The 200-sector
-  runs were made on the RTL before the a-priori read skid. They were simulated
-  with the test's script alone and checked by the test on the finished
-  recordings (`SBR_TB_RECORDED=1`), so that the model did not share the
-  machine's memory with the simulations. The cut after sector 100 holds about
-  958,000 cycles. The comparison at the bounds took 25 minutes and 4.8 GB at
-  its peak. Before that, while a layout shared the machine, the out-of-memory
-  killer stopped the model four times, at 3.3 GB to 3.9 GB within 13 minutes
-  and, on the random decoder's recording, at 4.6 GB after about 30 minutes.
+* The 200-sector runs of `make throughput` need the model for about 30
+  minutes and 4.8 GB on the cut after sector 100 (about 958,000 cycles), and
+  the early comparisons of a running test add to the simulation's memory. On
+  this release's RTL they were therefore simulated with the test's script
+  alone and then checked by the test on the finished recordings
+  (`SBR_TB_RECORDED=1`), both side by side. While layouts shared the machine
+  the out-of-memory killer stopped earlier attempts at the sector-100
+  comparison four times.
 * The model's memory used to grow faster than the cycle count. The timing
   model kept a flag for every cycle since reset, and the sample path's replay
   copied it into every checkpoint, which made the memory grow with the square
   of the cut's length. That is fixed, and the records are unchanged. On a
   142,028-cycle cut of the 200-sector run the peak fell from 1.28 GB to
   0.73 GB (9.0 to 5.2 KB a cycle). The rest grows with the cut, mostly the
-  per-cycle records of the front end and the equalizer (about 3 KB a cycle),
-  so the sector-100 cut needs 4.8 GB.
+  per-cycle records of the front end and the equalizer (about 3 KB a cycle).
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
   between sectors, while the testbench leaves two (read gate is low for 2
