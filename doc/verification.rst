@@ -420,7 +420,7 @@ compared in the order the interface allows (each sector's own records in pass
 order). The 10-sector run (``test_top_throughput_short``) makes the same
 checks on a shorter run, without the occupancy target.
 
-The model needs 4.8 GB and about 25 minutes on the cut after
+The model needs 4.8 GB and 25 to 30 minutes on the cut after
 sector 100. So we start each comparison as soon as the recording has passed
 its cut, while the simulation goes on. The testbench flushes its record files
 every 16,384 cycles, which tells the test how far a file being written is
