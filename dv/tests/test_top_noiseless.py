@@ -59,6 +59,7 @@ def test_top_noiseless_short(mode):
 RUNS = ((0, False, 0), (0, True, 1), (300, False, 2), (300, True, 3), (-300, False, 4),
         (-300, True, 4), (300, False, 6), (-300, False, 7))
 
+
 def sweep_params():
     for mode in MODES:
         for ppm, k_late, seed in RUNS:
