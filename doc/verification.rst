@@ -310,7 +310,7 @@ Results
 
 One run of ``.ci/run`` on this release's RTL, on an 8-core machine with a
 layout running beside it, gave the figures below for ``make coverage``. The
-tier passed (281 tests, no known failure), and the coverage step took 481 s
+tier passed (287 tests, no known failure), and the coverage step took 482 s
 of wall time.
 
 .. list-table::
@@ -320,13 +320,13 @@ of wall time.
    * - Figure
      - Result
    * - Line points in ``rtl/``
-     - 97.2 % (923 of 950), target 90 %
+     - 97.2 % (935 of 962), target 90 %
    * - Branch points in ``rtl/``
-     - 99.1 % (1,326 of 1,338), target 90 %
+     - 99.1 % (1,346 of 1,358), target 90 %
    * - Cover points
      - 37 of 37 hit
 
-The lowest files are ``sbr_llr_apr.sv`` (86.5 % of line points) and
+The lowest files are ``sbr_llr_apr.sv`` (87.3 % of line points) and
 ``sbr_frontend_lane.sv`` (88.2 %). In both the unhit points are arms of
 functions called from continuous assignments (``track_count`` and
 ``times_tracks``, and the interpolator's ``coef_row``). We have not excluded

@@ -241,9 +241,9 @@ side queues moved into register-file macros (`make synth-unit`).
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass on this release's RTL |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
-| Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 267 s in the 8-core CI run |
-| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.2 % (923 of 950), branch points 99.1 % (1,326 of 1,338), target 90 % each; 37 of 37 cover points hit |
-| Unit and top-level tests | `make coverage` (the `make test` tier) | 281 passed, no known failure, long runs deselected |
+| Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 263 s in the 8-core CI run |
+| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.2 % (935 of 962), branch points 99.1 % (1,346 of 1,358), target 90 % each; 37 of 37 cover points hit |
+| Unit and top-level tests | `make coverage` (the `make test` tier) | 287 passed, no known failure, long runs deselected |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out. They
@@ -252,13 +252,13 @@ The sweep sets the variances itself, so the zone's per-track floor does not
 enter it.
 
 One run of `bash .ci/run` on this release, from a fresh clone with an empty
-HOME on all 8 cores, took 649 s for its checks and ended with 285 passed and
-0 failed: `make formal` 83 s alone, then side by side `make coverage` 481 s
-(281 tests passed), lint 566 s, elaboration 363 s and mutants 267 s, while a
-layout shared the machine. A second run of the same code under `taskset -c
-0,1` took 2,189 s for its checks (36.5 minutes, limit 100) and ended with 285
-passed and 0 failed: `make formal` 86 s alone, then side by side `make
-coverage` 2,017 s, lint 2,103 s, elaboration 1,870 s and mutants 1,326 s.
+HOME on all 8 cores, took 651 s for its checks and ended with 291 passed and
+0 failed: `make formal` 78 s alone, then side by side `make coverage` 482 s
+(287 tests passed), lint 573 s, elaboration 320 s and mutants 263 s. A run
+under `taskset -c 0,1` was made on the previous release's code, which had 6
+tests fewer: 2,189 s for its checks (36.5 minutes, limit 100), 285 passed and
+0 failed, `make coverage` 2,017 s of it. It was not repeated on this
+release.
 
 On this release's RTL and model, with the a-priori read skid and the
 preamble frequency estimate, one `pytest -m long` run on three workers passed
