@@ -308,8 +308,8 @@ missed.
 Results
 ~~~~~~~
 
-One run of ``.ci/run`` on this release's RTL, on an 8-core machine with a
-layout running beside it, gave the figures below for ``make coverage``. The
+One run of ``.ci/run`` on this release's RTL, on an 8-core machine, gave
+the figures below for ``make coverage``. The
 tier passed (287 tests, no known failure), and the coverage step took 482 s
 of wall time.
 
