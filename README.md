@@ -115,8 +115,10 @@ These are built and pass their own tests:
 * Timing loop: Mueller-Muller phase detector on target values, fed T0's
   equalizer error on data words read with K and the equalized sample
   otherwise, lanes far from their ideal values left out on data read without
-  K, second-order loop with lower gains on data read without K, zero-phase
-  start measured on the detected preamble run, hold, loss-of-lock detection.
+  K, second-order loop with half the zone's bandwidth on data read without K,
+  zero-phase start measured on the detected preamble run, a frequency
+  estimate from the first preamble after reset or clear that a first sector
+  read without K loads, hold, loss-of-lock detection.
 * Sync and sequencer: per-track preamble detection with bit-error tolerance,
   sync-mark search on sliced bits or, where the zone sets a threshold, a soft
   search that correlates T0's equalized samples with the ideal preamble end and
