@@ -283,22 +283,24 @@ ideal timing and a fixed gain, which none of these changes enters.
 ## Known issues
 
 * Layout sign-off is met by `sbr_defect`, the BMU lane and the equalizer
-  track at its layout size only (`make pnr-unit`). The register unit routes every net without a DRC violation but
-  fails hold at the fast corner by 15.5 ps, on an input into a zone RAM
-  macro, after two attempts (the first stopped at an 8 GB limit in detailed
-  routing, the second resumed there and finished). It is listed as a miss
-  with that figure. The engine reached global routing at -1.0 ps setup and
-  +1.7 ps hold in its third attempt and is listed as a miss with that figure.
-  The front-end lane reached global routing at +1.8 ps and +14.0 ps on the
-  RTL before the AGC change, and its detailed routing was stopped by the
-  out-of-memory killer. It has not been rerun on this release's RTL. The LLR
-  unit at its layout size reached global routing at -12.1 ps and +0.2 ps
-  before the a-priori read skid, which removed the failing port path. The
-  timing unit failed pin placement at 45 % utilization and now gets 25 %, and
-  the timing detector has since changed. The scheduler, AXI, reduced sample
-  buffer and soft mark search layouts were not run. The detailed router needs
-  9 to 14 GB for 30,000 to 45,000 instances, so on this 24 GB machine the
-  layouts run one at a time, about two to four hours each beside other work.
+  track at its layout size only (`make pnr-unit`). The register unit routes
+  every net without a DRC violation but fails hold at the fast corner by
+  15.5 ps, on an input into a zone RAM macro, after two attempts (the first
+  stopped at an 8 GB limit in detailed routing, the second resumed there and
+  finished). It is listed as a miss with that figure. The engine reached
+  global routing at -1.0 ps setup and +1.7 ps hold in its third attempt and
+  is listed as a miss with that figure. The front-end lane reached global
+  routing at +1.8 ps and +14.0 ps on the RTL before the AGC change, and its
+  detailed routing was stopped by the out-of-memory killer. It has not been
+  rerun on this release's RTL. The LLR unit at its layout size reached
+  global routing at -12.1 ps and +0.2 ps before the a-priori read skid, which
+  removed the failing port path, and its run on the skid RTL was stopped in
+  placement to leave the machine to the release's checks. The timing unit
+  failed pin placement at 45 % utilization and now gets 25 %, and the timing
+  detector has since changed. The scheduler, AXI, reduced sample buffer and
+  soft mark search layouts were not run. The detailed router needs 9 to
+  14 GB for 27,000 to 45,000 instances, so on this 24 GB machine the layouts
+  run one at a time, one to four hours each beside other work.
 * `sbr_defect` was signed off with the earlier sign-off script, which timed
   both corners against the CTS hook's single port clock latency. Its result
   was not kept, so it has not been timed again with each corner's own
