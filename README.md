@@ -220,15 +220,15 @@ side queues moved into register-file macros (`make synth-unit`).
 | LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | ACS metric spread, one and two tracks | `make formal-open` | not closed, the induction step times out |
 | Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
-| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | the RTL before the a-priori read skid and the preamble frequency estimate (the test passes on this release's RTL): latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
+| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
 | Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | both placements: no overflow, a held beat waiting at the end of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
-| A-priori margin, the same sectors, first sector's answer late | `make test-long` | the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
-| TREADY margin, the same sectors, hold late in every first pass | `make test-long` | the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
+| A-priori margin, the same sectors, first sector's answer late | `make test-long` | this release's RTL: the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
+| TREADY margin, the same sectors, hold late in every first pass | `make test-long` | this release's RTL: the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
 | Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
 | Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | this release's RTL: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats) |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | this release's RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors and sector 100 equal to the model |
-| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | the RTL before the a-priori read skid and the preamble frequency estimate (both tests pass on this release's RTL): no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
+| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
 | Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's RTL: 24 runs without a bit error and equal to the model, each sector's status records in pass order |
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
@@ -269,11 +269,12 @@ one-track, one-track control, two-track, three-track, iteration, retry,
 re-sync, occupancy, context budget, random, decoder (15) and noiseless sweep
 (24) files in 25 minutes. `make robustness` and `make latency` passed on the
 same build with the figures of the table, and both 200-sector runs of `make
-throughput` passed every check. That `pytest` run printed no figures, so the
-rows of the three-track, context budget and decoder tests give the figures
-that the same tests measured on the RTL before those two changes. The
-robustness run against the model (`test_top_robustness.py`, not its target
-test) passed on that earlier RTL and was not repeated. The long model runs
+throughput` passed every check. That `pytest` run printed no figures, so
+the three-track occupancy, context budget and decoder margin tests and the
+robustness run against the model were run again alone with their output,
+and they pass with the figures of the table. The other decoder rows pass on
+this RTL, and the figures they give were printed on the RTL before those two
+changes. The long model runs
 of `test_timing.py`, `test_timing_first_sector.py` and `test_sync.py` passed
 with the final timing model before the model's memory change, which leaves
 every record unchanged (checked byte for byte on a 40,056-cycle cut).
