@@ -256,11 +256,11 @@ enter it.
 One run of `bash .ci/run` on this release, from a fresh clone with an empty
 HOME on all 8 cores, took 651 s for its checks and ended with 291 passed and
 0 failed: `make formal` 78 s alone, then side by side `make coverage` 482 s
-(287 tests passed), lint 573 s, elaboration 320 s and mutants 263 s. A run
-under `taskset -c 0,1` was made on the previous release's code, which had 6
-tests fewer: 2,189 s for its checks (36.5 minutes, limit 100), 285 passed and
-0 failed, `make coverage` 2,017 s of it. It was not repeated on this
-release.
+(287 tests passed), lint 573 s, elaboration 320 s and mutants 263 s. A
+second run of the same code under `taskset -c 0,1` took 1,640 s for its
+checks (27.3 minutes, limit 100) and ended with 291 passed and 0 failed:
+`make formal` 83 s alone, then side by side `make coverage` 1,503 s, lint
+1,557 s, elaboration 1,396 s and mutants 1,221 s.
 
 On this release's RTL and model, with the a-priori read skid and the
 preamble frequency estimate, one `pytest -m long` run on three workers passed
