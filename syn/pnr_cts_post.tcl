@@ -2,24 +2,37 @@
 #
 # Clock tree synthesis marks every clock propagated, the virtual one included,
 # which drops its ideal latency. Its latency is given here as a source latency,
-# which survives propagation, set to the mean insertion delay of the unit's own
-# flip-flops. A neighbor's flip-flops hang on the same block clock tree, so
-# their clock is taken to arrive when ours does.
-set latency_sum 0.0
-set latency_count 0
-foreach pin [all_registers -clock_pins] {
-  set arrival [get_property $pin arrival_min_rise]
-  if {[string is double -strict $arrival]} {
-    set latency_sum [expr {$latency_sum + $arrival}]
-    incr latency_count
+# which survives propagation. A neighbor's flip-flops hang on the same block
+# clock tree, so their clock is taken to arrive when ours does on average.
+#
+# The tree is slower at the slow corner than at the fast one by up to about
+# 100 ps. One figure for both would let the hold repair see the inputs up to
+# that much late at the fast corner, so the early latency is the mean of the
+# earliest arrivals (the fast corner's) and the late latency the mean of the
+# latest (the slow corner's). Inputs are then timed as at sign-off at the
+# corner that limits each check, and outputs up to that difference
+# pessimistically at both corners.
+
+proc mean_clock_arrival {property} {
+  set sum 0.0
+  set count 0
+  foreach pin [all_registers -clock_pins] {
+    set arrival [get_property $pin $property]
+    if {[string is double -strict $arrival]} {
+      set sum [expr {$sum + $arrival}]
+      incr count
+    }
   }
+  if {$count == 0} {
+    error "no clock arrival at any register"
+  }
+  return [expr {round($sum / $count)}]
 }
-if {$latency_count == 0} {
-  error "no clock arrival at any register"
-}
-set io_latency [expr {round($latency_sum / $latency_count)}]
-set_clock_latency -source $io_latency [get_clocks io_clock]
-puts "PNR_IO_LATENCY $io_latency from $latency_count clock pins"
+set io_latency_early [mean_clock_arrival arrival_min_rise]
+set io_latency_late [mean_clock_arrival arrival_max_rise]
+set_clock_latency -source -early $io_latency_early [get_clocks io_clock]
+set_clock_latency -source -late $io_latency_late [get_clocks io_clock]
+puts "PNR_IO_LATENCY early $io_latency_early late $io_latency_late"
 
 repair_timing_helper
 
