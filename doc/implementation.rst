@@ -602,10 +602,14 @@ step size fan out to three gradient products here against 21 at full size.
      - ``SBR_SMALL``
      - 8 segments of 32 words, 45,790 cells and 88 ``fakeram7_64x21`` macros
        after synthesis, with the banks and the response pick of the full size
-   * - ``sbr_sync_soft``
+   * - ``sbr_sync_soft``, ``sbr_sync_seq``, ``sbr_sync_writer``, ``sbr_sync_detect``, ``sbr_fifo``
      - full size
-     - The sync unit's soft mark search, 28,839 cells after synthesis, which
-       holds the unit's worst path. The rest of the sync unit is not laid out
+     - The sync unit is 85,442 cells whole, so each of its modules is laid
+       out whole: the soft mark search (28,961 cells after synthesis with the
+       hierarchy kept), the sequencer (20,304), the writer (8,440), the
+       preamble detector (4,590) and the sector start FIFO (15,875, an
+       ``sbr_fifo`` of 8 entries of 365 bits, which also stands for the
+       unit's smaller end-token FIFO)
    * - ``sbr_scheduler``
      - Layout set
      - 20 windows a slot and three decision-store banks

@@ -10,15 +10,21 @@ PNR_TARGET  ?= finish
 # whole. The SOVA engine, scheduler, LLR unit and equalizer track are over that
 # even at the reduced size and are laid out with the layout set of SBR_LAYOUT
 # on top of it, the LLR unit with one lane. The sample buffer is laid out at
-# the reduced size. Of the sync unit only the soft mark search is laid out.
+# the reduced size. The sync unit is 85,000 cells whole, so each of its
+# modules is laid out alone, the sector start FIFO (sbr_fifo) at the sync
+# unit's width and depth.
 PNR_UNITS ?= sbr_sova_engine sbr_bmu_lane sbr_defect sbr_timing sbr_frontend_lane sbr_regs sbr_axi \
-  sbr_sample_buffer sbr_sync_soft sbr_scheduler sbr_llr sbr_equalizer_track
+  sbr_sample_buffer sbr_sync_soft sbr_sync_seq sbr_sync_writer sbr_sync_detect sbr_fifo \
+  sbr_scheduler sbr_llr sbr_equalizer_track
 
 PNR_DEFINES_sbr_sova_engine     := -D SBR_SMALL -D SBR_LAYOUT
 PNR_DEFINES_sbr_scheduler       := -D SBR_SMALL -D SBR_LAYOUT
 PNR_DEFINES_sbr_equalizer_track := -D SBR_SMALL -D SBR_LAYOUT
 PNR_DEFINES_sbr_llr             := -D SBR_SMALL -D SBR_LAYOUT -D SBR_LAYOUT_LLR
 PNR_DEFINES_sbr_sample_buffer   := -D SBR_SMALL
+
+# Top-level parameters of a unit laid out at another instance's size
+PNR_PARAMS_sbr_fifo := WIDTH 365 DEPTH 8
 
 # The defect and timing units have about 3,700 and 3,900 port bits for 12,000
 # and 18,000 cells, and at the default utilization their die edges are too
@@ -30,6 +36,10 @@ PNR_FILELIST_sbr_bmu_lane        := rtl/sbr_bmu.f
 PNR_FILELIST_sbr_frontend_lane   := rtl/sbr_frontend.f
 PNR_FILELIST_sbr_sample_buffer   := rtl/sbr_top.f
 PNR_FILELIST_sbr_sync_soft       := rtl/sbr_sync.f
+PNR_FILELIST_sbr_sync_seq        := rtl/sbr_sync.f
+PNR_FILELIST_sbr_sync_writer     := rtl/sbr_sync.f
+PNR_FILELIST_sbr_sync_detect     := rtl/sbr_sync.f
+PNR_FILELIST_sbr_fifo            := rtl/sbr_sync.f
 PNR_FILELIST_sbr_scheduler       := rtl/sbr_top.f
 PNR_FILELIST_sbr_equalizer_track := rtl/sbr_equalizer.f
 pnr_filelist = $(PNR_ROOT)/$(or $(PNR_FILELIST_$(1)),rtl/$(1).f)
@@ -45,7 +55,8 @@ pnr_flow = $(MAKE) -C $(FLOW_HOME) \
   UNIT_FILES="$(call pnr_sources,$(1))" \
   UNIT_DEFINES="$(PNR_DEFINES_$(1))" \
   NUM_CORES=$(PNR_CORES) \
-  $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)))
+  $(if $(PNR_UTILIZATION_$(1)),CORE_UTILIZATION=$(PNR_UTILIZATION_$(1))) \
+  $(if $(PNR_PARAMS_$(1)),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))")
 
 .PHONY: pnr pnr-unit pnr-report
 pnr:

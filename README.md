@@ -92,8 +92,10 @@ flow's own synthesis.
 | `sbr_equalizer_track` | one tap a reader (`FIR_TAPS` 1) | 27,699 | the full-width FIR and LMS multiplies and the three-input adder of the sum tree |
 
 The sample buffer is laid out at `SBR_SMALL` (`NUM_SEGMENTS` 8, `SEG_WORDS`
-32, 45,790 cells and 88 macros), and of the sync unit only its soft mark
-search `sbr_sync_soft` (28,839 cells), which holds the unit's worst path. One
+32, 45,790 cells and 88 macros). The sync unit (85,442 cells) is laid out
+module by module, each whole: the soft mark search `sbr_sync_soft`, the
+sequencer, the writer, the preamble detector and the sector start FIFO
+(`sbr_fifo` at 8 entries of 365 bits). One
 whole BMU lane and the defect, timing, front-end lane, register and AXI units
 are laid out whole. At `SBR_SMALL` the scheduler is 84,141 cells, the LLR unit
 85,514 and an equalizer track 57,496, and `doc/implementation.rst` says
