@@ -665,18 +665,25 @@ delay of the unit's flip-flops as its latency. Before that it has no latency,
 like the ideal core clock. On the defect unit this latency is 144 ps.
 
 The insertion delay differs between the corners, and it changes from the
-tree before routing to the routed one. On the register unit the hook found a
-mean of 237 ps at CTS (the earliest arrival over the corners, with placement
-parasitics), while the routed tree has 276 ps at the slow corner and 155 ps
-at the fast one. The flow works with one constraint set for both corners, so
-the hook's single figure drives the repair, and sign-off sets each corner's
-latency to that corner's own mean on the routed tree before it takes the
-corner's slacks. Timed with the hook's figure at both corners, the routed
-register unit fails hold at the fast corner by 28.6 ps on an output. Timed
-against each corner's own mean, that output has +53.4 ps, and an input into
-a zone RAM macro fails hold by 15.5 ps, because the macro's clock arrives
-70 ps after the mean and the repair saw the input launched about 80 ps
-later than it is.
+tree before routing to the routed one. On the register unit the routed tree
+has a mean of 276 ps at the slow corner and 155 ps at the fast one. The flow
+works with one constraint set for both corners, so the hook gives the
+virtual clock two source latencies from the tree at CTS: the mean of the
+earliest clock arrivals (the fast corner's) as its early latency and the mean
+of the latest (the slow corner's) as its late latency. An input's hold check
+launches on the early latency and its setup check on the late one, so the
+repair sees each input as sign-off will at the corner that limits the check.
+An output's setup check captures on the early latency and its hold check on
+the late one, which is pessimistic by the difference between the corners
+(87 ps on the timing unit, 135 and 222 ps). We accept that because outputs
+have a quarter of the period of budget and few of them are short paths.
+Sign-off then sets each corner's latency to that corner's own mean on the
+routed tree before it takes the corner's slacks.
+
+An earlier hook gave the virtual clock one figure for both corners. On the
+register unit that figure was 237 ps, about 80 ps later than the fast
+corner's routed mean, so the repair saw the inputs launched late, and an
+input into a zone RAM macro failed hold at sign-off by 15.5 ps.
 
 The latency is set as a source latency because clock tree synthesis marks
 every clock propagated, the virtual one too, and a propagated clock loses its

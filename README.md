@@ -325,15 +325,18 @@ ideal timing and a fixed gain, which none of these changes enters.
   PNR_TARGET=floorplan`). At full size the request ports reach the grant's
   address register with +133.9 ps against the layout SDC before placement,
   which leaves little for wires.
-* The layout's port delays refer to a virtual clock whose latency is set after
-  clock-tree synthesis to the mean insertion delay of the unit's own
-  flip-flops (`syn/pnr_cts_post.tcl`, 144 ps on the defect unit), one figure
-  for both corners. Sign-off (`syn/pnr_signoff.tcl`) sets each corner's own
-  mean on the routed tree (BMU lane 238 ps slow and 134 ps fast, register
-  unit 276 ps and 155 ps). The repair in the flow therefore sees the ports
-  against a latency up to about 100 ps off at the fast corner, which is what
-  leaves the register unit's macro input short of hold. That a neighbor's
-  clock arrives with ours is unconfirmed until a block-level layout.
+* The layout's port delays refer to a virtual clock that stands for the
+  neighbors' flip-flops. After clock-tree synthesis `syn/pnr_cts_post.tcl`
+  gives it the mean of the unit's earliest clock arrivals (the fast
+  corner's) as its early latency and the mean of the latest (the slow
+  corner's) as its late latency, and sign-off (`syn/pnr_signoff.tcl`) sets
+  each corner's own mean on the routed tree. The repair therefore sees the
+  inputs as sign-off does at the corner that limits each check, and the
+  outputs pessimistically by the difference of the two means (87 ps on the
+  timing unit). The layouts of the defect unit, the BMU lane, the equalizer
+  track and the register unit were made with the earlier hook's single
+  figure. That a neighbor's clock arrives with ours is unconfirmed until a
+  block-level layout.
 * The whole-netlist test (`make gate-test`) is built in pieces. Verilator
   would need about 11.5 GB for the simulation view in one verilation, and its
   `--hierarchical` mode parses the whole view first and passed 6.5 GB doing
