@@ -41,6 +41,9 @@ module sbr_sova_path
   frozen_address_t frozen_raddr_r;
   logic frozen_ctx;
   column_t frozen_in;
+  logic ring_we_r;
+  frozen_address_t ring_waddr_r;
+  column_t ring_wdata_r;
 
   logic output_clk;
   logic valid_r;
@@ -137,9 +140,9 @@ module sbr_sova_path
   end
 
   // Frozen column delay line
-  // Every context has a ring of FROZEN_RING columns. The column pushed
-  // FROZEN_STEPS_PAIR (or FROZEN_STEPS_SINGLE) steps ago is read in the cycle
-  // that writes the new one, and the two addresses always differ.
+  // Every context has a ring of FROZEN_RING columns. A step reads the column
+  // pushed FROZEN_STEPS_PAIR (or FROZEN_STEPS_SINGLE) steps ago, and its own
+  // column goes into the slot at the write pointer.
   // The addresses are formed a cycle ahead from the step in ACS stage two and
   // registered, because i_ctx fans out to thousands of selects and its
   // buffering leaves no time for the pointer arithmetic. The previous step of
@@ -159,14 +162,29 @@ module sbr_sova_path
     else if (i_valid) frozen_write_r[frozen_ctx] <= frozen_waddr_r[FROZEN_INDEX_W-1:0] + 1'b1;
   end
 
+  // Ring write port
+  // The new column is registered and written a cycle after its step, because
+  // the reliability update in front of it leaves no setup margin at the macro
+  // pins. The read stays in the step's cycle. The next step of the same context
+  // comes two cycles later at the earliest, so no read sees a pending write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ring_we_r <= 1'b0;
+    else ring_we_r <= i_valid;
+  end
+
+  always_ff @(posedge output_clk) begin
+    ring_waddr_r <= frozen_waddr_r;
+    ring_wdata_r <= frozen_in;
+  end
+
   sbr_ram_1r1w #(
       .WIDTH($bits(column_t)),
       .DEPTH(NUM_CONTEXTS * FROZEN_RING)
   ) u_frozen (
       .i_clk  (i_clk),
-      .i_we   (i_valid),
-      .i_waddr(frozen_waddr_r),
-      .i_wdata(frozen_in),
+      .i_we   (ring_we_r),
+      .i_waddr(ring_waddr_r),
+      .i_wdata(ring_wdata_r),
       .i_re   (i_valid),
       .i_raddr(frozen_raddr_r),
       .o_rdata(o_column)
@@ -194,5 +212,41 @@ module sbr_sova_path
   assign o_ctx      = ctx_r;
   assign o_pair     = pair_r;
   assign o_ancestor = ancestor_out_r;
+
+`ifndef SYNTHESIS
+  // Undelayed ring for the checks
+  localparam int RING_WORDS = NUM_CONTEXTS * FROZEN_RING;
+
+  column_t shadow_column[RING_WORDS];
+  logic [RING_WORDS-1:0] shadow_written_r;
+  column_t shadow_rdata_r;
+  logic shadow_check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      shadow_column[frozen_waddr_r] <= frozen_in;
+      shadow_rdata_r                <= shadow_column[frozen_raddr_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_written_r <= '0;
+      shadow_check_r   <= 1'b0;
+    end else begin
+      shadow_check_r <= i_valid && shadow_written_r[frozen_raddr_r];
+      if (i_valid) shadow_written_r[frozen_waddr_r] <= 1'b1;
+    end
+  end
+
+  a_ring_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ring_we_r && i_valid |-> ring_waddr_r != frozen_raddr_r)
+  else $error("frozen ring reads word %0d in the cycle of its delayed write", frozen_raddr_r);
+
+  a_ring_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_check_r |-> o_column == shadow_rdata_r)
+  else $error("frozen ring column differs from a ring written in the step's own cycle");
+`endif
 
 endmodule
