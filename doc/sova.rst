@@ -259,6 +259,11 @@ metric spread                               the 16 metrics of a context do not f
                                             that is not ``less`` than any)
 outputs                                     ``o_step.valid`` differs from the emission rule,
                                             recomputed from a count of steps in the window
+ring write apart                            the late ring write and the read address the same
+                                            word in one cycle
+ring column                                 a column read from the ring differs from a copy of
+                                            the ring written in the step's own cycle (checked
+                                            for words written since reset)
 ==========================================  ====================================================
 
 Worked example
@@ -349,13 +354,18 @@ At full size ``j`` is 15 in two-track mode and 13 in one-track mode, and with
 
 The delay line is a ring of columns in a two-port RAM (``sbr_ram_1r1w``), with
 16 columns a context at full size and 8 with ``SBR_SMALL``, and a write pointer
-per context. A step writes its new column at the pointer and, in the same
-cycle, reads the column written ``j`` steps earlier. The two words always
-differ, because ``j`` is less than the ring length. The read data arrives one
-cycle later, which is when the output stage needs it. Both addresses are formed
-a cycle earlier, from the step in ACS stage two, and registered, because the
-path stage's context register drives several thousand selects and its
-buffering leaves no time for the pointer arithmetic. At full size the RAM is
+per context. A step reads the column written ``j`` steps earlier in its own
+cycle, and the read data arrives one cycle later, which is when the output
+stage needs it. Both addresses are formed a cycle earlier, from the step in
+ACS stage two, and registered, because the path stage's context register
+drives several thousand selects and its buffering leaves no time for the
+pointer arithmetic. The step's new column is registered together with its
+write address and written at the pointer in the following cycle, because the
+reliability update that forms the column leaves no setup margin at the macro's
+data pins after routing. That late write never meets a read of its word,
+because the next step of the same context comes two cycles later at the
+earliest and the other context reads the other half of the RAM. The output
+therefore keeps its cycle and its values. At full size the RAM is
 368 bits by 32 words, which the wrapper maps to eight ``fakeregfile_32x46``
 macros in synthesis. The storage of one context is given below.
 
@@ -384,7 +394,8 @@ every bit, these registers are clocked through a clock gate
 * path entries and ancestor pointers, one gate per context,
 * path metrics, one gate per context,
 * the ACS stage one and stage two registers,
-* the output registers of the path memory stage (context, mode and ancestor).
+* the output registers of the path memory stage (context, mode and ancestor)
+  and the ring's registered write column and address.
 
 Every enable comes from a register of the engine. The input step register and
 the output register keep ordinary enables, because their valid comes from a
