@@ -438,3 +438,11 @@ the trellis. The storage, the context selects and the ACS are small beside it,
 so the figure can only come down much further with a narrower or coarser
 reliability, which changes the LLRs, or with a shorter update. ``SBR_SMALL``
 has not been synthesized with the current RTL.
+
+At the layout size (``SMALL=1 LAYOUT=1``) the registered ring write port takes
+the engine from 41,890 to 41,912 cells (3,287 to 3,660 flip-flops) and the
+setup WNS at the slow corner from +451.2 ps, at a data pin of the ring, to
++485.4 ps, at the new data register. The 368 data pins of the ring now fail
+hold at the fast corner by up to 2.3 ps with ideal clocks. Each is driven by
+its own register against the macro's 50 ps hold time, and the layout flow's
+hold repair has to pad these paths.
