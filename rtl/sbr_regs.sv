@@ -3,7 +3,8 @@
 // Every transfer has one wait state. The first access cycle decodes the
 // address, takes the read data and decides PSLVERR, and the second completes
 // the transfer and applies the write. Zone-table accesses go to the RAM in
-// the preparer and wait while it loads a zone.
+// the preparer and wait while it loads a zone. The RAM's pins come from flops,
+// so zone requests are handed over a cycle before the RAM serves them.
 module sbr_regs
   import sbr_pkg::*;
   import sbr_capture_pkg::*;
@@ -168,11 +169,13 @@ module sbr_regs
   logic [STATUS_LEVEL_W-1:0] unused_note_level;
   logic retry_valid_r;
   retry_t retry_r;
-  logic zone_read;
-  logic zone_write;
+  logic zone_read_nxt;
+  logic zone_write_nxt;
+  logic zone_full_word;
   logic [APB_DATA_W-1:0] zone_rdata;
   logic [APB_DATA_W-1:0] zone_wdata;
   logic zone_busy;
+  logic zone_busy_nxt;
   logic preparing;
 
   // PPROT carries no meaning for this block.
@@ -317,13 +320,23 @@ module sbr_regs
     end
   end
 
-  assign o_pready   = pready_r;
-  assign o_pslverr  = pslverr_r;
-  assign o_prdata   = zone_read_r ? zone_rdata : prdata_r;
+  assign o_pready = pready_r;
+  assign o_pslverr = pslverr_r;
+  assign o_prdata = zone_read_r ? zone_rdata : prdata_r;
 
   // Zone table port
-  assign zone_read  = access_first && zone_access;
-  assign zone_write = write_ok && zone_access;
+  // The RAM reads a zone word in the first access cycle, as requested in the
+  // setup phase or in the last stalled cycle. A whole-word write is requested
+  // in the first access cycle and written in the second, like a register. A
+  // write with byte strobes cleared must merge the word it has just read, so
+  // it is requested in the second cycle and reaches the RAM in the cycle after
+  // PREADY. The next zone access can read the RAM two cycles after that
+  // PREADY at the earliest, so it sees the write.
+  assign zone_full_word = &i_pstrb;
+  assign zone_read_nxt  = i_psel && zone_access && !pready_r && (!i_penable || zone_busy)
+      && !zone_busy_nxt;
+  assign zone_write_nxt = zone_access && i_pwrite
+      && ((access_first && zone_full_word) || (write_ok && !zone_full_word));
   assign zone_wdata = (zone_rdata & ~write_mask) | (i_pwdata & write_mask);
 
   // Writable registers
@@ -589,12 +602,13 @@ module sbr_regs
       .o_fetch_addr     (o_fetch_addr),
       .o_fetch_len      (o_fetch_len),
       .i_fetch_ready    (i_fetch_ready),
-      .i_zone_read      (zone_read),
-      .i_zone_write     (zone_write),
+      .i_zone_read      (zone_read_nxt),
+      .i_zone_write     (zone_write_nxt),
       .i_zone_addr      (i_paddr[2+:ZONE_ADDR_W]),
       .i_zone_wdata     (zone_wdata),
       .o_zone_rdata     (zone_rdata),
       .o_zone_busy      (zone_busy),
+      .o_zone_busy_nxt  (zone_busy_nxt),
       .o_preparing      (preparing)
   );
 
@@ -651,6 +665,28 @@ module sbr_regs
 
   a_clear_after_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |-> $past(&i_drained));
+
+  // The zone read requested a cycle early is exactly the read of the first
+  // access cycle, and a whole-word write requested early does complete
+  a_zone_read_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   zone_read_nxt |=> access_first && zone_access);
+
+  logic zone_read_due_r;
+  logic out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    zone_read_due_r <= zone_read_nxt;
+    out_of_reset_r  <= i_rst_n;
+  end
+
+  a_zone_read_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_of_reset_r && access_first && zone_access |-> zone_read_due_r);
+
+  a_zone_write_completes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   zone_write_nxt && access_first |=> write_ok && zone_access);
 `endif
 
 endmodule

@@ -2,9 +2,11 @@
 //
 // The zone table lives in a single-port RAM shared with APB. A load reads the
 // zone's used words into the snapshot registers, one a cycle, and APB zone
-// accesses wait while it runs, so a snapshot never holds half of a write. The
-// prepared command is offered to the sequencer once the load is done and the
-// neighbor fetch, if any, has been accepted.
+// accesses wait while it runs, so a snapshot never holds half of a write.
+// Every RAM request is decided a cycle early and held in flops that drive the
+// macro pins, so APB hands in its requests for the next cycle. The prepared
+// command is offered to the sequencer once the load is done and the neighbor
+// fetch, if any, has been accepted.
 module sbr_regs_prep
   import sbr_pkg::*;
 #(
@@ -35,13 +37,14 @@ module sbr_regs_prep
     output logic      [ AXI_ADDR_W-1:0] o_fetch_addr,
     output logic      [     STEP_W-1:0] o_fetch_len,
     input  logic                        i_fetch_ready,
-    // APB side of the zone table
+    // APB side of the zone table, requests for the next cycle
     input  logic                        i_zone_read,
     input  logic                        i_zone_write,
     input  logic      [ZONE_ADDR_W-1:0] i_zone_addr,
     input  logic      [ APB_DATA_W-1:0] i_zone_wdata,
     output logic      [ APB_DATA_W-1:0] o_zone_rdata,
     output logic                        o_zone_busy,
+    output logic                        o_zone_busy_nxt,
     output logic                        o_preparing
 );
 
@@ -65,14 +68,46 @@ module sbr_regs_prep
   logic [WORD_INDEX_W-1:0] capture_index_r;
   logic [ZONE_USED-1:0][APB_DATA_W-1:0] word_r;
   logic take;
-  logic load_read;
   logic load_done;
-  logic ram_enable;
-  logic [ZONE_ADDR_W-1:0] ram_addr;
+  logic reading_nxt;
+  logic [WORD_INDEX_W-1:0] read_index_nxt;
+  logic [ZONE_W-1:0] zone_nxt;
+  logic load_read_nxt;
+  logic load_read_r;
+  logic ram_enable_nxt;
+  logic ram_enable_r;
+  logic ram_write_r;
+  logic [ZONE_ADDR_W-1:0] ram_addr_r;
+  logic [APB_DATA_W-1:0] ram_wdata_r;
+  logic forward;
+  logic [APB_DATA_W-1:0] capture_data;
 
   assign take      = (state_r == PREP_IDLE) && i_allow && i_cmd_available && i_slot_free_valid;
-  assign load_read = reading_r && !i_zone_write;
   assign load_done = (state_r == PREP_LOAD) && !reading_r && !capture_r && !fetch_pending_r;
+
+  // Load progress
+  // load_read_r marks a cycle in which the RAM reads word read_index_r for
+  // the load. An APB write due in the next cycle takes the RAM and the load
+  // waits a cycle.
+  always_comb begin
+    reading_nxt    = reading_r;
+    read_index_nxt = read_index_r;
+    if (load_read_r) begin
+      read_index_nxt = read_index_r + 1'b1;
+      if (read_index_r == LAST_WORD) reading_nxt = 1'b0;
+    end
+    if (take) begin
+      reading_nxt    = 1'b1;
+      read_index_nxt = '0;
+    end
+    if (i_clear) begin
+      reading_nxt    = 1'b0;
+      read_index_nxt = '0;
+    end
+  end
+
+  assign zone_nxt      = take ? i_cmd_head.zone : cmd_r.zone;
+  assign load_read_nxt = reading_nxt && !i_zone_write;
 
   // Preparer state
   always_ff @(posedge i_clk) begin
@@ -83,19 +118,15 @@ module sbr_regs_prep
       read_index_r    <= '0;
       capture_r       <= 1'b0;
     end else begin
-      capture_r <= load_read;
-      if (load_read) begin
-        read_index_r <= read_index_r + 1'b1;
-        if (read_index_r == LAST_WORD) reading_r <= 1'b0;
-      end
+      capture_r    <= load_read_r;
+      reading_r    <= reading_nxt;
+      read_index_r <= read_index_nxt;
       if (o_fetch_valid && i_fetch_ready) fetch_pending_r <= 1'b0;
 
       case (state_r)
         PREP_IDLE: begin
           if (take) begin
             state_r         <= PREP_LOAD;
-            reading_r       <= 1'b1;
-            read_index_r    <= '0;
             fetch_pending_r <= i_cmd_head.nbr_enable;
           end
         end
@@ -119,11 +150,26 @@ module sbr_regs_prep
     capture_index_r <= read_index_r;
   end
 
-  // Zone RAM
-  always_comb begin
-    ram_enable = i_zone_read || i_zone_write || load_read;
-    ram_addr   = i_zone_addr;
-    if (load_read) ram_addr = {cmd_r.zone, read_index_r};
+  // Zone RAM requests
+  // APB reads and writes never meet each other, and an APB read never meets
+  // a load, because APB zone accesses wait while reading_r is set.
+  assign ram_enable_nxt = i_zone_read || i_zone_write || load_read_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_enable_r <= 1'b0;
+      ram_write_r  <= 1'b0;
+      load_read_r  <= 1'b0;
+    end else begin
+      ram_enable_r <= ram_enable_nxt;
+      ram_write_r  <= i_zone_write;
+      load_read_r  <= load_read_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ram_enable_nxt) ram_addr_r <= load_read_nxt ? {zone_nxt, read_index_nxt} : i_zone_addr;
+    if (i_zone_write) ram_wdata_r <= i_zone_wdata;
   end
 
   sbr_ram_sp #(
@@ -131,16 +177,22 @@ module sbr_regs_prep
       .DEPTH(NUM_ZONES * ZONE_WORDS)
   ) u_zone_ram (
       .i_clk  (i_clk),
-      .i_en   (ram_enable),
-      .i_we   (i_zone_write),
-      .i_addr (ram_addr),
-      .i_wdata(i_zone_wdata),
+      .i_en   (ram_enable_r),
+      .i_we   (ram_write_r),
+      .i_addr (ram_addr_r),
+      .i_wdata(ram_wdata_r),
       .o_rdata(o_zone_rdata)
   );
 
   // Snapshot words
+  // A byte-masked APB write reaches the RAM in the cycle after PREADY. If the
+  // load read the same word in the cycle before, the snapshot takes the
+  // written word instead, because the write completed on APB first.
+  assign forward      = ram_write_r && (ram_addr_r == {cmd_r.zone, capture_index_r});
+  assign capture_data = forward ? ram_wdata_r : o_zone_rdata;
+
   always_ff @(posedge i_clk) begin
-    if (capture_r) word_r[capture_index_r] <= o_zone_rdata;
+    if (capture_r) word_r[capture_index_r] <= capture_data;
   end
 
   // Snapshot fields
@@ -200,17 +252,18 @@ module sbr_regs_prep
   end
 
   // Outputs
-  assign o_slot_take   = take;
-  assign o_cmd_dequeue = take;
-  assign o_cmd_valid   = state_r == PREP_READY;
-  assign o_cmd         = cmd_r;
-  assign o_cmd_slot    = slot_r;
-  assign o_fetch_valid = fetch_pending_r;
-  assign o_fetch_slot  = slot_r;
-  assign o_fetch_addr  = cmd_r.nbr_addr;
-  assign o_fetch_len   = cmd_r.data_len;
-  assign o_zone_busy   = reading_r;
-  assign o_preparing   = state_r != PREP_IDLE;
+  assign o_slot_take     = take;
+  assign o_cmd_dequeue   = take;
+  assign o_cmd_valid     = state_r == PREP_READY;
+  assign o_cmd           = cmd_r;
+  assign o_cmd_slot      = slot_r;
+  assign o_fetch_valid   = fetch_pending_r;
+  assign o_fetch_slot    = slot_r;
+  assign o_fetch_addr    = cmd_r.nbr_addr;
+  assign o_fetch_len     = cmd_r.data_len;
+  assign o_zone_busy     = reading_r;
+  assign o_zone_busy_nxt = reading_nxt;
+  assign o_preparing     = state_r != PREP_IDLE;
 
   // Checks
 `ifndef SYNTHESIS
@@ -237,7 +290,38 @@ module sbr_regs_prep
 
   a_zone_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_zone_read |-> !reading_r && !i_zone_write);
+                   i_zone_read |-> !reading_nxt && !i_zone_write);
+
+  // The registered request is the word the load counts, and a write is never
+  // taken for a load read
+  a_load_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   load_read_r |-> ram_enable_r && !ram_write_r &&
+                   ram_addr_r == {cmd_r.zone, read_index_r});
+
+  a_load_only_reading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_read_r |-> reading_r);
+
+  // Every used word is captured once and in order before the load is done
+  logic [WORD_INDEX_W:0] captured_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || take) captured_r <= '0;
+    else if (capture_r) captured_r <= captured_r + 1'b1;
+  end
+
+  a_capture_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   capture_r |-> (WORD_INDEX_W + 1)'(capture_index_r) == captured_r);
+
+  a_load_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   load_done |-> captured_r == (WORD_INDEX_W + 1)'(ZONE_USED));
+
+  // A forwarded word can only be the first of a load
+  a_forward_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   capture_r && forward |-> capture_index_r == '0);
 
   a_fetch_before_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> !o_fetch_valid);

@@ -394,26 +394,41 @@ module sbr_regs_tb
     end
   endtask
 
-  // Commands through the preparer
+  // Commands through the preparer. A directed case can fix the snapshot it
+  // expects when the command is taken.
   typedef struct {
-    cmd_t cmd;
-    int   zone;
+    cmd_t      cmd;
+    int        zone;
+    bit        fixed;
+    zone_cfg_t snapshot;
   } pending_t;
 
   pending_t pending[$];
   int prepared = 0;
+  int directed = 0;
   int fetches = 0;
   logic [SLOT_W-1:0] offered_slot;
   bit expect_fetch;
   logic [SLOT_W-1:0] taken_slot;
   bit slots_on = 1'b0;
+  bit slot_now = 1'b0;
+  int cycle = 0;
+  int take_cycle = 0;
+  int valid_cycle = 0;
+  bit valid_seen = 1'b0;
 
   // Scheduler, AXI and sequencer stand-ins
   always @(posedge clk) begin
+    cycle <= cycle + 1;
     if (slot_free_valid && slot_take) begin
       taken_slot <= slot_free;
+      take_cycle <= cycle;
+      valid_seen <= 1'b0;
+    end else if (cmd_valid && !valid_seen) begin
+      valid_cycle <= cycle;
+      valid_seen  <= 1'b1;
     end
-    slot_free_valid <= slots_on && ($urandom_range(3) == 0);
+    slot_free_valid <= (slots_on && ($urandom_range(3) == 0)) || slot_now;
     slot_free       <= SLOT_W'($urandom);
     fetch_ready     <= $urandom_range(1);
     if (fetch_valid && fetch_ready) begin
@@ -434,7 +449,9 @@ module sbr_regs_tb
         prepared++;
         if (cmd != want.cmd) fail($sformatf("command %h, expected %h", cmd, want.cmd));
         if (cmd_slot != taken_slot) fail("command slot");
-        if (cmd_zone != expected_zone(want.zone)) fail("zone snapshot");
+        if (cmd_zone != (want.fixed ? want.snapshot : expected_zone(want.zone))) begin
+          fail("zone snapshot");
+        end
       end
     end else if (cmd_valid && $urandom_range(7) == 0) begin
       cmd_pop <= 1'b1;
@@ -467,6 +484,7 @@ module sbr_regs_tb
     logic [31:0] level;
 
     // Fill the queue while disabled, then one more push is refused
+    entry.fixed = 1'b0;
     for (int n = 0; n < CMD_DEPTH; n++) begin
       entry.cmd  = random_command(words);
       entry.zone = int'(entry.cmd.zone);
@@ -509,6 +527,155 @@ module sbr_regs_tb
     expect_read(BLOCK_STATUS, 0, 32'h30F0);
     write(CTRL, 0);
     slots_on = 1'b0;
+  endtask
+
+  // One transfer with PSEL left high for the next setup phase
+  task automatic held_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                             input logic [3:0] strb, output logic [31:0] rdata);
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = write ? data : '0;
+    pstrb   = write ? strb : '0;
+    step();
+    penable = 1'b1;
+    step();
+    if (!pready) fail($sformatf("held access %h: no PREADY with one wait state", addr));
+    rdata = prdata;
+    step();
+  endtask
+
+  // Zone accesses back to back on one word. Each access must see the word as
+  // the transfer before it left it, also when that was a byte-masked write.
+  task automatic check_zone_back_to_back();
+    for (int trial = 0; trial < 12; trial++) begin
+      int zone;
+      int word;
+      logic [15:0] addr;
+      logic [31:0] model;
+      logic [31:0] value;
+      logic [31:0] rdata;
+      logic [3:0] strb;
+      zone  = $urandom_range(NUM_ZONES - 1);
+      word  = $urandom_range(255);
+      addr  = ZONE + 16'(1024 * zone + 4 * word);
+      model = $urandom;
+      held_access(1'b1, addr, model, 4'hF, rdata);
+      for (int n = 0; n < 4; n++) begin
+        if ($urandom_range(2) == 0) begin
+          held_access(1'b0, addr, '0, '0, rdata);
+          if (rdata != model) begin
+            fail($sformatf("zone %h read back to back: %h, expected %h", addr, rdata, model));
+          end
+        end else begin
+          value = $urandom;
+          strb  = (trial % 2 == 0) ? 4'($urandom) : 4'hF;
+          held_access(1'b1, addr, value, strb, rdata);
+          for (int b = 0; b < 4; b++) if (strb[b]) model[8*b+:8] = value[8*b+:8];
+        end
+      end
+      held_access(1'b0, addr, '0, '0, rdata);
+      if (rdata != model)
+        fail($sformatf("zone %h after writes: %h, expected %h", addr, rdata, model));
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      pstrb   = '0;
+      step();
+      if (word < ZONE_USED) zone_words[zone][word] = model;
+    end
+  endtask
+
+  // A zone write whose transfer meets the take of a command for the same zone.
+  // The slot is offered in cycle offer of the transfer (0 setup, 1 and 2 the
+  // access cycles, 3 the cycle after). A write completed before the load
+  // starts is in the snapshot, and one that waited for the load is not. A
+  // zone write that reaches the RAM while the load reads delays the load by
+  // one cycle.
+  task automatic zone_write_at_take(input int offer, input bit full_word, input int word);
+    logic [31:0] words[4];
+    pending_t entry;
+    logic [31:0] value;
+    logic [31:0] merged;
+    logic [3:0] strb;
+    logic [15:0] addr;
+    int zone;
+    int latency;
+    int expected_latency;
+
+    entry.cmd            = random_command(words);
+    words[0][21]         = 1'b0;
+    entry.cmd.nbr_enable = 1'b0;
+    zone                 = int'(entry.cmd.zone);
+    entry.zone           = zone;
+    entry.fixed          = 1'b1;
+    addr                 = ZONE + 16'(1024 * zone + 4 * word);
+    value                = $urandom;
+    strb                 = full_word ? 4'hF : 4'b0110;
+    merged               = zone_words[zone][word];
+    for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = value[8*b+:8];
+    if (offer != 0) zone_words[zone][word] = merged;
+    entry.snapshot         = expected_zone(zone);
+    zone_words[zone][word] = merged;
+    for (int w = 0; w < 4; w++) write(CMD_WORD0 + 16'(4 * w), words[w]);
+    write(CMD_PUSH, 0);
+    pending.push_back(entry);
+    directed++;
+    write(CTRL, 1);
+
+    slot_now = offer == 0;
+    step();
+    psel     = 1'b1;
+    penable  = 1'b0;
+    paddr    = addr;
+    pwrite   = 1'b1;
+    pwdata   = value;
+    pstrb    = strb;
+    slot_now = offer == 1;
+    step();
+    penable  = 1'b1;
+    slot_now = offer == 2;
+    step();
+    slot_now = offer == 3;
+    for (int guard = 0; guard < 200 && !pready; guard++) begin
+      step();
+      slot_now = 1'b0;
+    end
+    if (!pready) fail("zone write never completed");
+    step();
+    slot_now = 1'b0;
+    psel     = 1'b0;
+    penable  = 1'b0;
+    pwrite   = 1'b0;
+    pstrb    = '0;
+
+    for (int guard = 0; guard < 1000 && pending.size() != 0; guard++) step();
+    if (pending.size() != 0) fail("directed command never prepared");
+    latency          = valid_cycle - take_cycle;
+    expected_latency = 163;
+    if (offer == 1 || (offer == 2 && !full_word)) expected_latency = 164;
+    if (latency != expected_latency) begin
+      fail($sformatf(
+           "offer %0d, %s write: command after %0d cycles, expected %0d",
+           offer,
+           full_word ? "whole-word" : "byte-masked",
+           latency,
+           expected_latency
+           ));
+    end
+    expect_read(addr, merged);
+    write(CTRL, 0);
+  endtask
+
+  task automatic check_zone_takes();
+    for (int offer = 0; offer < 4; offer++) begin
+      for (int full_word = 0; full_word < 2; full_word++) begin
+        zone_write_at_take(offer, full_word[0], 0);
+        zone_write_at_take(offer, full_word[0], 1);
+        zone_write_at_take(offer, full_word[0], $urandom_range(2, ZONE_USED - 1));
+      end
+    end
   endtask
 
   // Status records
@@ -756,7 +923,9 @@ module sbr_regs_tb
     check_back_to_back();
     for (int zone = 0; zone < NUM_ZONES; zone++) fill_zone(zone);
     check_zone_strobes();
+    check_zone_back_to_back();
     check_commands();
+    check_zone_takes();
     check_status();
     check_events();
     check_retry();
@@ -779,7 +948,7 @@ module sbr_regs_tb
     expect_read(BLOCK_STATUS, 0);
 
     $display("TB INFO: %0d commands prepared, %0d fetches", prepared, fetches);
-    if (prepared != CMD_DEPTH) fail("not every command was prepared");
+    if (prepared != CMD_DEPTH + directed) fail("not every command was prepared");
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL %0d errors", errors);
     $finish;
