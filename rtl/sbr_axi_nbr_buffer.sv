@@ -5,7 +5,9 @@
 // requester parks one request in a hold register, and a round-robin arbiter
 // per bank picks among them after the stream, which always wins its bank.
 // Edge words come from flops and words outside the sector read as zero, so
-// every read takes the same three cycles from arbitration to data.
+// every read takes the same three cycles from arbitration to data. Beats are
+// registered once more before they are written, so the banks' pins all come
+// from flops.
 module sbr_axi_nbr_buffer
   import sbr_pkg::*;
 #(
@@ -128,6 +130,7 @@ module sbr_axi_nbr_buffer
   request_t stream_request;
   read_t [NUM_BANKS-1:0] read_b_r;
   read_t [NUM_BANKS-1:0] read_c_r;
+  logic [NUM_BANKS-1:0] read_enable_r;
   logic [NUM_BANKS-1:0][OWNER_W-1:0] pointer_r;
   logic [NUM_BANKS-1:0][NUM_REQ-1:0] bank_grant;
 
@@ -167,9 +170,12 @@ module sbr_axi_nbr_buffer
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_clear) begin
         read_b_r[b].valid <= 1'b0;
+        read_enable_r[b]  <= 1'b0;
         pointer_r[b]      <= '0;
       end else begin
         read_b_r[b].valid <= stream_hit || (|bank_grant[b]);
+        read_enable_r[b]  <= stream_hit ? stream_request.in_ram
+                                        : (|bank_grant[b]) && hold_r[winner].in_ram;
         if (|bank_grant[b]) begin
           pointer_r[b] <= (winner == LAST_OWNER) ? '0 : winner + 1'b1;
         end
@@ -194,17 +200,36 @@ module sbr_axi_nbr_buffer
     for (int b = 0; b < NUM_BANKS; b++) granted = granted | bank_grant[b];
   end
 
+  // Beat writes
+  // A beat is written to its bank a cycle after its port, in the cycle its
+  // progress count first shows it. A lane read asked for on that count
+  // reaches the bank two cycles later at the earliest, so it finds the beat.
+  logic write_valid_r;
+  logic [ADDR_W-1:0] write_addr_r;
+  logic [AXI_DATA_W-1:0] write_data_r;
+  logic write_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) write_valid_r <= 1'b0;
+    else write_valid_r <= i_beat_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat_valid) begin
+      write_addr_r  <= ADDR_W'(i_beat_slot) * SLOT_STRIDE + ADDR_W'(i_beat_index);
+      write_data_r  <= i_beat_data;
+      write_error_r <= i_beat_error;
+    end
+  end
+
   // Banks
   logic [NUM_BANKS-1:0][BANK_W-1:0] bank_rdata;
-  logic [ADDR_W-1:0] write_addr;
-
-  assign write_addr = ADDR_W'(i_beat_slot) * SLOT_STRIDE + ADDR_W'(i_beat_index);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [BANK_W-1:0] wdata;
     for (genvar h = 0; h < BANK_WORDS; h++) begin : g_half
       assign wdata[h*ENTRY_W+:ENTRY_W] = {
-        i_beat_error, i_beat_data[(b*BANK_WORDS+h)*WORD_STEPS+:WORD_STEPS]
+        write_error_r, write_data_r[(b*BANK_WORDS+h)*WORD_STEPS+:WORD_STEPS]
       };
     end
 
@@ -213,10 +238,10 @@ module sbr_axi_nbr_buffer
         .DEPTH(BANK_DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_we   (i_beat_valid),
-        .i_waddr(write_addr),
+        .i_we   (write_valid_r),
+        .i_waddr(write_addr_r),
         .i_wdata(wdata),
-        .i_re   (read_b_r[b].valid && read_b_r[b].request.in_ram),
+        .i_re   (read_enable_r[b]),
         .i_raddr(read_b_r[b].request.addr),
         .o_rdata(bank_rdata[b])
     );
@@ -337,7 +362,43 @@ module sbr_axi_nbr_buffer
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_checks
     a_one_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_grant[b]));
+
+    a_read_enable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     read_enable_r[b] == (read_b_r[b].valid && read_b_r[b].request.in_ram));
+
+    // A lane reads only words already counted, so a lane's data word is never
+    // read in the cycle its beat is written, which would return the old word.
+    // Edge and zero words can share a beat that is being written, but their
+    // RAM data is not used. The stream is left out, because it runs on past
+    // the words it is correct for.
+    logic [WORD_W-1:0] read_data_word;
+    logic read_data_used;
+    assign read_data_word = read_b_r[b].request.word - DATA_WORD0;
+    assign read_data_used = read_b_r[b].owner != STREAM_OWNER
+        && read_data_word < i_len_words[read_b_r[b].request.slot];
+
+    a_read_after_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                     !(read_enable_r[b] && read_data_used && write_valid_r &&
+                       read_b_r[b].request.addr == write_addr_r))
+    else
+      $error(
+          "sbr_axi_nbr_buffer: bank %0d read slot %0d word %0d in the cycle it was written",
+          b,
+          read_b_r[b].request.slot,
+          read_b_r[b].request.word
+      );
   end
+
+  // Every beat is written once, a cycle after its port
+  a_beat_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   i_beat_valid |=> write_valid_r);
+
+  a_no_extra_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   !i_beat_valid |=> !write_valid_r);
 
   // A requester waits on one bank only, so two banks never grant it together.
   logic [NUM_REQ-1:0] grant_overlap;
