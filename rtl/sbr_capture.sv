@@ -84,6 +84,7 @@ module sbr_capture
   logic [CAPTURE_WORD_W-1:0] source_word;
   logic [CAPTURE_WORD_W-1:0] source_word_r;
   logic [RING_ADDR_W-1:0] ring_addr_r;
+  logic [RING_ADDR_W-1:0] ring_read_addr_r;
   logic [CAPTURE_WORD_W-1:0] ring_rdata;
   logic [CAPTURE_WORD_W-1:0] word_r;
   logic [BYTES_W:0] word_bytes;
@@ -113,6 +114,7 @@ module sbr_capture
   logic [BYTES_W:0] fill_sum;
   logic emit;
   logic beat_valid_r;
+  logic beat_push_r;
   logic beat_last_r;
   logic [AXI_DATA_W-1:0] beat_r;
   logic push;
@@ -121,6 +123,7 @@ module sbr_capture
 
   // Writer and status
   logic fifo_full;
+  logic fifo_full_nxt;
   logic writer_idle;
   logic bursts_done;
   logic write_error;
@@ -180,9 +183,16 @@ module sbr_capture
   end
 
   // Delay line
+  // The read address has its own counter so that the ring's pins come from
+  // flops.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ring_addr_r <= '0;
-    else ring_addr_r <= ring_addr_r + 1'b1;
+    if (!i_rst_n) begin
+      ring_addr_r      <= '0;
+      ring_read_addr_r <= '0 - RING_LAG;
+    end else begin
+      ring_addr_r      <= ring_addr_r + 1'b1;
+      ring_read_addr_r <= ring_read_addr_r + 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -199,7 +209,7 @@ module sbr_capture
       .i_waddr(ring_addr_r),
       .i_wdata(source_word_r),
       .i_re   (1'b1),
-      .i_raddr(ring_addr_r - RING_LAG),
+      .i_raddr(ring_read_addr_r),
       .o_rdata(ring_rdata)
   );
 
@@ -231,12 +241,14 @@ module sbr_capture
 
   // Packer
   // Words are laid into the byte stream behind the bytes already held. The
-  // bytes of a word above its size are zero, so an OR is enough.
+  // bytes of a word above its size are zero, so an OR is enough. Whether a
+  // beat finds room is decided when it is packed, from the FIFO's level in
+  // the next cycle, so that the push into the FIFO's RAM comes from a flop.
   assign fill_sum = {1'b0, fill_r} + word_bytes;
   assign emit = take && fill_sum[BYTES_W];
   assign combined = (WIDE_W'(word_r) << (8 * fill_r)) | WIDE_W'(held_r);
-  assign push = beat_valid_r && !fifo_full;
-  assign overrun_now = beat_valid_r && fifo_full;
+  assign push = beat_push_r;
+  assign overrun_now = beat_valid_r && !beat_push_r;
   assign end_pulse = (push && beat_last_r) || overrun_now;
 
   always_ff @(posedge i_clk) begin
@@ -248,9 +260,11 @@ module sbr_capture
       fill_r       <= '0;
       held_r       <= '0;
       beat_valid_r <= 1'b0;
+      beat_push_r  <= 1'b0;
       beat_last_r  <= 1'b0;
     end else begin
       beat_valid_r <= emit && !overrun_now;
+      beat_push_r  <= emit && !overrun_now && !fifo_full_nxt;
       beat_last_r  <= emit && (beats_left_r == 16'd1);
       if (arm) begin
         busy_r   <= i_ctrl.capture_beats != '0;
@@ -306,6 +320,7 @@ module sbr_capture
       .i_beat_valid  (push),
       .i_beat        (beat_r),
       .o_full        (fifo_full),
+      .o_full_nxt    (fifo_full_nxt),
       .o_idle        (writer_idle),
       .o_bursts_done (bursts_done),
       .o_error       (write_error),
@@ -392,6 +407,14 @@ module sbr_capture
 
   a_no_arm_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) arm |-> !busy_r);
+
+  a_push_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   beat_push_r == (beat_valid_r && !fifo_full));
+
+  a_ring_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ring_read_addr_r == ring_addr_r - RING_LAG);
 
   a_drained_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,6 +22,7 @@ module sbr_capture_write
     input  logic                    i_beat_valid,
     input  logic [  AXI_DATA_W-1:0] i_beat,
     output logic                    o_full,
+    output logic                    o_full_nxt,
     output logic                    o_idle,
     output logic                    o_bursts_done,
     output logic                    o_error,
@@ -110,16 +111,17 @@ module sbr_capture_write
       .WIDTH(AXI_DATA_W),
       .DEPTH(CAPTURE_FIFO_DEPTH)
   ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_push (i_beat_valid),
-      .i_wdata(i_beat),
-      .i_pop  (fifo_pop),
-      .o_rdata(fifo_head),
-      .o_empty(fifo_empty),
-      .o_full (fifo_full),
-      .o_level(unused_fifo_level)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (i_clear),
+      .i_push    (i_beat_valid),
+      .i_wdata   (i_beat),
+      .i_pop     (fifo_pop),
+      .o_rdata   (fifo_head),
+      .o_empty   (fifo_empty),
+      .o_full    (fifo_full),
+      .o_full_nxt(o_full_nxt),
+      .o_level   (unused_fifo_level)
   );
 
   assign o_full = fifo_full;
