@@ -139,7 +139,10 @@ Writes
 
 Packed beats go into a FIFO of 64 beats (a RAM). A burst is issued only once
 all of its beats are in the FIFO, so ``WVALID`` never waits for data once a
-burst has started. Bursts have these attributes:
+burst has started. The FIFO decides each RAM read one cycle before the RAM
+does it and reads ahead into three output registers, which is one more than
+the read latency alone needs, because the decision cannot see the pop of the
+cycle in which the RAM reads. Bursts have these attributes:
 
 .. list-table::
    :header-rows: 1

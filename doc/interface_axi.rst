@@ -122,9 +122,11 @@ The progress outputs of a slot describe its latest fetch:
 
 A beat is counted in ``o_nbr_written`` and ``o_nbr_complete`` in the second
 cycle after its R handshake, and it can be read from then on. Its error bits
-reach ``o_nbr_error_bits`` one cycle later. The values of a
-slot that has never had a fetch are meaningless, so the sequencer qualifies
-``o_nbr_complete`` with the command's ``nbr_enable``.
+reach ``o_nbr_error_bits`` one cycle later. Because the banks' inputs are
+registered, the beat is written to its bank only in the cycle it is counted,
+and a read request taken in that cycle reaches the bank two cycles later. The
+values of a slot that has never had a fetch are meaningless, so the sequencer
+qualifies ``o_nbr_complete`` with the command's ``nbr_enable``.
 
 Lane reads
 ~~~~~~~~~~

@@ -815,9 +815,19 @@ snapshot. A write after that goes to the RAM only. A prepared or active sector
 keeps the snapshot it loaded, and commands prepared later see the new
 contents.
 
-A zone-table write reads the word in the first access cycle and writes the
-merged word in the second, so ``PSTRB`` works on the table like on any
-register.
+A zone-table write reads the word in the first access cycle and merges it
+with ``PWDATA`` under ``PSTRB`` in the second, so ``PSTRB`` works on the table
+like on any register.
+
+The RAM's inputs come from flops, so we request each RAM access one cycle
+before the RAM serves it. A read still reaches the RAM in the first access
+cycle, and a write with all four strobes set in the second. A write with a
+strobe clear must merge first, so it reaches the RAM in the cycle after
+``PREADY``, which is still before the next APB access can read the table.
+When a command is taken in the second access cycle of such a write, its load
+waits one cycle for the RAM and the command is offered one cycle later. A
+load that read the written word in the cycle before takes the merged word
+into its snapshot.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
