@@ -121,6 +121,8 @@ module sbr_regs
   logic access_last;
   logic zone_access;
   logic zone_stall;
+  logic zone_read_due_r;
+  logic zone_read_missed;
   logic [REG_INDEX_W-1:0] reg_index;
   logic [APB_DATA_W-1:0] write_mask;
   logic [APB_DATA_W-1:0] read_data;
@@ -185,7 +187,7 @@ module sbr_regs
   // Decode
   assign reg_index    = i_paddr[APB_ADDR_W-1:2];
   assign zone_access  = i_paddr[APB_ADDR_W-1:APB_ADDR_W-3] == ZONE_REGION;
-  assign zone_stall   = zone_access && zone_busy;
+  assign zone_stall   = zone_access && (zone_busy || zone_read_missed);
   assign access_first = i_psel && i_penable && !pready_r && !zone_stall;
   assign access_last  = i_psel && i_penable && pready_r;
   assign write_ok     = access_last && i_pwrite && !pslverr_r;
@@ -333,8 +335,17 @@ module sbr_regs
   // PREADY. The next zone access can read the RAM two cycles after that
   // PREADY at the earliest, so it sees the write.
   assign zone_full_word = &i_pstrb;
-  assign zone_read_nxt  = i_psel && zone_access && !pready_r && (!i_penable || zone_busy)
-      && !zone_busy_nxt;
+  assign zone_read_nxt  = i_psel && zone_access && !pready_r
+      && (!i_penable || zone_busy || zone_read_missed) && !zone_busy_nxt;
+
+  // A setup phase in the last cycle of reset loses its early read, so the
+  // transfer then waits a cycle and asks again
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) zone_read_due_r <= 1'b0;
+    else zone_read_due_r <= zone_read_nxt;
+  end
+
+  assign zone_read_missed = i_penable && !zone_read_due_r;
   assign zone_write_nxt = zone_access && i_pwrite
       && ((access_first && zone_full_word) || (write_ok && !zone_full_word));
   assign zone_wdata = (zone_rdata & ~write_mask) | (i_pwdata & write_mask);
@@ -672,17 +683,9 @@ module sbr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    zone_read_nxt |=> access_first && zone_access);
 
-  logic zone_read_due_r;
-  logic out_of_reset_r;
-
-  always_ff @(posedge i_clk) begin
-    zone_read_due_r <= zone_read_nxt;
-    out_of_reset_r  <= i_rst_n;
-  end
-
   a_zone_read_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   out_of_reset_r && access_first && zone_access |-> zone_read_due_r);
+                   access_first && zone_access |-> zone_read_due_r);
 
   a_zone_write_completes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -947,6 +947,36 @@ module sbr_regs_tb
     expect_read(AXI_CFG, 32'h403);
     expect_read(BLOCK_STATUS, 0);
 
+    // Zone read whose setup phase falls in the last cycle of reset. The zone
+    // RAM keeps its contents across reset, so the word is the one written.
+    begin
+      logic [31:0] data;
+      int waits;
+      rst_n   = 1'b0;
+      psel    = 1'b0;
+      penable = 1'b0;
+      step();
+      psel   = 1'b1;
+      paddr  = ZONE + 16'(1024 * 1 + 4 * 2);
+      pwrite = 1'b0;
+      step();
+      rst_n   = 1'b1;
+      penable = 1'b1;
+      waits   = 0;
+      while (!pready && waits < 50) begin
+        step();
+        waits++;
+      end
+      data = prdata;
+      step();
+      psel    = 1'b0;
+      penable = 1'b0;
+      if (waits >= 50) fail("no PREADY for a zone read set up in reset");
+      else if (data != zone_words[1][2]) begin
+        fail($sformatf("zone read set up in reset: %h, expected %h", data, zone_words[1][2]));
+      end
+    end
+
     $display("TB INFO: %0d commands prepared, %0d fetches", prepared, fetches);
     if (prepared != CMD_DEPTH + directed) fail("not every command was prepared");
     if (errors == 0) $display("TB PASS");
