@@ -71,8 +71,12 @@ module tb_monitor
   int aw_file;
   int w_file;
   int b_file;
+  int wait_file;
   longint cycle = 0;
   longint aw_since = -1;
+  longint llr_wait_from = -1;
+  int llr_wait_tag;
+  int llr_wait_pass;
 
   function automatic int open_record(string folder, string name, string header);
     int handle = $fopen({folder, "/", name}, "w");
@@ -97,9 +101,14 @@ module tb_monitor
         open_record(folder, "axi_aw.txt", "cycle id addr len size burst cache prot valid_from");
     w_file = open_record(folder, "axi_w.txt", "cycle data strb last");
     b_file = open_record(folder, "axi_b.txt", "cycle id resp");
+    wait_file = open_record(folder, "llr_wait.txt", "first last tag pass");
   end
 
   final begin
+    if (llr_wait_from >= 0) begin
+      $fdisplay(wait_file, "%0d %0d %0d %0d", llr_wait_from, cycle - 1, llr_wait_tag,
+                llr_wait_pass);
+    end
     $fclose(adc_file);
     $fclose(afe_file);
     $fclose(apb_file);
@@ -110,6 +119,7 @@ module tb_monitor
     $fclose(aw_file);
     $fclose(w_file);
     $fclose(b_file);
+    $fclose(wait_file);
   end
 
   always @(posedge i_clk) begin
@@ -140,6 +150,20 @@ module tb_monitor
       $fdisplay(llr_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h", cycle, llr_user.tag,
                 llr_user.epoch, llr_user.track, llr_user.pass, llr_user.iteration, llr_user.step,
                 llr_user.first, llr_user.abort, llr_user.final_packet, i_llr_tlast, i_llr_tdata);
+    end
+
+    // LLR beats left waiting by TREADY, one line a stretch
+    if (i_llr_tvalid && !i_llr_tready) begin
+      if (llr_wait_from < 0) begin
+        llr_user      = llr_user_t'(i_llr_tuser);
+        llr_wait_from = cycle;
+        llr_wait_tag  = int'(llr_user.tag);
+        llr_wait_pass = int'(llr_user.pass);
+      end
+    end else if (llr_wait_from >= 0) begin
+      $fdisplay(wait_file, "%0d %0d %0d %0d", llr_wait_from, cycle - 1, llr_wait_tag,
+                llr_wait_pass);
+      llr_wait_from = -1;
     end
     if (i_apr_tvalid && i_apr_tready) begin
       apr_user = apr_user_t'(i_apr_tuser);
@@ -179,6 +203,7 @@ module tb_monitor
       $fflush(aw_file);
       $fflush(w_file);
       $fflush(b_file);
+      $fflush(wait_file);
     end
 
     cycle <= cycle + 1;
