@@ -2,6 +2,7 @@
 
 import os
 from dataclasses import dataclass
+from functools import lru_cache
 from pathlib import Path
 
 import conftest
@@ -352,6 +353,123 @@ def tready_allowance(fmt=Format(), gate_low_bits=0):
     with gate_low_bits of low read gate before the next sector."""
     non_data = (fmt.preamble_len + fmt.sync_len + fmt.postamble_len + gate_low_bits) // 4
     return non_data - TREADY_MARGIN - 1
+
+
+# TREADY holds tied to a tag's beat count. A window's beats leave back to back
+# (LLR unit document), so a hold that starts after any beat but the last of its
+# window has the window's next beat waiting. The last beat of a window is
+# refused, because the next window may not be complete yet.
+
+@dataclass
+class LlrHold:
+    tag: int
+    beat: int
+    cycles: int
+
+
+@lru_cache
+def window_end_beats(data_len, tracks):
+    """Beat numbers, from 1, that close a window in one pass of a sector."""
+    ends, count = set(), 0
+    for first, last in core_windows(data_len):
+        count += tracks * (last - first + 1) // 16
+        ends.add(count)
+    return frozenset(ends)
+
+
+def inside_window(beat, data_len, tracks):
+    """Whether beat (both passes counted together, from 1) has a later beat of
+    its own window."""
+    pass_beats = tracks * data_len // 16
+    return (beat - 1) % pass_beats + 1 not in window_end_beats(data_len, tracks)
+
+
+# A late hold starts this many beats before the end of a first pass
+LATE_HOLD_LEFT = 60
+
+
+def late_first_pass_beat(data_len, tracks, left=LATE_HOLD_LEFT):
+    """The first-pass beat left beats before the pass ends."""
+    return tracks * data_len // 16 - left
+
+
+def hold_llr(script, tag, beat, cycles, data_len, tracks):
+    """TREADY low for cycles after the edge that takes beat number beat of tag."""
+    assert inside_window(beat, data_len, tracks), \
+        f"tag {tag:#x}: beat {beat} closes a window, so no beat need be waiting after it"
+    script.add("llr_hold", tag, beat, cycles)
+    return LlrHold(tag, beat, cycles)
+
+
+def llr_waits(folder):
+    """Stretches of cycles in which an LLR beat waited on TREADY, as
+    (first, last, tag, pass)."""
+    return [tuple(int(x) for x in row) for row in _rows(Path(folder) / "llr_wait.txt")]
+
+
+def hold_outcomes(folder, holds):
+    """Where each hold fell in a recording, as (hold, first low cycle, beats
+    taken during it, cycles a beat waited during it). The first low cycle is
+    None for a hold whose beat never came. The LLR record is read line by line,
+    because a long run holds millions of beats."""
+    from array import array
+    from bisect import bisect_left
+
+    wanted = {(hold.tag, hold.beat) for hold in holds}
+    counts, starts, cycles = {}, {}, array("q")
+    for row in _rows(Path(folder) / "llr.txt"):
+        cycle, tag = int(row[0]), int(row[1])
+        cycles.append(cycle)
+        counts[tag] = counts.get(tag, 0) + 1
+        if (tag, counts[tag]) in wanted:
+            starts[(tag, counts[tag])] = cycle + 1
+    waits = llr_waits(folder)
+    wait_ends = [last for _, last, _, _ in waits]
+
+    outcomes = []
+    for hold in holds:
+        start = starts.get((hold.tag, hold.beat))
+        if start is None:
+            outcomes.append((hold, None, 0, 0))
+            continue
+        end = start + hold.cycles
+        taken = bisect_left(cycles, end) - bisect_left(cycles, start)
+        waited = 0
+        for first, last, _, _ in waits[bisect_left(wait_ends, start):]:
+            if first >= end:
+                break
+            waited += min(last + 1, end) - max(first, start)
+        outcomes.append((hold, start, taken, waited))
+    return outcomes
+
+
+def hold_problems(folder, holds):
+    """Holds that did not keep every beat back or met no beat waiting, as text,
+    and a summary of the cycles the beats waited."""
+    problems, waited = [], []
+    if not holds:
+        problems.append("no hold to check")
+    for hold, start, taken, cycles in hold_outcomes(folder, holds):
+        where = f"tag {hold.tag:#x} hold after beat {hold.beat}"
+        if start is None:
+            problems.append(f"{where}: the beat never came")
+            continue
+        if taken:
+            problems.append(f"{where}: {taken} beats taken in its {hold.cycles} cycles from "
+                            f"cycle {start}")
+        if not cycles:
+            problems.append(f"{where}: no beat waiting in its {hold.cycles} cycles from "
+                            f"cycle {start}")
+        waited.append(cycles)
+    summary = (f"{len(holds)} holds, a beat waiting in {min(waited)} to {max(waited)} of their "
+               f"cycles" if waited else f"{len(holds)} holds, none placed")
+    return problems, summary
+
+
+def check_llr_holds(records, holds):
+    problems, summary = hold_problems(records.folder, holds)
+    assert not problems, "; ".join(problems[:8])
+    return summary
 
 
 def media_format(script, fmt, data_len):

@@ -1,0 +1,94 @@
+"""TREADY hold placement and the check that a beat waited during each hold."""
+
+import sys
+
+import pytest
+
+from conftest import ROOT
+
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+import tb_run  # noqa: E402
+from tb_run import LlrHold, Script  # noqa: E402
+
+FULL_SECTOR = 36864
+TWO_TRACKS = 2
+TAG = 0x12
+OTHER_TAG = 0x13
+
+
+def recording(folder, beats, waits):
+    """llr.txt and llr_wait.txt of a made-up run. beats holds (cycle, tag)."""
+    with open(folder / "llr.txt", "w") as handle:
+        handle.write("# cycle tag epoch track pass iteration step first abort final tlast data\n")
+        for cycle, tag in beats:
+            handle.write(f"{cycle} {tag} 0 0 0 0 0 0 0 0 0 {0:032x}\n")
+    with open(folder / "llr_wait.txt", "w") as handle:
+        handle.write("# first last tag pass\n")
+        for first, last, tag in waits:
+            handle.write(f"{first} {last} {tag} 0\n")
+    return folder
+
+
+def test_window_ends():
+    ends = tb_run.window_end_beats(FULL_SECTOR, TWO_TRACKS)
+    assert len(ends) == len(tb_run.core_windows(FULL_SECTOR))
+    assert max(ends) == TWO_TRACKS * FULL_SECTOR // 16
+    assert 2 * tb_run.WIN_CORE // 16 in ends
+
+
+def test_hold_placement():
+    s = Script()
+    beat = tb_run.late_first_pass_beat(FULL_SECTOR, TWO_TRACKS)
+    hold = tb_run.hold_llr(s, TAG, beat, 45, FULL_SECTOR, TWO_TRACKS)
+    assert hold == LlrHold(TAG, beat, 45)
+    assert s.lines == [f"llr_hold {TAG} {beat} 45"]
+
+    # The last beat of a window, in the first pass and in the next one
+    for closing in (2 * tb_run.WIN_CORE // 16,
+                    TWO_TRACKS * FULL_SECTOR // 16 + 2 * tb_run.WIN_CORE // 16):
+        with pytest.raises(AssertionError, match="closes a window"):
+            tb_run.hold_llr(s, TAG, closing, 45, FULL_SECTOR, TWO_TRACKS)
+    assert len(s.lines) == 1
+
+
+def test_beat_waiting(tmp_path):
+    # Hold of 4 cycles after the second beat, the third beat waits through it
+    beats = [(10, TAG), (11, TAG), (16, TAG), (17, OTHER_TAG)]
+    folder = recording(tmp_path, beats, [(12, 15, TAG)])
+    problems, summary = tb_run.hold_problems(folder, [LlrHold(TAG, 2, 4)])
+    assert not problems
+    assert summary == "1 holds, a beat waiting in 4 to 4 of their cycles"
+
+
+def test_beat_waiting_late_in_hold(tmp_path):
+    # TVALID rises in the last cycle of the hold, which still counts
+    folder = recording(tmp_path, [(10, TAG), (16, TAG)], [(15, 15, TAG)])
+    problems, _ = tb_run.hold_problems(folder, [LlrHold(TAG, 1, 5)])
+    assert not problems
+
+
+def test_no_beat_waiting(tmp_path):
+    # Nothing waits in cycles 11 to 14, the beat at 15 waits only after the hold
+    folder = recording(tmp_path, [(10, TAG), (16, TAG)], [(15, 15, TAG), (3, 10, OTHER_TAG)])
+    problems, _ = tb_run.hold_problems(folder, [LlrHold(TAG, 1, 4)])
+    assert problems == [f"tag {TAG:#x} hold after beat 1: no beat waiting in its 4 cycles "
+                        "from cycle 11"]
+
+
+def test_beat_taken_during_hold(tmp_path):
+    folder = recording(tmp_path, [(10, TAG), (12, OTHER_TAG)], [(11, 11, OTHER_TAG)])
+    problems, _ = tb_run.hold_problems(folder, [LlrHold(TAG, 1, 4)])
+    assert problems == [f"tag {TAG:#x} hold after beat 1: 1 beats taken in its 4 cycles "
+                        "from cycle 11"]
+
+
+def test_beat_never_came(tmp_path):
+    folder = recording(tmp_path, [(10, TAG)], [])
+    problems, _ = tb_run.hold_problems(folder, [LlrHold(TAG, 2, 4)])
+    assert problems == [f"tag {TAG:#x} hold after beat 2: the beat never came"]
+
+
+def test_no_hold(tmp_path):
+    folder = recording(tmp_path, [(10, TAG)], [])
+    problems, _ = tb_run.hold_problems(folder, [])
+    assert problems == ["no hold to check"]
