@@ -19,6 +19,7 @@ from tb_regs import (ABORT_BITS, ABORT_OVERFLOW, APR_DISCARD, BLOCK_STATUS, CTRL
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
 APR_WRITTEN, APR_WRONG, APR_ZERO, APR_RANDOM = range(4)
 BOTH_TRACKS = 0x3
+TRACK_COUNT = TWO_TRACKS + 1
 
 # Contract bounds. The script sees a sector's last first-pass beat a cycle or
 # two after it leaves, so the stand-in waits a few cycles less than 7,000.
@@ -43,7 +44,6 @@ PAST_BOUNDS = {
     "slow": dict(delay=APR_AT_BOUND, period=2 * APR_PERIOD_AT_BOUND, hold=0),
     "tready": dict(delay=APR_AT_BOUND, period=APR_PERIOD_AT_BOUND, hold=3000),
 }
-HOLD_BEATS_LEFT = 60
 OVERFLOWING = 2
 
 ALLOWANCE = tb_run.tready_allowance(gate_low_bits=4 * GATE_LOW_WORDS)
@@ -65,7 +65,7 @@ def tag_of(index):
 # Where each sector's TREADY hold starts: after which of its own beats (first
 # pass and iteration counted together) and the pass that beat belongs to
 HOLD_PLACES = {
-    "first_pass_end": (beats(FULL_SECTOR) - HOLD_BEATS_LEFT, PASS_FIRST),
+    "first_pass_end": (tb_run.late_first_pass_beat(FULL_SECTOR, TRACK_COUNT), PASS_FIRST),
     "iteration_middle": (beats(FULL_SECTOR) + beats(FULL_SECTOR) // 2, PASS_ITER),
 }
 
@@ -152,23 +152,28 @@ def compare_tags(records, result, tags):
 def test_top_decoder_at_bounds():
     """The decoder answers every sector 7,000 cycles after its last first-pass
     LLR, at 8 LLRs a cycle, and holds TREADY low for the whole allowance once a
-    sector. Nothing overflows, every pass completes and every beat is the
-    model's. The written bits are not checked here, because 4 KB two-track
-    sectors do not yet decode (test_top_twotrack_4k_noiseless)."""
+    sector, late in its first pass with a beat waiting. Nothing overflows,
+    every pass completes and every beat is the model's. The written bits are
+    not checked here, because 4 KB two-track sectors do not yet decode
+    (test_top_twotrack_4k_noiseless)."""
+    hold_beat, pass_ = HOLD_PLACES["first_pass_end"]
+    tags = [tag_of(i) for i in range(FULL_SECTORS)]
     s = setup(data_len=FULL_SECTOR, snr=99, seed=600)
     s.set("max_cycles", 200000).set("apr_period", APR_PERIOD_AT_BOUND)
     lay_full_sectors(s, FULL_SECTORS)
-    hold = tb_run.tready_allowance(gate_low_bits=4 * GATE_LOW_WORDS)
-    for index in range(FULL_SECTORS):
-        s.add("wait_llr", beats(FULL_SECTOR), 40000, tag_of(index))
-        s.add("apr", index, tag_of(index), 0, BOTH_TRACKS, APR_AT_BOUND, APR_RANDOM, 60)
-        s.add("llr_ready", READY_HOLD, hold, 0)
+    for tag in tags:
+        tb_run.hold_llr(s, tag, hold_beat, ALLOWANCE, FULL_SECTOR, TRACK_COUNT)
+    for index, tag in enumerate(tags):
+        s.add("wait_llr", beats(FULL_SECTOR), 40000, tag)
+        s.add("apr", index, tag, 0, BOTH_TRACKS, APR_AT_BOUND, APR_RANDOM, 60)
     s.add("wait_llr", 2 * FULL_SECTORS * beats(FULL_SECTOR), 60000)
     s.idle(200)
     tb_run.read_status(s, 2 * FULL_SECTORS)
     s.read(OVERFLOW_COUNT).read(APR_DISCARD)
     records = tb_run.run(s, "decoder_at_bounds", timeout=3 * RUN_TIMEOUT)
 
+    assert gate_low_runs(records) == [GATE_LOW_WORDS] * (FULL_SECTORS - 1)
+    check_holds(records, tags, hold_beat, ALLOWANCE, pass_)
     status = tb_run.status_records(records)
     assert passes_of(status) == sorted((tag_of(i), p) for i in range(FULL_SECTORS)
                                        for p in (PASS_FIRST, PASS_ITER))
@@ -192,9 +197,10 @@ def test_top_decoder_past_bound(bound):
     s = setup(data_len=FULL_SECTOR, snr=99, seed=610)
     s.set("max_cycles", 300000).set("apr_period", knobs["period"])
     lay_full_sectors(s, FULL_SECTORS)
+    holds = []
     if knobs["hold"]:
-        s.add("wait_llr", beats(FULL_SECTOR) - HOLD_BEATS_LEFT, 40000, tag_of(0))
-        s.add("llr_ready", READY_HOLD, knobs["hold"], 0)
+        holds.append(tb_run.hold_llr(s, tag_of(0), HOLD_PLACES["first_pass_end"][0],
+                                     knobs["hold"], FULL_SECTOR, TRACK_COUNT))
     for index in range(FULL_SECTORS - 1):
         s.add("wait_llr", beats(FULL_SECTOR), 60000, tag_of(index))
         s.add("apr", index, tag_of(index), 0, BOTH_TRACKS, knobs["delay"], APR_RANDOM, 60)
@@ -205,6 +211,8 @@ def test_top_decoder_past_bound(bound):
     s.read(OVERFLOW_COUNT).read(APR_DISCARD).read(IRQ_STATUS)
     records = tb_run.run(s, f"decoder_past_{bound}", timeout=4 * RUN_TIMEOUT)
 
+    if holds:
+        tb_run.check_llr_holds(records, holds)
     status = tb_run.status_records(records)
     passes = sorted((tag_of(i), p) for i in range(FULL_SECTORS - 1)
                     for p in (PASS_FIRST, PASS_ITER)) + [(tag_of(OVERFLOWING), PASS_FIRST)]
@@ -255,18 +263,17 @@ def gate_low_runs(records):
 
 def check_holds(records, tags, hold_beat, hold, pass_):
     """Every sector's hold started right after its own beat number hold_beat,
-    a beat of the given pass, and met a beat waiting: no beat is taken while
-    TREADY is low and one goes in the first cycle it is high."""
+    a beat of the given pass. No beat was taken while TREADY was low, a beat
+    waited on it during the hold (llr_wait.txt), and one went in the first
+    cycle TREADY was high again."""
+    tb_run.check_llr_holds(records, [tb_run.LlrHold(tag, hold_beat, hold) for tag in tags])
     llr = records.llr()
     for tag in tags:
         held = [b for b in llr if b.tag == tag][hold_beat - 1]
         assert held.pass_ == pass_, f"tag {tag:#x}: hold after a beat of pass {held.pass_}"
-        low = held.cycle + 1
-        during = [b for b in llr if low <= b.cycle < low + hold]
-        assert not during, f"tag {tag:#x}: beat taken at {during[0].cycle} with TREADY low"
-        after = next(b for b in llr if b.cycle >= low + hold)
-        assert after.cycle == low + hold, \
-            f"tag {tag:#x}: no beat waiting when TREADY rose at {low + hold}"
+        rise = held.cycle + 1 + hold
+        after = next(b for b in llr if b.cycle >= rise)
+        assert after.cycle == rise, f"tag {tag:#x}: no beat waiting when TREADY rose at {rise}"
 
 
 def bounds_script(seed, count, apr_delays, hold=0, hold_beat=0):
@@ -278,7 +285,7 @@ def bounds_script(seed, count, apr_delays, hold=0, hold_beat=0):
     lay_full_sectors(s, count)
     for index in range(count):
         if hold:
-            s.add("llr_hold", tag_of(index), hold_beat, hold)
+            tb_run.hold_llr(s, tag_of(index), hold_beat, hold, FULL_SECTOR, TRACK_COUNT)
         s.add("apr_answer", index, tag_of(index), 0, BOTH_TRACKS, apr_delays[index],
               APR_RANDOM, 60)
     return s
