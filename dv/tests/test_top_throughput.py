@@ -39,26 +39,48 @@ FORMAT = Format(postamble_len=32)
 
 # Decoder stand-in at the contract's bounds: the first a-priori beat 7,000
 # cycles after the last first-pass beat, one two-track beat every second cycle
-# (8 LLRs a cycle), and TREADY low for the longest stretch a sector allows,
-# fewer cycles than the non-data time (one low ADC word between sectors) less 16.
+# (8 LLRs a cycle), and TREADY low late in every first pass for the longest
+# stretch a sector allows, fewer cycles than the non-data time (one low ADC
+# word between sectors) less 16.
 APR_DELAY = 7000
 APR_PERIOD = 2
 LLR_HOLD = (FORMAT.preamble_len + FORMAT.sync_len + FORMAT.postamble_len) // 4 + 1 - 16 - 1
-READY_SECTOR, READY_SECTOR_RANDOM = 4, 5
+TRACK_COUNT = 2
 
 # The random decoder answers anywhere up to the bound, sends beats at random
 # but never behind 8 LLRs a cycle, and spends up to the same TREADY budget in
-# random stretches within the first 8,000 cycles of a sector's 9,268.
+# up to four stretches after random beats of each first pass.
 RANDOM_APR_GAP = 40
 RANDOM_APR_DEADLINE = 2
-RANDOM_READY_SPAN = 8000
+RANDOM_HOLDS = 4
 
 
 def tag(index):
     return index & 0xFF
 
 
+def sector_holds(s, index, decoder, rng):
+    """Register the TREADY holds of one sector and return them."""
+    if decoder == "bounds":
+        beat = tb_run.late_first_pass_beat(DATA_LEN, TRACK_COUNT)
+        return [tb_run.hold_llr(s, tag(index), beat, LLR_HOLD, DATA_LEN, TRACK_COUNT)]
+
+    # Split a random budget over beats that have another beat of their window behind them
+    budget = rng.randint(0, LLR_HOLD)
+    lengths = []
+    while budget and len(lengths) < RANDOM_HOLDS:
+        length = budget if len(lengths) == RANDOM_HOLDS - 1 else rng.randint(1, budget)
+        lengths.append(length)
+        budget -= length
+    candidates = [beat for beat in range(1, beats(DATA_LEN) + 1)
+                  if tb_run.inside_window(beat, DATA_LEN, TRACK_COUNT)]
+    places = sorted(rng.sample(candidates, len(lengths)))
+    return [tb_run.hold_llr(s, tag(index), beat, length, DATA_LEN, TRACK_COUNT)
+            for beat, length in zip(places, lengths)]
+
+
 def throughput_script(sectors, decoder="bounds", seed=500):
+    """The script of a run and the TREADY holds it places."""
     s = Script().set("seed", seed).set("snr", 99).set("apb_gap", 1)
     tb_run.media_format(s, FORMAT, DATA_LEN)
     tb_run.program_zone(s, ZONES[TWO_TRACKS], tb_run.zone_words(TWO_TRACKS, FORMAT))
@@ -66,13 +88,12 @@ def throughput_script(sectors, decoder="bounds", seed=500):
 
     # Decoder stand-in
     rng = random.Random(seed)
+    hold_rng = random.Random(seed + 1)
     if decoder == "bounds":
         s.set("apr_period", APR_PERIOD)
-        s.add("llr_ready", READY_SECTOR, 0, LLR_HOLD)
     else:
         s.set("apr_period", 1).set("apr_gap", RANDOM_APR_GAP)
         s.set("apr_deadline", RANDOM_APR_DEADLINE)
-        s.add("llr_ready", READY_SECTOR_RANDOM, RANDOM_READY_SPAN, LLR_HOLD)
 
     # Every sector is laid first, so each K is in memory before its fetch
     queued = min(COMMAND_QUEUE, sectors)
@@ -98,16 +119,21 @@ def throughput_script(sectors, decoder="bounds", seed=500):
         push(index)
     s.write_expect(CTRL, 0x1)
     s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+    holds = sector_holds(s, 0, decoder, hold_rng)
 
     # Firmware registers each sector's answer before its first pass ends, keeps
     # the command queue topped up and drains the status queue. A pop that
     # waits would hold up the pushes, so records are popped one sector behind
     # what must be there: once sector i's first pass is out, the iteration of
-    # sector i - 3 has long completed.
+    # sector i - 3 has long completed. The stand-in scans every registered
+    # hold at each beat, so each sector's holds are registered one sector
+    # ahead rather than all at the start.
     popped = 0
     for index in range(sectors):
         delay = APR_DELAY if decoder == "bounds" else rng.randint(0, APR_DELAY)
         s.add("apr_answer", index, tag(index), 0, TRACKS, delay, 0, APR_MAGNITUDE)
+        if index + 1 < sectors:
+            holds += sector_holds(s, index + 1, decoder, hold_rng)
         s.add("wait_llr", beats(DATA_LEN), 40000, tag(index))
         if index + COMMAND_QUEUE < sectors:
             push(index + COMMAND_QUEUE)
@@ -119,7 +145,7 @@ def throughput_script(sectors, decoder="bounds", seed=500):
         pop_record()
         popped += 1
     s.read(OVERFLOW_COUNT)
-    return s
+    return s, holds
 
 
 def busy_contexts(records, problems=None):
@@ -500,12 +526,12 @@ def run_throughput(sectors, decoder, name, target=True):
     raised together. A short run fills and drains the engines in a large part
     of its time, so its occupancy is not held to the target."""
     folder = tb_run.RUNS / name
-    script = throughput_script(sectors, decoder)
+    script, holds = throughput_script(sectors, decoder)
     groups = compared_sectors(sectors)
     failures = []
 
     if os.environ.get("SBR_TB_RECORDED") == "1":
-        return check_throughput(tb_run.Records(folder, ""), sectors, decoder, groups, {},
+        return check_throughput(tb_run.Records(folder, ""), sectors, decoder, holds, groups, {},
                                 [], target)
     # The simulation goes on in a thread while the model compares the groups
     # whose sectors are out. Stale files would pass for this run's.
@@ -526,10 +552,10 @@ def run_throughput(sectors, decoder, name, target=True):
             failures.append(f"simulation: {str(error)[-2000:]}")
             print(f"simulation: failed, {str(error)[-2000:]}", flush=True)
             records = tb_run.Records(folder, "")
-    return check_throughput(records, sectors, decoder, groups, early, failures, target)
+    return check_throughput(records, sectors, decoder, holds, groups, early, failures, target)
 
 
-def check_throughput(records, sectors, decoder, groups, early, failures, target):
+def check_throughput(records, sectors, decoder, holds, groups, early, failures, target):
     folder = records.folder
 
     def check_occupancy():
@@ -550,6 +576,7 @@ def check_throughput(records, sectors, decoder, groups, early, failures, target)
         print(f"first pass: latency not measured, {error!r}", flush=True)
     failures += run_check("a-priori", lambda: check_apriori(records, sectors, decoder))
     failures += run_check("records", lambda: check_records(records, sectors))
+    failures += run_check("TREADY holds", lambda: tb_run.hold_problems(folder, holds))
     failures += run_check("bits", lambda: check_bits(records, sectors))
 
     for number, group in enumerate(groups):
