@@ -593,6 +593,11 @@ def test_top_throughput_short():
 
 
 @pytest.mark.long
+def test_top_throughput_short_random():
+    run_throughput(SHORT_SECTORS, "random", f"throughput_{SHORT_SECTORS}_random", target=False)
+
+
+@pytest.mark.long
 def test_top_throughput_twotrack_iteration():
     run_throughput(SECTORS, "bounds", f"throughput_{SECTORS}")
 
