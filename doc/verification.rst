@@ -97,6 +97,11 @@ watch every port. A cycle watchdog fails a run that hangs.
        by the media's rule, each back-to-back sector lies its prepare gap
        past the AFE or its sequence gap past the sector before, including a
        4 KB sector after short ones.
+   * - ``test_tb_holds.py``
+     - The tests' TREADY hold placement and its check, in Python without a
+       build: a hold after a beat that closes a window is refused, and on
+       made-up records a hold that took a beat, met no waiting beat or never
+       started fails.
    * - ``test_top_regs.py``
      - Reset values, read and write, PSTRB, PSLVERR, back-to-back transfers,
        queue full and empty, status order, counters and interrupts, soft reset,
@@ -142,7 +147,11 @@ watch every port. A cycle watchdog fails a run that hangs.
        (an answer a few cycles past the measured margin, a hold one cycle over
        the allowance), searches for the smallest lateness and hold that
        overflow, a random decoder inside the contract, LLR backpressure during
-       an iteration, a soft reset in mid-iteration.
+       an iteration, a soft reset in mid-iteration. The 4 KB sectors' TREADY
+       holds start after a beat that has another beat of its window behind
+       it. The tests at the bounds, one cycle over the allowance and far past
+       it fail unless a beat waited in every hold (``llr_wait.txt``). The
+       margin searches do not check their holds.
    * - ``test_top_defect.py``
      - Asperities and drop-outs through the front end, defect monitor and
        erasure spans (LLRs over a span zero, AFE codes unchanged in every
@@ -407,7 +416,12 @@ issue to the last context done of the run. A context is busy from its
 window's issue (``issue_valid``) until its ``ctx_done`` pulse, and the
 testbench records both with ``+trace_engines``. The target is an occupancy of
 at least 85 % with no overflow, no abort and every sector's LLRs complete.
-A second run does the same with a random decoder inside the contract.
+The stand-in holds TREADY low for 36 cycles after the 60th beat before the
+end of each first pass, where the rest of a window is waiting. A second run
+does the same with a random decoder inside the contract, which spends up to
+the same 36 cycles a sector in up to four holds after random first-pass beats
+that do not close a window. In both runs every hold must keep every beat back
+and meet a beat waiting in at least one of its cycles.
 
 The media is noiseless, so every LLR of both passes of every sector must
 carry its written bit's sign, and every status record must be free of aborts
@@ -417,8 +431,9 @@ once for the first ten sectors and once for sector 100. Each time every LLR
 beat of both passes of those sectors, every AFE code and every status record
 read up to the cut must equal the model's. Records of different sectors are
 compared in the order the interface allows (each sector's own records in pass
-order). The 10-sector run (``test_top_throughput_short``) makes the same
-checks on a shorter run, without the occupancy target.
+order). The 10-sector runs (``test_top_throughput_short`` at the bounds and
+``test_top_throughput_short_random``) make the same checks on a shorter run,
+without the occupancy target.
 
 The model needs 4.8 GB and 25 to 30 minutes on the cut after
 sector 100. So we start each comparison as soon as the recording has passed

@@ -221,8 +221,8 @@ side queues moved into register-file macros (`make synth-unit`).
 | ACS metric spread, one and two tracks | `make formal-open` | not closed, the induction step times out |
 | Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
-| Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
-| Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | both placements: no overflow, a held beat waiting at the end of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
+| Decoder at every contract bound, three 4 KB two-track sectors with an iteration, TREADY low for the whole allowance (45 cycles) after the 60th beat before the end of each first pass | `make test-long` | no overflow, a beat waiting through all 45 cycles of every hold, every beat and status record equal to the model |
+| Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | both placements: no overflow, a beat waiting through every cycle of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
 | A-priori margin, the same sectors, first sector's answer late | `make test-long` | this release's RTL: the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
 | TREADY margin, the same sectors, hold late in every first pass | `make test-long` | this release's RTL: the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
 | Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
@@ -442,15 +442,27 @@ ideal timing and a fixed gain, which none of these changes enters.
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
   between sectors, while the testbench leaves two (read gate is low for 2
-  cycles between sectors in the recordings), which allows 37. Their hold is
-  placed at the start of each sector's first pass, and the random decoder's
-  within the first 8,000 cycles of a sector. The whole allowance of the
-  decoder tests' own format (45 cycles with a 64-bit postamble and the two low
-  words, which `test_top_decoder_whole_allowance` counts in its recording) is
-  run late in every first pass and in the middle of every iteration, with
-  every answer exactly at the a-priori bound, and passes. The older
-  `test_top_decoder_at_bounds` places its holds at fixed times, and its third
-  sector's hold meets no waiting beat, so that hold tests nothing.
+  cycles between sectors in the recordings), which allows 37. The whole
+  allowance of the decoder tests' own format (45 cycles with a 64-bit
+  postamble and the two low words, which `test_top_decoder_whole_allowance`
+  counts in its recording) is run late in every first pass and in the middle
+  of every iteration, with every answer exactly at the a-priori bound, and
+  passes.
+* A TREADY hold checks something only while a beat waits on it. The tests
+  used to time some holds by the clock, and a hold right after a first pass
+  can meet no beat at all (the first sector's hold of the old
+  `test_top_decoder_at_bounds` met none). Every hold of the 4 KB decoder
+  tests and the throughput runs now starts after a beat that has another
+  beat of its window behind it. Except in the margin searches, the run fails
+  unless a beat waited in the hold (`llr_wait.txt`). The throughput runs place theirs after the 60th
+  beat before the end of each first pass, or, for the random decoder, in up
+  to four stretches after random first-pass beats. The 200-sector figures
+  above were measured with the earlier placement (at the start of each first
+  pass, and at random times within a sector's first 8,000 cycles) and have
+  not been run again. The 10-sector runs with the new placement
+  (`test_top_throughput_short` and `test_top_throughput_short_random`) pass,
+  and in both a beat waited through every cycle of every hold (ten holds of
+  36 cycles, and 27 random holds of 193 cycles in all).
 * The a-priori margin is smaller than the sample buffer's derivation says. On
   three back-to-back 4 KB two-track sectors with the decoder otherwise at the
   bounds, the third sector overflows when the first sector's answer comes 434
