@@ -1,6 +1,8 @@
 """Build and run the top-level testbench, and read back what its monitors wrote."""
 
 import os
+from array import array
+from bisect import bisect_left
 from dataclasses import dataclass
 from functools import lru_cache
 from pathlib import Path
@@ -412,9 +414,6 @@ def hold_outcomes(folder, holds):
     taken during it, cycles a beat waited during it). The first low cycle is
     None for a hold whose beat never came. The LLR record is read line by line,
     because a long run holds millions of beats."""
-    from array import array
-    from bisect import bisect_left
-
     wanted = {(hold.tag, hold.beat) for hold in holds}
     counts, starts, cycles = {}, {}, array("q")
     for row in _rows(Path(folder) / "llr.txt"):

@@ -264,9 +264,13 @@ def gate_low_runs(records):
 def check_holds(records, tags, hold_beat, hold, pass_):
     """Every sector's hold started right after its own beat number hold_beat,
     a beat of the given pass. No beat was taken while TREADY was low, a beat
-    waited on it during the hold (llr_wait.txt), and one went in the first
-    cycle TREADY was high again."""
-    tb_run.check_llr_holds(records, [tb_run.LlrHold(tag, hold_beat, hold) for tag in tags])
+    waited on it through every cycle of the hold (llr_wait.txt), and one went
+    in the first cycle TREADY was high again."""
+    holds = [tb_run.LlrHold(tag, hold_beat, hold) for tag in tags]
+    tb_run.check_llr_holds(records, holds)
+    for held, start, _, waited in tb_run.hold_outcomes(records.folder, holds):
+        assert waited == hold, \
+            f"tag {held.tag:#x}: a beat waited in {waited} of {hold} cycles from {start}"
     llr = records.llr()
     for tag in tags:
         held = [b for b in llr if b.tag == tag][hold_beat - 1]
