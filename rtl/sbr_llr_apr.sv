@@ -74,6 +74,7 @@ module sbr_llr_apr
   logic [NUM_SLOTS-1:0] complete_r;
   logic [NUM_SLOTS-1:0][WORD_W-1:0] groups_r;
   logic [NUM_SLOTS-1:0][PTR_W-1:0] base_r;
+  logic [NUM_SLOTS-1:0][PTR_W-1:0] base_next_r;
   logic [NUM_SLOTS-1:0][1:0] seen_iterations_r;
   logic [NUM_SLOTS-1:0] seen_pending_r;
   logic [NUM_SLOTS-1:0][1:0] tracks;
@@ -167,6 +168,7 @@ module sbr_llr_apr
       complete_r        <= '0;
       groups_r          <= '0;
       base_r            <= '0;
+      base_next_r       <= {NUM_SLOTS{PTR_W'(1)}};
       seen_iterations_r <= '0;
       seen_pending_r    <= '0;
     end else begin
@@ -179,8 +181,9 @@ module sbr_llr_apr
           groups_r[slot]   <= '0;
         end else if (take && match_slot == slot[SLOT_W-1:0]) begin
           if (begin_stream) begin
-            started_r[slot] <= 1'b1;
-            base_r[slot]    <= write_ptr_r;
+            started_r[slot]   <= 1'b1;
+            base_r[slot]      <= write_ptr_r;
+            base_next_r[slot] <= write_ptr_r + 1'b1;
           end
           if (last_track) groups_r[slot] <= groups_r[slot] + 1'b1;
           if (last_track && last_word) complete_r[slot] <= 1'b1;
@@ -229,25 +232,29 @@ module sbr_llr_apr
   assign o_drained    = draining_r && !in_packet_r;
 
   // Ring banks, even and odd addresses
-  logic write_r;
-  logic [RING_W-1:0] write_addr_r;
+  logic [1:0] bank_write_r;
+  logic [RING_W-2:0] write_row_r;
   logic [STREAM_W-1:0] write_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) write_r <= 1'b0;
-    else write_r <= take;
+    if (!i_rst_n || i_clear) begin
+      bank_write_r <= '0;
+    end else begin
+      bank_write_r[0] <= take && !write_ptr_r[0];
+      bank_write_r[1] <= take && write_ptr_r[0];
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      write_addr_r <= write_ptr_r[RING_W-1:0];
+      write_row_r  <= write_ptr_r[RING_W-1:1];
       write_data_r <= i_apr_tdata;
     end
   end
 
   logic grant_r;
   logic read_r;
-  logic [1:0][RING_W-2:0] bank_addr;
+  logic [1:0][RING_W-2:0] bank_row;
   logic [1:0][STREAM_W-1:0] bank_data;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -256,11 +263,11 @@ module sbr_llr_apr
         .DEPTH(BANK_DEPTH)
     ) u_bank (
         .i_clk  (i_clk),
-        .i_we   (write_r && write_addr_r[0] == unsigned'(1'(bank))),
-        .i_waddr(write_addr_r[RING_W-1:1]),
+        .i_we   (bank_write_r[bank]),
+        .i_waddr(write_row_r),
         .i_wdata(write_data_r),
         .i_re   (grant_r),
-        .i_raddr(bank_addr[bank]),
+        .i_raddr(bank_row[bank]),
         .o_rdata(bank_data[bank])
     );
   end
@@ -324,8 +331,11 @@ module sbr_llr_apr
   logic [REQ_W-1:0] grant_index;
 
   // Ring address of every request, formed before the grant so that the grant
-  // only selects one
+  // only selects one. The even bank's row is the address plus one, halved.
+  // It is summed from base_next_r beside the address rather than incremented
+  // after the grant, which would put an adder on the macro's address pins.
   logic [NUM_REQ-1:0][RING_W-1:0] request_addr;
+  logic [NUM_REQ-1:0][RING_W-2:0] request_even_row;
   logic [NUM_REQ-1:0] request_pair;
 
   // The requested word is compared with the ring limit of every slot at once,
@@ -353,6 +363,9 @@ module sbr_llr_apr
     assign request_addr[req] = RING_W'(base_r[slot] + times_tracks(
         data_word, tracks[slot]
     ) + PTR_W'(request_track[req]));
+    assign request_even_row[req] = (RING_W - 1)'((base_next_r[slot] + times_tracks(
+        data_word, tracks[slot]
+    ) + PTR_W'(request_track[req])) >> 1);
     assign request_pair[req] = request_track[req] + 2'd1 < tracks[slot];
   end
 
@@ -386,6 +399,7 @@ module sbr_llr_apr
   // Grant, RAM read, response push
   logic [REQ_W-1:0] grant_req_r;
   logic [RING_W-1:0] grant_addr_r;
+  logic [RING_W-2:0] grant_even_row_r;
   logic grant_pair_r;
   logic [REQ_W-1:0] read_req_r;
   logic read_odd_r;
@@ -406,9 +420,10 @@ module sbr_llr_apr
 
   always_ff @(posedge i_clk) begin
     if (grant_any) begin
-      grant_req_r  <= grant_index;
-      grant_addr_r <= request_addr[grant_index];
-      grant_pair_r <= request_pair[grant_index];
+      grant_req_r      <= grant_index;
+      grant_addr_r     <= request_addr[grant_index];
+      grant_even_row_r <= request_even_row[grant_index];
+      grant_pair_r     <= request_pair[grant_index];
     end
     if (grant_r) begin
       read_req_r  <= grant_req_r;
@@ -419,8 +434,8 @@ module sbr_llr_apr
 
   // The odd word of an even start shares its row, the even word of an odd
   // start is in the next row.
-  assign bank_addr[0] = grant_addr_r[RING_W-1:1] + (RING_W - 1)'(grant_addr_r[0]);
-  assign bank_addr[1] = grant_addr_r[RING_W-1:1];
+  assign bank_row[0] = grant_even_row_r;
+  assign bank_row[1] = grant_addr_r[RING_W-1:1];
 
   typedef logic [WORD_STEPS-1:0][LLR_W-1:0] apr_lanes_t;
 
@@ -644,6 +659,11 @@ module sbr_llr_apr
       live_r[req] |-> live_first_r[req] - release_ptr_r <= written_span)
     else $error("a-priori ring freed words that window %0d still reads", req);
   end
+
+  a_even_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    grant_r |-> grant_even_row_r == grant_addr_r[RING_W-1:1] + (RING_W - 1)'(grant_addr_r[0]))
+  else $error("a-priori even bank row %0d for ring word %0d", grant_even_row_r, grant_addr_r);
 
   a_skid_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) (held_r & ready_r) == '0)

@@ -77,15 +77,13 @@ module sbr_llr_lane
   logic a_last_r;
   logic [SYM_W-1:0] a_symbol_r;
   logic [NUM_SYMBOLS-1:0][REL_W-1:0] a_rel_r;
-  logic a_erase;
-  apr_t [1:0] a_apr;
 
   logic b_valid_r;
   logic b_ctx_r;
   logic b_last_r;
   llr_t [1:0] b_llr_r;
-  logic b_erase_r;
-  apr_t [1:0] b_apr_r;
+  logic b_erase;
+  apr_t [1:0] b_apr;
 
   logic c_valid_r;
   logic c_ctx_r;
@@ -124,9 +122,34 @@ module sbr_llr_lane
     end
   end
 
-  // Stage A: step and its sideband. The side RAM's read register is the
-  // stage register of the sideband.
+  // Side RAM
+  // Both ports are registered so that the macro pins are driven by flops. A
+  // write lands one cycle after its side_t and a read one cycle after its
+  // engine step, so an entry is still written at least a cycle before it is
+  // read. The sideband then comes out of the RAM next to the stage B
+  // registers, which is where the extrinsic first needs it.
+  logic side_write_r;
+  logic [SIDE_PTR_W:0] side_write_addr_r;
+  logic [SIDE_W-1:0] side_write_data_r;
+  logic side_read_r;
+  logic [SIDE_PTR_W:0] side_read_addr_r;
   logic [SIDE_W-1:0] side_head;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      side_write_r <= 1'b0;
+      side_read_r  <= 1'b0;
+    end else begin
+      side_write_r <= |side_write;
+      side_read_r  <= |side_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    side_write_addr_r <= {i_side.ctx, side_write_ptr_r[i_side.ctx]};
+    side_write_data_r <= {i_side.erase, i_side.apriori};
+    side_read_addr_r  <= {i_engine_out.ctx, side_read_ptr_r[i_engine_out.ctx]};
+  end
 
   sbr_ram_1r1w #(
       .WIDTH    (SIDE_W),
@@ -134,16 +157,15 @@ module sbr_llr_lane
       .MACRO_ANY(1'b1)
   ) u_side (
       .i_clk  (i_clk),
-      .i_we   (|side_write),
-      .i_waddr({i_side.ctx, side_write_ptr_r[i_side.ctx]}),
-      .i_wdata({i_side.erase, i_side.apriori}),
-      .i_re   (i_engine_out.valid),
-      .i_raddr({i_engine_out.ctx, side_read_ptr_r[i_engine_out.ctx]}),
+      .i_we   (side_write_r),
+      .i_waddr(side_write_addr_r),
+      .i_wdata(side_write_data_r),
+      .i_re   (side_read_r),
+      .i_raddr(side_read_addr_r),
       .o_rdata(side_head)
   );
 
-  assign {a_erase, a_apr} = side_head;
-
+  // Stage A: engine step
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) a_valid_r <= 1'b0;
     else a_valid_r <= i_engine_out.valid;
@@ -191,12 +213,12 @@ module sbr_llr_lane
   end
 
   always_ff @(posedge i_clk) begin
-    b_ctx_r   <= a_ctx_r;
-    b_last_r  <= a_last_r;
-    b_llr_r   <= bit_llr_nxt;
-    b_erase_r <= a_erase;
-    b_apr_r   <= a_apr;
+    b_ctx_r  <= a_ctx_r;
+    b_last_r <= a_last_r;
+    b_llr_r  <= bit_llr_nxt;
   end
+
+  assign {b_erase, b_apr} = side_head;
 
   // Decision store writes from lower sub-detector windows
   always_ff @(posedge i_clk) begin
@@ -218,10 +240,10 @@ module sbr_llr_lane
     for (int b = 0; b < 2; b++) begin
       ext_t extrinsic;
       logic [LLR_W-1:0] magnitude;
-      extrinsic = ext_t'(b_llr_r[b]) - ext_t'(b_apr_r[b]);
+      extrinsic = ext_t'(b_llr_r[b]) - ext_t'(b_apr[b]);
       prod_nxt[b] = prod_t'(extrinsic) * prod_t'($signed({1'b0, scale_r[b_ctx_r]}));
       magnitude = unsigned'(b_llr_r[b][LLR_W-1] ? -b_llr_r[b] : b_llr_r[b]);
-      weak_nxt[b] = out_bits_r[b_ctx_r][b] && !b_erase_r && magnitude < unsigned'(LLR_W'(QUALITY_LIMIT));
+      weak_nxt[b] = out_bits_r[b_ctx_r][b] && !b_erase && magnitude < unsigned'(LLR_W'(QUALITY_LIMIT));
     end
   end
 
@@ -234,7 +256,7 @@ module sbr_llr_lane
     c_ctx_r   <= b_ctx_r;
     c_last_r  <= b_last_r;
     c_prod_r  <= prod_nxt;
-    c_erase_r <= b_erase_r;
+    c_erase_r <= b_erase;
     c_weak_r  <= weak_nxt;
   end
 
@@ -373,6 +395,17 @@ module sbr_llr_lane
       i_word_grant[ctx] |-> pending_valid_r[ctx])
     else $error("grant without a word on context %0d", ctx);
   end
+
+  // Every engine step reads its sideband once, and no read meets a write of
+  // the same entry
+  a_side_read_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) side_read_r == a_valid_r)
+  else $error("side RAM read without its engine step");
+
+  a_side_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    side_write_r && side_read_r |-> side_write_addr_r != side_read_addr_r)
+  else $error("side RAM entry %0d read and written in one cycle", side_read_addr_r);
 
   // The survivor's own reliability is zero, so every bit LLR carries the sign
   // of the decision.

@@ -78,9 +78,17 @@ module sbr_llr_retire
     return STORE_ADDR_W'(rslot) * unsigned'(STORE_ADDR_W'(SLOT_WORDS));
   endfunction
 
+  // Store address of every offered word, formed beside the arbiter so that
+  // the grant only selects one
+  logic [NUM_REQ-1:0][STORE_ADDR_W-1:0] word_addr;
+
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_word_addr
+    assign word_addr[req] = slot_base(i_word[req].rslot) + STORE_ADDR_W'(i_word[req].word);
+  end
+
   logic write_r;
   retire_word_t write_word_r;
-  logic [STORE_ADDR_W-1:0] write_addr;
+  logic [STORE_ADDR_W-1:0] write_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -94,10 +102,11 @@ module sbr_llr_retire
   end
 
   always_ff @(posedge i_clk) begin
-    if (grant_any) write_word_r <= i_word[grant_index];
+    if (grant_any) begin
+      write_word_r <= i_word[grant_index];
+      write_addr_r <= word_addr[grant_index];
+    end
   end
-
-  assign write_addr = slot_base(write_word_r.rslot) + STORE_ADDR_W'(write_word_r.word);
 
   // Slot state
   logic [RETIRE_SLOTS-1:0] complete_r;
@@ -119,24 +128,6 @@ module sbr_llr_retire
     if (write_r && write_word_r.last) quality_r[write_word_r.rslot] <= write_word_r.quality;
     if (i_retire_valid) desc_r[i_retire_desc.rslot] <= i_retire_desc;
   end
-
-  // Store
-  logic read;
-  logic [STORE_ADDR_W-1:0] read_addr;
-  logic [STORE_W-1:0] read_data;
-
-  sbr_ram_1r1w #(
-      .WIDTH(STORE_W),
-      .DEPTH(STORE_DEPTH)
-  ) u_store (
-      .i_clk  (i_clk),
-      .i_we   (write_r),
-      .i_waddr(write_addr),
-      .i_wdata(STORE_W'(write_word_r.llr)),
-      .i_re   (read),
-      .i_raddr(read_addr),
-      .o_rdata(read_data)
-  );
 
   // Window queues, first passes and later passes
   logic [1:0] queue_push;
@@ -183,6 +174,7 @@ module sbr_llr_retire
   logic final_r;
   logic abort_r;
   logic [1:0] head_ready;
+  logic read;
   logic start;
   logic [RSLOT_W-1:0] start_rslot;
   logic read_end;
@@ -225,7 +217,6 @@ module sbr_llr_retire
   assign start_rslot = head_ready[QUEUE_FIRST] ? queue_head[QUEUE_FIRST] : queue_head[QUEUE_LATER];
   assign queue_pop[QUEUE_FIRST] = start && head_ready[QUEUE_FIRST];
   assign queue_pop[QUEUE_LATER] = start && !head_ready[QUEUE_FIRST];
-  assign read_addr = slot_base(rslot_r) + STORE_ADDR_W'(word_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) busy_r <= 1'b0;
@@ -254,6 +245,33 @@ module sbr_llr_retire
       end
     end
   end
+
+  // Store
+  // The store is read in every busy cycle at the sender's current word, which
+  // read_addr_r tracks, so that the read pins are driven by flops. A read
+  // that finds no room in the output FIFO, or that a drain stops, only
+  // refreshes the RAM's read register and pushes no beat.
+  logic [STORE_ADDR_W-1:0] read_addr_r;
+  logic [STORE_W-1:0] read_data;
+
+  always_ff @(posedge i_clk) begin
+    if (start) read_addr_r <= slot_base(start_rslot);
+    else if (read_end) read_addr_r <= slot_base(rslot_r);
+    else if (read) read_addr_r <= read_addr_r + 1'b1;
+  end
+
+  sbr_ram_1r1w #(
+      .WIDTH(STORE_W),
+      .DEPTH(STORE_DEPTH)
+  ) u_store (
+      .i_clk  (i_clk),
+      .i_we   (write_r),
+      .i_waddr(write_addr_r),
+      .i_wdata(STORE_W'(write_word_r.llr)),
+      .i_re   (busy_r),
+      .i_raddr(read_addr_r),
+      .o_rdata(read_data)
+  );
 
   // Read pipeline
   beat_t pending_r;
@@ -411,6 +429,20 @@ module sbr_llr_retire
   a_window_has_tracks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) start |-> start_bits != '0)
   else $error("window with no output track");
+
+  a_read_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    busy_r |-> read_addr_r == slot_base(
+      rslot_r
+  ) + STORE_ADDR_W'(word_r))
+  else $error("store read address %0d is not the sender's word", read_addr_r);
+
+  a_write_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    write_r |-> write_addr_r == slot_base(
+      write_word_r.rslot
+  ) + STORE_ADDR_W'(write_word_r.word))
+  else $error("store write address %0d is not the granted word's", write_addr_r);
 
   a_queue_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
