@@ -24,8 +24,12 @@ Both queues of a lane live in one ``sbr_ram_1r1w`` with the context as the top
 address bit. This works because a lane receives at most one ``side_t`` and
 sends at most one step a cycle. The RAM is only 1,920 bits, but it is mapped
 to a register-file macro anyway, since the ten lanes would otherwise hold
-19,200 bits of queue in flops. Its read register acts as the sideband's first
-pipeline stage, so the read is issued in the cycle the engine's step arrives.
+19,200 bits of queue in flops. Both RAM ports are registered, so a
+``side_t`` is written one cycle after it arrives and an engine step's read is
+issued one cycle after the step. The entry is still written at least a cycle
+before it is read, and the sideband leaves the RAM alongside the stage B
+registers, where the extrinsic first needs it, so the lane's latency is
+unchanged.
 
 Bit LLRs
 ^^^^^^^^
@@ -129,6 +133,13 @@ cycle whenever the next slot is complete. The output runs through a
 four-entry FIFO, so TREADY low holds TVALID and TDATA steady and the read
 pipeline keeps its place.
 
+The store's pins are driven by flops. Write addresses are formed for every
+requester before the round-robin grant, which only selects one. On the read
+side a register follows the sender's current word, and the store is read at
+that address in every cycle the sender is busy. A read that the output FIFO
+has no room for, or that a drain stops, only refreshes the RAM's read
+register and pushes no beat.
+
 When the last beat of a window has been accepted, ``o_window_sent_valid``
 pulses with the window's descriptor and ``o_window_quality``, and in the same
 cycle ``o_rslot_free_valid`` returns ``o_rslot_free = rslot``.
@@ -207,6 +218,11 @@ the sector has no track ``t + 1``). The ring grants one read a cycle, round
 robin among the requests whose word is in the ring and whose requester has
 fewer than two words in flight or queued in its response FIFO. The word
 reaches the head of the response FIFO three cycles after the grant.
+
+A read starting at an odd ring address takes its second word from the next
+row of the even bank. That row is summed for every request from a copy of the
+stream base plus one, beside the request's address, and registered with the
+grant, so the banks' address pins come straight from flops.
 
 A request that is taken but not granted in the same cycle waits in a
 one-entry skid, and ready is low from the next cycle until the waiting
