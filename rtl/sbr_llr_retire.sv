@@ -437,6 +437,11 @@ module sbr_llr_retire
   ) + STORE_ADDR_W'(word_r))
   else $error("store read address %0d is not the sender's word", read_addr_r);
 
+  a_store_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    write_r && busy_r |-> write_addr_r != read_addr_r)
+  else $error("store word %0d read and written in one cycle", read_addr_r);
+
   a_write_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     write_r |-> write_addr_r == slot_base(
