@@ -331,7 +331,13 @@ handshakes low in reset, and the worst slack of the unit is +133.9 ps, from
 ``i_apr_rd_word`` into ``grant_addr_r``. The request ports reached the grant
 registers with +131.3 ps before the skid, so the skid leaves the request side
 of the grant as it was.
-The generic-gate split below is of the RTL before the skid.
+
+Registering the macro inputs adds the even bank's row to the grant registers.
+The ring alone (``make synth-unit UNIT=sbr_llr_apr FILELIST=rtl/sbr_llr.f``),
+timed with OpenSTA against ``syn/pnr.sdc`` before placement, has +168.3 ps
+from ``i_apr_rd_word`` into the grant registers, against +136.6 ps for the
+ring alone before the change. The generic-gate split below is of the RTL
+before the skid.
 
 A generic-gate count with the hierarchy kept (Yosys ``synth -noabc``, macros as
 black boxes) shows where the cells go. The side queues were the largest single
