@@ -48,6 +48,13 @@ consecutive banks. Each bank is one ``sbr_ram_sp`` of
 A bank serves one access a cycle. A write always wins its bank, and reads to
 the other banks go ahead in the same cycle.
 
+The choice of each bank is registered before the RAM. Every bank has its own
+enable, write enable and address register, and the four banks share one write
+data register. These registers drive the inputs of ``sbr_ram_sp`` directly, so
+at ``SBR_SMALL`` every macro pin comes straight from a flop, and at full size
+(five rows of macros a bank) only the wrapper's row select lies between the
+enable register and a macro.
+
 Segments and the segment map
 ----------------------------
 

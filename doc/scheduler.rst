@@ -318,15 +318,20 @@ The decision store holds one bit per step of T0 for every slot, in 16-bit
 words of sector words 0 to 2,309 (steps 0 to 36,959). Store address
 ``slot * 2,310 + word`` (9,240 words in all) is split into banks of 1,024
 words, each its own ``sbr_ram_sp``, so there are ten banks and the last one
-holds 24 words. At full size a bank of 1,024 words is 16 macros.
+holds 24 words. At full size a bank of 1,024 words is 16 macros and the last
+bank is small enough to be built of flops, 144 macros in all. In the layout
+set (``SBR_LAYOUT``) there are three banks, and the last one holds 280 words
+in five macros (37 in all).
 
 Every bank has its own copy of the enable, write enable, address and write
 data, registered one cycle after the write or read is chosen. We added this
 stage because synthesis keeps the RAM wrapper as a module and does not buffer
-its ports, so a single enable or address net cannot reach all 145 macros
-within a cycle. The stage makes a read one cycle longer. A read
-chosen in cycle t is in the bank in cycle t + 1 and its word is pushed into
-the requester's response FIFO in cycle t + 2.
+its ports, so a single enable or address net cannot reach all 144 macros
+within a cycle. These registers drive the RAM wrapper's inputs directly, and
+only its row select (the enable ANDed with a compare of the high address bits)
+lies between them and a macro pin. The stage makes a read one cycle longer. A
+read chosen in cycle t is in the bank in cycle t + 1 and its word is pushed
+into the requester's response FIFO in cycle t + 2.
 
 Every three-track pass starts by clearing the completion state of its slot and
 writing the known words. Bit ``i`` of ``edge_bits.pre`` is step ``30 + i``

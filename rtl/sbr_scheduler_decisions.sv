@@ -569,7 +569,7 @@ module sbr_scheduler_decisions
   // Every bank of BANK_WORDS has its own copy of the enable, address and write
   // data, registered one cycle before the RAM. Synthesis keeps the RAM wrapper
   // as a module and never buffers its ports, so one register cannot reach the
-  // enables and addresses of all 145 macros within a cycle.
+  // enables and addresses of all 144 macros within a cycle.
   assign ram_en   = write_valid || read_now;
   assign ram_addr = write_valid ? store_addr(write_word.slot, write_word.word) : check_addr_r;
   assign ram_bank = BANK_W'(ram_addr >> BANK_ADDR_W);
