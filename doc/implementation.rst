@@ -507,6 +507,84 @@ with the hierarchy kept (``HIER=1``), whose totals differ by about 1 %.
      - +407.4 ps
      - none
 
+Macro inputs
+~~~~~~~~~~~~
+
+Every RAM macro's address, data, write-enable and chip-enable pins are
+driven straight from flip-flops, so no macro input depends on a port or on
+deep logic and the macro's setup and hold times meet a short, known path.
+The one exception is a RAM tiled from more than one row of macros, where
+the wrapper ANDs the registered enable with a compare of the registered high
+address bits to pick the row. The table lists the 606 macros of the full
+size by instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 16 36
+
+   * - Unit
+     - Instance
+     - Macros
+     - Flip-flops on the pins
+   * - ``sbr_regs``
+     - ``u_prep.u_zone_ram``
+     - 8 ``fakeram7_256x32``
+     - ``ram_enable_r``, ``ram_write_r``, ``ram_addr_r``, ``ram_wdata_r``
+   * - ``sbr_axi``
+     - ``u_buffer.g_bank[0..3].u_ram``
+     - 36 ``fakeregfile_128x64``
+     - ``write_valid_r``, ``write_addr_r``, ``write_error_r`` with
+       ``write_data_r``, ``read_enable_r``, ``read_b_r``
+   * - ``sbr_axi``
+     - ``u_capture.u_ring``
+     - 2 ``fakeregfile_64x64``
+     - ``ring_addr_r``, ``ring_read_addr_r``, ``source_word_r``, both
+       enables tied high
+   * - ``sbr_axi``
+     - ``u_capture.u_write.u_fifo.u_ram``
+     - 2 ``fakeregfile_64x64``
+     - ``beat_push_r``, ``write_addr_r``, ``beat_r``, ``read_enable_r``,
+       ``read_addr_r``
+   * - ``sbr_sample_buffer``
+     - ``u_banks.g_bank[0..3].u_ram``
+     - 280 ``fakeram7_256x32``
+     - ``bank_en_r``, ``bank_we_r``, ``bank_addr_r``, ``wdata_r``
+   * - ``sbr_scheduler``
+     - ``u_decisions.g_bank[0..8].u_ram``
+     - 144 ``fakeram7_64x21``
+     - ``bank_en_r``, ``bank_we_r``, ``bank_addr_r``, ``bank_wdata_r``
+   * - ``sbr_llr``
+     - ``g_lane[0..9].u_lane.u_side``
+     - 10 ``fakeregfile_128x64``
+     - ``side_write_r``, ``side_write_addr_r``, ``side_write_data_r``,
+       ``side_read_r``, ``side_read_addr_r``
+   * - ``sbr_llr``
+     - ``u_retire.u_store``
+     - 28 ``fakeregfile_128x64``
+     - ``write_r``, ``write_addr_r``, ``write_word_r``, ``busy_r``,
+       ``read_addr_r``
+   * - ``sbr_llr``
+     - ``u_apr.g_bank[0..1].u_bank``
+     - 16 ``fakeregfile_128x64``
+     - ``bank_write_r``, ``write_row_r``, ``write_data_r``, ``grant_r``,
+       ``grant_even_row_r`` or ``grant_addr_r``
+   * - ``sbr_sova_engine`` (each of ten)
+     - ``u_path.u_frozen``
+     - 8 ``fakeregfile_32x46``
+     - ``ring_we_r``, ``ring_waddr_r``, ``ring_wdata_r``, the ACS's
+       ``stage2_valid_r``, ``frozen_raddr_r``
+
+The sample buffer and the scheduler already drove their macros from
+flip-flops. Elsewhere a stage was added and absorbed inside the unit. The
+engine writes a frozen column a cycle after its step, the register unit
+hands its zone-table requests over a cycle early (a byte-masked write then
+reaches the RAM in the cycle after PREADY), the neighbor buffer writes a
+beat a cycle after it is kept, the capture FIFO decides its reads a cycle
+ahead, and the LLR lane reads its side queue a stage earlier. The unit
+chapters give the details. No port's timing changed except in one case in
+the register unit, where a command taken in the second access cycle of a
+byte-masked zone write is offered to the sequencer a cycle later.
+
 SOVA engine
 ~~~~~~~~~~~
 
