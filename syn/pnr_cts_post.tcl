@@ -28,7 +28,12 @@ proc mean_clock_arrival {property} {
   }
   return [expr {round($sum / $count)}]
 }
-set io_latency_early [mean_clock_arrival arrival_min_rise]
+# The tree before routing arrives about 50 ps later than the routed one at
+# both corners (defect unit: 144 and 234 ps here, 98 and 181 ps at sign-off),
+# so the early latency is taken that much earlier to keep the input hold
+# repair from counting on clock delay that routing removes.
+set early_margin 50
+set io_latency_early [expr {[mean_clock_arrival arrival_min_rise] - $early_margin}]
 set io_latency_late [mean_clock_arrival arrival_max_rise]
 set_clock_latency -source -early $io_latency_early [get_clocks io_clock]
 set_clock_latency -source -late $io_latency_late [get_clocks io_clock]
