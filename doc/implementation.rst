@@ -749,8 +749,11 @@ works with one constraint set for both corners, so the hook gives the
 virtual clock two source latencies from the tree at CTS: the mean of the
 earliest clock arrivals (the fast corner's) as its early latency and the mean
 of the latest (the slow corner's) as its late latency. An input's hold check
-launches on the early latency and its setup check on the late one, so the
-repair sees each input as sign-off will at the corner that limits the check.
+launches on the early latency and its setup check on the late one. The tree
+before routing arrives about 50 ps later than the routed one at both corners
+(on the defect unit 144 and 234 ps at CTS, 98 and 181 ps routed), so the
+early latency is taken 50 ps before the mean, and the repair sees each input
+no later than sign-off will at the corner that limits the check.
 An output's setup check captures on the early latency and its hold check on
 the late one, which is pessimistic by the difference between the corners
 (87 ps on the timing unit, 135 and 222 ps). We accept that because outputs
@@ -811,13 +814,21 @@ at the slow corner and the worst hold slack at the fast corner.
      - Hold BC (ps)
      - Time (s)
    * - ``sbr_defect``
-     - 12,846
-     - 13,040
-     - 13,040
+     - 12,864
+     - 13,061
+     - 13,061
      - 0
-     - +217.8
-     - +11.4
-     - 5,749
+     - +221.1
+     - +3.8
+     - 2,914
+   * - ``sbr_timing``
+     - 19,884
+     - 20,056
+     - 20,056
+     - 0
+     - +194.5
+     - +15.2
+     - 2,960
    * - ``sbr_bmu_lane``
      - 43,758
      - 46,334
@@ -843,13 +854,19 @@ at the slow corner and the worst hold slack at the fast corner.
      - -15.5
      - 3,650
 
-``sbr_defect`` passes sign-off. It is 12,561 cells after synthesis, and the
-CTS hook set the port clock's latency to 144 ps and added 536 hold buffers.
-After global routing the worst setup slack was +165.8 ps and the worst hold
-slack +7.1 ps (flow metrics, global-route parasitics). Detailed routing
-closed in four iterations with no violation left. With extracted parasitics
-the hold slack at the slow corner is +37.0 ps and the setup slack at the fast
-corner +837.3 ps.
+``sbr_defect`` and ``sbr_timing`` pass sign-off, both laid out with the
+hook's early and late port clock latencies but before its 50 ps early
+margin. On the defect unit the hook found 144 ps early and 234 ps late and
+added 539 hold buffers, and the routed tree has means of 98 ps at the fast
+corner and 181 ps at the slow one. That gap is what the margin is for. The
+defect unit's detailed routing peaked at 6.0 GB. With extracted parasitics
+the defect unit has +44.8 ps of hold at the slow corner and +884.4 ps of
+setup at the fast one, and the timing unit +51.4 ps and +846.4 ps. The
+timing unit was laid out at 25 % utilization for its 3,900 port bits, and
+its hook found 135 ps early and 222 ps late.
+
+An earlier layout of the defect unit, timed at both corners against one
+latency from the hook, passed at +217.8 ps and +11.4 ps.
 
 The BMU lane passes sign-off. Its CTS hook set the port clock's latency to
 200 ps, and after global routing the flow reported +32.2 ps of setup and
@@ -954,8 +971,8 @@ during reset. Each passes one AND gate behind the reset's buffers and has
 listed them with OpenSTA on the synthesized netlist, asking for every path
 from each input port to any output port.
 
-The BMU lane, timing, front-end lane, register, AXI, reduced sample buffer
-and soft mark search layouts have not been run.
+The front-end lane, register, AXI, reduced sample buffer and sync layouts
+have not been run on this RTL.
 
 Gate-level netlist
 ------------------

@@ -233,7 +233,8 @@ side queues moved into register-file macros (`make synth-unit`).
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
 | Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's RTL: 24 runs without a bit error and equal to the model, each sector's status records in pass order |
-| `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | 12,846 cells, 13,040 of 13,040 nets routed, 0 DRC violations, setup +217.8 ps at the slow corner, hold +11.4 ps at the fast corner (extracted parasitics), 5,749 s |
+| `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | passes: 12,864 cells, 13,061 of 13,061 nets routed, 0 DRC violations, setup +221.1 ps at the slow corner, hold +3.8 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,914 s |
+| `sbr_timing` layout | `make pnr-unit UNIT=sbr_timing` | passes: 19,884 cells, 20,056 of 20,056 nets routed, 0 DRC violations, setup +194.5 ps at the slow corner, hold +15.2 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,960 s |
 | `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
 | `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
@@ -304,10 +305,6 @@ ideal timing and a fixed gain, which none of these changes enters.
   soft mark search layouts were not run. The detailed router needs 9 to
   14 GB for 27,000 to 45,000 instances, so on this 24 GB machine the layouts
   run one at a time, one to four hours each beside other work.
-* `sbr_defect` was signed off with the earlier sign-off script, which timed
-  both corners against the CTS hook's single port clock latency. Its result
-  was not kept, so it has not been timed again with each corner's own
-  latency.
 * The LLR unit is over 40,000 cells at the layout set with its two lanes
   (41,542), so it is laid out with one lane, and the equalizer track is
   43,397 cells at two taps a reader, so it is laid out with one, where the
