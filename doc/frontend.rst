@@ -64,7 +64,8 @@ added in:
 
     dc_acc ← sat(dc_acc + ((S × 256) >>> dc_shift), 21)
 
-where S = u0 + u1 + u2 + u3 is the sum of the word's corrected samples.
+where S = u0 + u1 + u2 + u3 is the sum of the word's corrected samples and
+``dc_shift`` is the zone's value in cycle a + 2, because the shift is registered.
 The new value is first used by word a + 3, so the loop delay is three words.
 A larger ``dc_shift`` gives a slower loop with a time constant of about
 2^``dc_shift`` samples.
@@ -89,21 +90,22 @@ where pair(p, q) = max(h, h − (h >>> 3) + (l >>> 1)) with h = max(|p|, |q|)
 and l = min(|p|, |q|). In cycle a + 6 it registers E = 4 × ``agc_target`` − A
 and E\ :sub:`P` = 2 × ``agc_pre_target`` − P, each with the target as it
 stands in cycle a + 5. In the update cycle a + 6, when the update is enabled
-(see below), the loop does one of three things, with ``agc_shift`` also as it
-stands in cycle a + 5:
+(see below), the loop does one of three things. The tracking select is
+registered like the shift, so ``seq.data`` and ``agc_shift`` are both taken as
+they stand in cycle a + 5:
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
-   * - Condition in cycle a + 6
+   * - Condition
      - Update
-   * - ``seq.data`` high (tracking)
+   * - ``seq.data`` high in cycle a + 5 (tracking)
      - gain_acc ← clamp(gain_acc + ((E × 1024) >>> (``agc_shift`` + 4)), 0, 2^24 − 1)
-   * - ``seq.data`` low, word a is a preamble word
+   * - ``seq.data`` low in cycle a + 5, word a is a preamble word
      - gain_acc ← clamp(gain_acc + ((E\ :sub:`P` × 1024) >>> s), 0, 2^24 − 1),
        with s = max(``agc_shift`` − 2, 0)
-   * - ``seq.data`` low, any other word
+   * - ``seq.data`` low in cycle a + 5, any other word
      - gain_acc keeps its value
 
 Word a is a preamble word when 4k + 80 ≤ ``preamble_len``. The count k is 0
@@ -118,7 +120,7 @@ words.
 Normal operation runs like this. The loop acquires on the preamble from bit
 76 with the faster shift and the preamble target, holds its gain over the end
 of the preamble, the mark and the data before sync, and tracks with the data
-target from the cycle ``seq.data`` rises. Because the preamble target already
+target from the cycle after ``seq.data`` rises. Because the preamble target already
 gives the data's gain, nothing moves at the mark. For example, with
 ``agc_target`` 160 on the study's read sensitivity matrix the mean |y| of
 random data is 1.107 media units (over the 512 patterns of the 3 × 3
@@ -167,8 +169,8 @@ last reset or clear does not exist for the loops, so the first update after a
 clear is made by the first word presented after it. Both loops keep their state
 from one sector to the next and are reset only by ``i_rst_n`` and ``i_clear``.
 The zone fields are read in the cycle in which they are used, except that the
-AGC takes its targets and shift from the cycle before, and both delays of word
-a are read in cycle a + 3.
+DC loop takes its shift and the AGC its targets and shift from the cycle before,
+and both delays of word a are read in cycle a + 3.
 
 The defect monitor gives its verdict on ADC word a (front-end word a + 7) in
 cycle a + 14, while the DC loop has already updated on that word in cycle a + 3

@@ -126,6 +126,9 @@ module sbr_frontend_lane
   // The hold for ADC word a comes in cycle a + 14, after the loop has updated on
   // it in a + 3, so at a rise of the hold the loop goes back to its value of 11
   // cycles earlier and drops the updates made on the held words.
+  // The shift is registered like the AGC's to keep the zone port off the
+  // accumulator path, so an update uses the shift of the cycle before.
+  logic [3:0] dc_shift_r;
   logic signed [DC_SUM_W+7:0] dc_step;
   logic signed [DC_ACC_W+3:0] dc_next;
   logic signed [DC_ACC_W-1:0] dc_history_r[1:DC_ROLLBACK];
@@ -133,8 +136,16 @@ module sbr_frontend_lane
 
   assign dc_rollback = dc_history_r[DC_ROLLBACK];
 
-  assign dc_step     = $signed({dc_sum_r, 8'b0}) >>> i_dc_shift;
-  assign dc_next     = (DC_ACC_W + 4)'(dc_acc_r) + (DC_ACC_W + 4)'(dc_step);
+  always_ff @(posedge i_clk) begin
+    if (reset) begin
+      dc_shift_r <= '0;
+    end else begin
+      dc_shift_r <= i_dc_shift;
+    end
+  end
+
+  assign dc_step = $signed({dc_sum_r, 8'b0}) >>> dc_shift_r;
+  assign dc_next = (DC_ACC_W + 4)'(dc_acc_r) + (DC_ACC_W + 4)'(dc_step);
 
   always_ff @(posedge i_clk) begin
     if (reset) begin
@@ -279,10 +290,12 @@ module sbr_frontend_lane
   // On data the shift is raised by DATA_SHIFT_STEP. The mean magnitude of a
   // few hundred data bits differs from reader to reader by several percent, and
   // at the zone shift each reader's gain followed it, which upset the 2-D FIR.
-  // Both shifts are registered to keep the zone port off the gain path, so an
-  // update uses the shift of the cycle before, like the targets.
+  // Both shifts and the tracking select are registered to keep the zone and
+  // sequencer ports off the gain path, so an update uses the shift and select
+  // of the cycle before, like the targets.
   localparam logic [4:0] DATA_SHIFT_STEP = 4;
 
+  logic tracking_r;
   logic [4:0] data_shift_r;
   logic [4:0] pre_shift_r;
   logic [4:0] agc_shift;
@@ -293,20 +306,22 @@ module sbr_frontend_lane
 
   always_ff @(posedge i_clk) begin
     if (reset) begin
+      tracking_r   <= 1'b0;
       data_shift_r <= '0;
       pre_shift_r  <= '0;
     end else begin
+      tracking_r   <= i_tracking;
       data_shift_r <= {1'b0, i_agc_shift} + DATA_SHIFT_STEP;
       pre_shift_r  <= {1'b0, (i_agc_shift > 4'd2) ? i_agc_shift - 4'd2 : 4'd0};
     end
   end
 
-  assign agc_shift = i_tracking ? data_shift_r : pre_shift_r;
-  assign gain_error = i_tracking ? gain_error_r : pre_error_r;
+  assign agc_shift = tracking_r ? data_shift_r : pre_shift_r;
+  assign gain_error = tracking_r ? gain_error_r : pre_error_r;
   assign gain_step = $signed({gain_error, 10'b0}) >>> agc_shift;
   assign gain_next = $signed({2'b0, gain_acc_r}) + (GAIN_ACC_W + 2)'(gain_step);
   assign gain_update = i_loop_enable && present_r[6] && !servo_r[6] &&
-                       (i_tracking || i_preamble_word);
+                       (tracking_r || i_preamble_word);
 
   // Rollback at a rise of the hold, as for the DC loop
   logic [GAIN_ACC_W-1:0] gain_history_r[1:GAIN_ROLLBACK];

@@ -53,6 +53,7 @@ class Frontend:
         self.previous_target = 0
         self.previous_pre_target = 0
         self.previous_shift = 0
+        self.previous_dc_shift = 0
         self.reset()
 
     def reset(self):
@@ -61,6 +62,7 @@ class Frontend:
         self.dc = [0, 0, 0]
         self.gain = [GAIN_RESET] * 3
         self.previous_hold = 0
+        self.previous_data = 0
         self.dc_history = deque([[0, 0, 0]] * (DC_ROLLBACK + 1), maxlen=DC_ROLLBACK + 1)
         self.gain_history = deque([[GAIN_RESET] * 3] * (GAIN_ROLLBACK + 1),
                                   maxlen=GAIN_ROLLBACK + 1)
@@ -76,6 +78,7 @@ class Frontend:
             self.previous_target = zone["agc_target"]
             self.previous_pre_target = zone.get("agc_pre_target", 0)
             self.previous_shift = zone["agc_shift"]
+            self.previous_dc_shift = zone["dc_shift"]
             return out
 
         # Values held in this cycle, for a rollback in a later one
@@ -126,14 +129,15 @@ class Frontend:
                 if (inputs["failed"] >> r) & 1:
                     continue
                 total = sum(word["u"][r])
-                self.dc[r] = sat(self.dc[r] + ((total * 256) >> zone["dc_shift"]), 21)
+                self.dc[r] = sat(self.dc[r] + ((total * 256) >> self.previous_dc_shift), 21)
 
-        # Tracking on data, acquisition on whole preamble words, hold otherwise
+        # Tracking on data, acquisition on whole preamble words, hold otherwise.
+        # The select and the shifts are registered, so they are those of the
+        # cycle before.
         word = self.words.get(cycle - 6)
-        tracking = inputs["data"]
+        tracking = self.previous_data
         if (word is not None and enabled and not word["servo"]
                 and (tracking or preamble_word)):
-            # The shift is registered too, so it is the zone's of the cycle before
             shift = (self.previous_shift + DATA_SHIFT_STEP if tracking
                      else max(self.previous_shift - 2, 0))
             for r in range(3):
@@ -154,6 +158,8 @@ class Frontend:
         self.previous_target = zone["agc_target"]
         self.previous_pre_target = zone.get("agc_pre_target", 0)
         self.previous_shift = zone["agc_shift"]
+        self.previous_dc_shift = zone["dc_shift"]
+        self.previous_data = int(inputs["data"])
         return out
 
     def _output(self, origin):
