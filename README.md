@@ -203,10 +203,10 @@ time (`SYNTH_JOBS=2`) on an 8-core machine, while a layout and simulations
 shared it, and 10,722 s of synthesis and timing summed over the units. The
 run after those two changes redid only the LLR unit, the timing unit and the
 top, whose RTL digests had changed, in 524 s, and its report found every
-unit's netlist of the current RTL. The front end's worst path is the AGC's
-tracking select into `gain_acc_r`, and the front end's unit figures are
-discussed in Known issues. The LLR unit was 281,389 cells before its lanes'
-side queues moved into register-file macros (`make synth-unit`).
+unit's netlist of the current RTL. The front end's worst path in that run was
+the AGC's tracking select into `gain_acc_r`, which the lane now registers. The
+LLR unit was 281,389 cells before its lanes' side queues moved into
+register-file macros (`make synth-unit`).
 
 | Check | Make target | Result |
 | --- | --- | --- |
@@ -382,36 +382,6 @@ ideal timing and a fixed gain, which none of these changes enters.
   limit. The 38-minute whole-netlist build did not fit in the time. The
   layouts of the defect unit, the BMU lane, the register unit and the
   equalizer track are of RTL that this release does not change.
-* The front end's unit figures disagree. `make synth-unit UNIT=sbr_frontend
-  FILELIST=rtl/sbr_frontend.f` gives -36.7 ps of setup slack at the slow
-  corner on this release's RTL, from the zone's DC shift (`i_zone.dc_shift`)
-  into `dc_acc_r`, and `make synth` gives the same path +141.3 ps. Both flows
-  put 375.2 ps of input delay (a fifth of the period, `syn/unit.sdc`) on every
-  port, and they differ after the port. The flat netlist needs three buffer
-  stages (153 ps) to spread a shift bit over the three lanes. In `make synth`
-  the lane is timed alone and the front end drives the three lane models
-  straight from its port, so that buffering is counted nowhere. In the block,
-  the zone is a register of `sbr_sync_seq` that reaches the front end at
-  103.2 ps, and the tracking select (`i_seq.data`) arrives at 212.1 ps. With
-  these arrivals in place of the 375.2 ps, the flat netlist has +235.3 ps on
-  the DC shift path and +187.6 ps from the tracking select into `gain_acc_r`,
-  against +413.4 ps and +230.1 ps at the top of the full `make synth` run
-  before the a-priori read skid and the frequency estimate. The arrivals and
-  these slacks, except the +230.1 ps, come from `sta` queries on the
-  netlists and models of the two runs, which no make target makes. We take
-  the flat figures with the block's arrivals as the front end's figures in
-  the block, because they contain both the real driver and the fanout
-  buffering. The top's figure in the table (+213.9 ps on the same path in
-  the final run) is therefore optimistic on the tracking select by about
-  40 ps, and the block's worst setup slack before placement is then the
-  scheduler's +109.3 ps, on a path inside that unit.
-* The front-end lane's port paths are a layout risk. The lane spends 1,538 ps
-  of the 1,876 ps period between its DC shift port and `dc_acc_r` (shift, add
-  and saturate) and 1,476 ps after the tracking select, which leaves about
-  340 ps and 400 ps from the clock edge in the sequencer to the lanes' ports,
-  wires included. Registering the DC shift and the tracking select in the
-  lane, as the AGC shifts are, would take both ports off these paths. The RTL
-  was not changed for it.
 * The frequency estimate that a first sector after reset or clear read
   without K loads from its preamble is limited by the ADC's quantization of
   the preamble. In the model's noiseless closed-loop runs of
