@@ -90,22 +90,21 @@ where pair(p, q) = max(h, h − (h >>> 3) + (l >>> 1)) with h = max(|p|, |q|)
 and l = min(|p|, |q|). In cycle a + 6 it registers E = 4 × ``agc_target`` − A
 and E\ :sub:`P` = 2 × ``agc_pre_target`` − P, each with the target as it
 stands in cycle a + 5. In the update cycle a + 6, when the update is enabled
-(see below), the loop does one of three things. The tracking select is
-registered like the shift, so ``seq.data`` and ``agc_shift`` are both taken as
-they stand in cycle a + 5:
+(see below), the loop does one of three things, with ``agc_shift`` also as it
+stands in cycle a + 5:
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
-   * - Condition
+   * - Condition in cycle a + 6
      - Update
-   * - ``seq.data`` high in cycle a + 5 (tracking)
+   * - ``seq.data`` high (tracking)
      - gain_acc ← clamp(gain_acc + ((E × 1024) >>> (``agc_shift`` + 4)), 0, 2^24 − 1)
-   * - ``seq.data`` low in cycle a + 5, word a is a preamble word
+   * - ``seq.data`` low, word a is a preamble word
      - gain_acc ← clamp(gain_acc + ((E\ :sub:`P` × 1024) >>> s), 0, 2^24 − 1),
        with s = max(``agc_shift`` − 2, 0)
-   * - ``seq.data`` low in cycle a + 5, any other word
+   * - ``seq.data`` low, any other word
      - gain_acc keeps its value
 
 Word a is a preamble word when 4k + 80 ≤ ``preamble_len``. The count k is 0
@@ -120,7 +119,7 @@ words.
 Normal operation runs like this. The loop acquires on the preamble from bit
 76 with the faster shift and the preamble target, holds its gain over the end
 of the preamble, the mark and the data before sync, and tracks with the data
-target from the cycle after ``seq.data`` rises. Because the preamble target already
+target from the cycle ``seq.data`` rises. Because the preamble target already
 gives the data's gain, nothing moves at the mark. For example, with
 ``agc_target`` 160 on the study's read sensitivity matrix the mean |y| of
 random data is 1.107 media units (over the 512 patterns of the 3 × 3

@@ -290,38 +290,47 @@ module sbr_frontend_lane
   // On data the shift is raised by DATA_SHIFT_STEP. The mean magnitude of a
   // few hundred data bits differs from reader to reader by several percent, and
   // at the zone shift each reader's gain followed it, which upset the 2-D FIR.
-  // Both shifts and the tracking select are registered to keep the zone and
-  // sequencer ports off the gain path, so an update uses the shift and select
-  // of the cycle before, like the targets.
+  // Both shifts are registered to keep the zone port off the gain path, so an
+  // update uses the shift of the cycle before, like the targets.
+  // The tracking select comes late from the sequencer, so both updates are
+  // computed and it only picks one in front of the register. Registering the
+  // select would move every start and end of tracking by a cycle.
   localparam logic [4:0] DATA_SHIFT_STEP = 4;
 
-  logic tracking_r;
   logic [4:0] data_shift_r;
   logic [4:0] pre_shift_r;
-  logic [4:0] agc_shift;
-  logic signed [ERR_W-1:0] gain_error;
-  logic signed [ERR_W+9:0] gain_step;
-  logic signed [GAIN_ACC_W+1:0] gain_next;
+  logic signed [ERR_W+9:0] data_step;
+  logic signed [ERR_W+9:0] pre_step;
+  logic [GAIN_ACC_W-1:0] data_gain;
+  logic [GAIN_ACC_W-1:0] pre_gain;
   logic gain_update;
 
   always_ff @(posedge i_clk) begin
     if (reset) begin
-      tracking_r   <= 1'b0;
       data_shift_r <= '0;
       pre_shift_r  <= '0;
     end else begin
-      tracking_r   <= i_tracking;
       data_shift_r <= {1'b0, i_agc_shift} + DATA_SHIFT_STEP;
       pre_shift_r  <= {1'b0, (i_agc_shift > 4'd2) ? i_agc_shift - 4'd2 : 4'd0};
     end
   end
 
-  assign agc_shift = tracking_r ? data_shift_r : pre_shift_r;
-  assign gain_error = tracking_r ? gain_error_r : pre_error_r;
-  assign gain_step = $signed({gain_error, 10'b0}) >>> agc_shift;
-  assign gain_next = $signed({2'b0, gain_acc_r}) + (GAIN_ACC_W + 2)'(gain_step);
+  assign data_step = $signed({gain_error_r, 10'b0}) >>> data_shift_r;
+  assign pre_step = $signed({pre_error_r, 10'b0}) >>> pre_shift_r;
+  assign data_gain = clamp_gain($signed({2'b0, gain_acc_r}) + (GAIN_ACC_W + 2)'(data_step));
+  assign pre_gain = clamp_gain($signed({2'b0, gain_acc_r}) + (GAIN_ACC_W + 2)'(pre_step));
   assign gain_update = i_loop_enable && present_r[6] && !servo_r[6] &&
-                       (tracking_r || i_preamble_word);
+                       (i_tracking || i_preamble_word);
+
+  function automatic logic [GAIN_ACC_W-1:0] clamp_gain(input logic signed [GAIN_ACC_W+1:0] value);
+    if (value < 0) begin
+      clamp_gain = '0;
+    end else if (value > (GAIN_ACC_W + 2)'(2 ** GAIN_ACC_W - 1)) begin
+      clamp_gain = '1;
+    end else begin
+      clamp_gain = $unsigned(GAIN_ACC_W'(value));
+    end
+  endfunction
 
   // Rollback at a rise of the hold, as for the DC loop
   logic [GAIN_ACC_W-1:0] gain_history_r[1:GAIN_ROLLBACK];
@@ -346,13 +355,7 @@ module sbr_frontend_lane
     end else if (i_hold_rise) begin
       gain_acc_r <= gain_rollback;
     end else if (gain_update) begin
-      if (gain_next < 0) begin
-        gain_acc_r <= '0;
-      end else if (gain_next > (GAIN_ACC_W + 2)'(2 ** GAIN_ACC_W - 1)) begin
-        gain_acc_r <= '1;
-      end else begin
-        gain_acc_r <= $unsigned(GAIN_ACC_W'(gain_next));
-      end
+      gain_acc_r <= i_tracking ? data_gain : pre_gain;
     end
   end
 

@@ -117,8 +117,7 @@ def model(stim):
                 step = (sum(corrected[word]) * 256) >> zone["dc_shift"]
                 dc_acc[cycle + 1] = sat(int(dc_acc[cycle]) + step, 21)
             word = cycle - 6
-            # The lane registers the tracking select
-            tracking = stim["data"][cycle - 1]
+            tracking = stim["data"][cycle]
             if (word >= first and enabled(cycle) and not stim["servo"][word]
                     and (tracking or preamble[cycle])):
                 v = [int(value) for value in scaled[word]]

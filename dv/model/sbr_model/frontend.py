@@ -62,7 +62,6 @@ class Frontend:
         self.dc = [0, 0, 0]
         self.gain = [GAIN_RESET] * 3
         self.previous_hold = 0
-        self.previous_data = 0
         self.dc_history = deque([[0, 0, 0]] * (DC_ROLLBACK + 1), maxlen=DC_ROLLBACK + 1)
         self.gain_history = deque([[GAIN_RESET] * 3] * (GAIN_ROLLBACK + 1),
                                   maxlen=GAIN_ROLLBACK + 1)
@@ -131,13 +130,12 @@ class Frontend:
                 total = sum(word["u"][r])
                 self.dc[r] = sat(self.dc[r] + ((total * 256) >> self.previous_dc_shift), 21)
 
-        # Tracking on data, acquisition on whole preamble words, hold otherwise.
-        # The select and the shifts are registered, so they are those of the
-        # cycle before.
+        # Tracking on data, acquisition on whole preamble words, hold otherwise
         word = self.words.get(cycle - 6)
-        tracking = self.previous_data
+        tracking = inputs["data"]
         if (word is not None and enabled and not word["servo"]
                 and (tracking or preamble_word)):
+            # The shift is registered too, so it is the zone's of the cycle before
             shift = (self.previous_shift + DATA_SHIFT_STEP if tracking
                      else max(self.previous_shift - 2, 0))
             for r in range(3):
@@ -159,7 +157,6 @@ class Frontend:
         self.previous_pre_target = zone.get("agc_pre_target", 0)
         self.previous_shift = zone["agc_shift"]
         self.previous_dc_shift = zone["dc_shift"]
-        self.previous_data = int(inputs["data"])
         return out
 
     def _output(self, origin):
