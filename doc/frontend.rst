@@ -64,8 +64,7 @@ added in:
 
     dc_acc ← sat(dc_acc + ((S × 256) >>> dc_shift), 21)
 
-where S = u0 + u1 + u2 + u3 is the sum of the word's corrected samples and
-``dc_shift`` is the zone's value in cycle a + 2, because the shift is registered.
+where S = u0 + u1 + u2 + u3 is the sum of the word's corrected samples.
 The new value is first used by word a + 3, so the loop delay is three words.
 A larger ``dc_shift`` gives a slower loop with a time constant of about
 2^``dc_shift`` samples.
@@ -168,8 +167,8 @@ last reset or clear does not exist for the loops, so the first update after a
 clear is made by the first word presented after it. Both loops keep their state
 from one sector to the next and are reset only by ``i_rst_n`` and ``i_clear``.
 The zone fields are read in the cycle in which they are used, except that the
-DC loop takes its shift and the AGC its targets and shift from the cycle before,
-and both delays of word a are read in cycle a + 3.
+AGC takes its targets and shift from the cycle before, and both delays of word
+a are read in cycle a + 3.
 
 The defect monitor gives its verdict on ADC word a (front-end word a + 7) in
 cycle a + 14, while the DC loop has already updated on that word in cycle a + 3

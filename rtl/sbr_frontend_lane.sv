@@ -126,26 +126,35 @@ module sbr_frontend_lane
   // The hold for ADC word a comes in cycle a + 14, after the loop has updated on
   // it in a + 3, so at a rise of the hold the loop goes back to its value of 11
   // cycles earlier and drops the updates made on the held words.
-  // The shift is registered like the AGC's to keep the zone port off the
-  // accumulator path, so an update uses the shift of the cycle before.
-  logic [3:0] dc_shift_r;
-  logic signed [DC_SUM_W+7:0] dc_step;
-  logic signed [DC_ACC_W+3:0] dc_next;
+  // The zone's shift arrives late, so the update is computed for every shift
+  // and the port only picks one in front of the register. Registering the
+  // shift instead would give the first update of a sector the previous zone's
+  // shift. The pick is an AND-OR and not a mux, because behind a mux yosys
+  // shares the adders and puts the select back in front of the carry chain.
+  localparam int DC_SHIFTS = 16;
+
+  logic signed [DC_SUM_W+7:0] dc_step[DC_SHIFTS];
+  logic signed [DC_ACC_W-1:0] dc_candidate[DC_SHIFTS];
+  logic signed [DC_ACC_W-1:0] dc_selected;
   logic signed [DC_ACC_W-1:0] dc_history_r[1:DC_ROLLBACK];
   logic signed [DC_ACC_W-1:0] dc_rollback;
 
   assign dc_rollback = dc_history_r[DC_ROLLBACK];
 
-  always_ff @(posedge i_clk) begin
-    if (reset) begin
-      dc_shift_r <= '0;
-    end else begin
-      dc_shift_r <= i_dc_shift;
+  always_comb begin
+    for (int shift = 0; shift < DC_SHIFTS; shift++) begin
+      dc_step[shift] = $signed({dc_sum_r, 8'b0}) >>> shift;
+      dc_candidate[shift] =
+          saturate_dc((DC_ACC_W + 4)'(dc_acc_r) + (DC_ACC_W + 4)'(dc_step[shift]));
     end
   end
 
-  assign dc_step = $signed({dc_sum_r, 8'b0}) >>> dc_shift_r;
-  assign dc_next = (DC_ACC_W + 4)'(dc_acc_r) + (DC_ACC_W + 4)'(dc_step);
+  always_comb begin
+    dc_selected = '0;
+    for (int shift = 0; shift < DC_SHIFTS; shift++) begin
+      dc_selected |= dc_candidate[shift] & {DC_ACC_W{i_dc_shift == 4'(shift)}};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (reset) begin
@@ -153,7 +162,7 @@ module sbr_frontend_lane
     end else if (i_hold_rise) begin
       dc_acc_r <= dc_rollback;
     end else if (i_loop_enable && present_r[3] && !servo_r[3]) begin
-      dc_acc_r <= saturate_dc(dc_next);
+      dc_acc_r <= dc_selected;
     end
   end
 
@@ -293,8 +302,9 @@ module sbr_frontend_lane
   // Both shifts are registered to keep the zone port off the gain path, so an
   // update uses the shift of the cycle before, like the targets.
   // The tracking select comes late from the sequencer, so both updates are
-  // computed and it only picks one in front of the register. Registering the
-  // select would move every start and end of tracking by a cycle.
+  // computed and it only picks one in front of the register, as for the DC
+  // shift. Registering the select would move every start and end of tracking
+  // by a cycle.
   localparam logic [4:0] DATA_SHIFT_STEP = 4;
 
   logic [4:0] data_shift_r;
@@ -303,6 +313,7 @@ module sbr_frontend_lane
   logic signed [ERR_W+9:0] pre_step;
   logic [GAIN_ACC_W-1:0] data_gain;
   logic [GAIN_ACC_W-1:0] pre_gain;
+  logic [GAIN_ACC_W-1:0] selected_gain;
   logic gain_update;
 
   always_ff @(posedge i_clk) begin
@@ -321,6 +332,9 @@ module sbr_frontend_lane
   assign pre_gain = clamp_gain($signed({2'b0, gain_acc_r}) + (GAIN_ACC_W + 2)'(pre_step));
   assign gain_update = i_loop_enable && present_r[6] && !servo_r[6] &&
                        (i_tracking || i_preamble_word);
+
+  assign selected_gain = (data_gain & {GAIN_ACC_W{i_tracking}}) |
+                         (pre_gain & {GAIN_ACC_W{!i_tracking}});
 
   function automatic logic [GAIN_ACC_W-1:0] clamp_gain(input logic signed [GAIN_ACC_W+1:0] value);
     if (value < 0) begin
@@ -355,7 +369,7 @@ module sbr_frontend_lane
     end else if (i_hold_rise) begin
       gain_acc_r <= gain_rollback;
     end else if (gain_update) begin
-      gain_acc_r <= i_tracking ? data_gain : pre_gain;
+      gain_acc_r <= selected_gain;
     end
   end
 

@@ -53,7 +53,6 @@ class Frontend:
         self.previous_target = 0
         self.previous_pre_target = 0
         self.previous_shift = 0
-        self.previous_dc_shift = 0
         self.reset()
 
     def reset(self):
@@ -77,7 +76,6 @@ class Frontend:
             self.previous_target = zone["agc_target"]
             self.previous_pre_target = zone.get("agc_pre_target", 0)
             self.previous_shift = zone["agc_shift"]
-            self.previous_dc_shift = zone["dc_shift"]
             return out
 
         # Values held in this cycle, for a rollback in a later one
@@ -128,7 +126,7 @@ class Frontend:
                 if (inputs["failed"] >> r) & 1:
                     continue
                 total = sum(word["u"][r])
-                self.dc[r] = sat(self.dc[r] + ((total * 256) >> self.previous_dc_shift), 21)
+                self.dc[r] = sat(self.dc[r] + ((total * 256) >> zone["dc_shift"]), 21)
 
         # Tracking on data, acquisition on whole preamble words, hold otherwise
         word = self.words.get(cycle - 6)
@@ -156,7 +154,6 @@ class Frontend:
         self.previous_target = zone["agc_target"]
         self.previous_pre_target = zone.get("agc_pre_target", 0)
         self.previous_shift = zone["agc_shift"]
-        self.previous_dc_shift = zone["dc_shift"]
         return out
 
     def _output(self, origin):
