@@ -204,9 +204,10 @@ shared it, and 10,722 s of synthesis and timing summed over the units. The
 run after those two changes redid only the LLR unit, the timing unit and the
 top, whose RTL digests had changed, in 524 s, and its report found every
 unit's netlist of the current RTL. The front end's worst path in that run was
-the AGC's tracking select into `gain_acc_r`, which the lane now registers. The
-LLR unit was 281,389 cells before its lanes' side queues moved into
-register-file macros (`make synth-unit`).
+the AGC's tracking select into `gain_acc_r`, which now only picks one of two
+finished updates in front of the register. The LLR unit was 281,389 cells
+before its lanes' side queues moved into register-file macros
+(`make synth-unit`).
 
 | Check | Make target | Result |
 | --- | --- | --- |
