@@ -130,7 +130,8 @@ module sbr_frontend_lane
   // and the port only picks one in front of the register. Registering the
   // shift instead would give the first update of a sector the previous zone's
   // shift. The pick is an AND-OR and not a mux, because behind a mux yosys
-  // shares the adders and puts the select back in front of the carry chain.
+  // shared the AGC's two adders and put its select back in front of the carry
+  // chain.
   localparam int DC_SHIFTS = 16;
 
   logic signed [DC_SUM_W+7:0] dc_step[DC_SHIFTS];
