@@ -38,14 +38,28 @@ package sbr_sova_pkg;
   typedef logic [FROZEN_INDEX_W-1:0] frozen_index_t;
   typedef logic [FROZEN_INDEX_W:0] frozen_address_t;
 
-  // Predecessor of a to-state for dropped symbol m
+  // Predecessor of a to-state for dropped symbol m, in a trellis of
+  // state_w state bits. Each track field of the to-state moves up one bit and
+  // the track's bit of m fills its lowest bit. In two-track mode the lower
+  // track holds the low lower_w bits.
+  function automatic int unsigned pred_pair_sized(input int unsigned state, input int unsigned m,
+                                                  input int state_w, input int lower_w);
+    int unsigned shifted;
+    shifted = (state << 1) & ~(1 << lower_w) & ((1 << state_w) - 1);
+    return shifted | (((m >> 1) & 1) << lower_w) | (m & 1);
+  endfunction
+
+  function automatic int unsigned pred_single_sized(input int unsigned state, input int unsigned m,
+                                                    input int state_w);
+    return ((state << 1) | (m & 1)) & ((1 << state_w) - 1);
+  endfunction
+
   function automatic state_t pred_pair(input int unsigned state, input int unsigned m);
-    return state_t'((((state >> 2) & 1) << 3) | (((m >> 1) & 1) << 2) | ((state & 1) << 1) |
-                    (m & 1));
+    return state_t'(pred_pair_sized(state, m, STATE_W, STATE_W / 2));
   endfunction
 
   function automatic state_t pred_single(input int unsigned state, input int unsigned m);
-    return state_t'(((state & 7) << 1) | (m & 1));
+    return state_t'(pred_single_sized(state, m, STATE_W));
   endfunction
 
   // Modulo order: bit PM_W-1 of the difference
