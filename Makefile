@@ -176,10 +176,12 @@ elab-small:
 
 # Proofs at reduced size, one sby run each. Every run has its own time limit
 # in its sby file, and a failed, undecided or timed-out run fails its target.
-# Run with make -j to prove side by side. formal-open holds the metric-spread
-# proofs, whose induction step does not close within its limit yet.
-FORMAL_PROOFS := window-order segment-ownership retire-order retire-progress
-FORMAL_OPEN   := metric-spread-two-track metric-spread-one-track
+# Run with make -j to prove side by side. The metric spread is proved on small
+# trellises. formal-open holds its runs at the full 16 states, whose induction
+# step does not close within its limit yet.
+FORMAL_PROOFS := window-order segment-ownership retire-order retire-progress \
+                 metric-spread-two-track metric-spread-one-track
+FORMAL_OPEN   := metric-spread-two-track-full metric-spread-one-track-full
 
 .PHONY: formal-open $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
 
@@ -210,6 +212,12 @@ formal-metric-spread-two-track:
 
 formal-metric-spread-one-track:
 	$(call formal_run,metric-spread-one-track,sbr_sova_acs_spread.sby one_track)
+
+formal-metric-spread-two-track-full:
+	$(call formal_run,metric-spread-two-track-full,sbr_sova_acs_spread.sby two_track_full)
+
+formal-metric-spread-one-track-full:
+	$(call formal_run,metric-spread-one-track-full,sbr_sova_acs_spread.sby one_track_full)
 
 # Mutants of dv/mutants/mutants.tsv, each on a copy of the committed rtl/.
 # Every job runs one pytest with a Verilator build of SBR_BUILD_JOBS (2)

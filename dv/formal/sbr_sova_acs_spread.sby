@@ -1,23 +1,27 @@
-# ACS path-metric spread below half the modulo range in each trellis, by
-# k-induction
+# ACS path-metric spread by k-induction, on small trellises for CI and at
+# full size outside it
 [tasks]
-two_track two
-one_track one
+two_track small
+one_track small
+two_track_full full
+one_track_full full
 
 [options]
 mode prove
-depth 1
+depth 2
 multiclock on
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_verilog -formal sbr_formal_clock.v
 read_slang -USYNTHESIS sbr_clock_gate.sv sbr_clock_gate_check.sv
-two: read_slang -DSBR_SMALL -DFORMAL sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
-one: read_slang -DSBR_SMALL -DFORMAL -DSBR_SPREAD_ONE_TRACK sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
+two_track: read_slang -USYNTHESIS -DSBR_SMALL -DFORMAL -G PAIR=1 -G TRELLIS_W=3 -G LOWER_W=1 -G METRIC_W=6 -G BRANCH_W=3 -G BRANCH_MAX_1T=6 -G BRANCH_MAX_2T=7 sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
+one_track: read_slang -USYNTHESIS -DSBR_SMALL -DFORMAL -G PAIR=0 -G TRELLIS_W=2 -G LOWER_W=1 -G METRIC_W=6 -G BRANCH_W=3 -G BRANCH_MAX_1T=6 -G BRANCH_MAX_2T=7 sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
+two_track_full: read_slang -USYNTHESIS -DSBR_SMALL -DFORMAL -G PAIR=1 sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
+one_track_full: read_slang -USYNTHESIS -DSBR_SMALL -DFORMAL -G PAIR=0 sbr_pkg.sv sbr_sova_pkg.sv sbr_sova_acs.sv sbr_sova_acs_spread_check.sv sbr_sova_acs_spread_formal.sv --top sbr_sova_acs_spread_formal
 prep -top sbr_sova_acs_spread_formal
 
 [files]
