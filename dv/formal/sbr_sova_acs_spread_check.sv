@@ -30,10 +30,16 @@ module sbr_sova_acs_spread_check
     input logic                                                    i_stage2_ctx,
     input logic [NUM_CONTEXTS-1:0]                                 i_bounded,
     input logic [NUM_CONTEXTS-1:0]                                 i_trellis,
-    input logic [NUM_CONTEXTS-1:0]                                 i_pairs_ok
+    input logic [NUM_CONTEXTS-1:0]                                 i_pairs_ok,
+    input logic [NUM_CONTEXTS-1:0][2**TRELLIS_W-1:0][METRIC_W-1:0] i_metric_held
 );
 
   localparam int STATES = 2 ** TRELLIS_W;
+  localparam int UPPER_W = TRELLIS_W - LOWER_W;
+  localparam int WINDOW_1T = TRELLIS_W * BRANCH_MAX_1T;
+  localparam int WINDOW_2T = ((LOWER_W > UPPER_W) ? LOWER_W : UPPER_W) * BRANCH_MAX_2T;
+  localparam bit ROUND_1T = 3 * WINDOW_1T >= 2 ** METRIC_W;
+  localparam bit ROUND_2T = 3 * WINDOW_2T >= 2 ** METRIC_W;
 
   function automatic int branch_max(input logic pair);
     return pair ? BRANCH_MAX_2T : BRANCH_MAX_1T;
@@ -43,6 +49,24 @@ module sbr_sova_acs_spread_check
     logic [METRIC_W-1:0] difference;
     difference = a - b;
     return difference[METRIC_W-1];
+  endfunction
+
+  // Some metric has every metric within the window above it
+  function automatic logic within_window(input logic [STATES-1:0][METRIC_W-1:0] metrics,
+                                         input int window);
+    logic any_base;
+    logic all_above;
+    logic [METRIC_W-1:0] difference;
+    any_base = 1'b0;
+    for (int base = 0; base < STATES; base++) begin
+      all_above = 1'b1;
+      for (int state = 0; state < STATES; state++) begin
+        difference = metrics[state] - metrics[base];
+        if (difference > METRIC_W'(window)) all_above = 1'b0;
+      end
+      if (all_above) any_base = 1'b1;
+    end
+    return any_base;
   endfunction
 
   // Contexts that started a window since reset
@@ -80,12 +104,21 @@ module sbr_sova_acs_spread_check
 
   // Induction helpers
   // The design's own flags of bounded windows follow the started contexts,
-  // and stage one holds a compared step of the run's trellis.
+  // and stage one holds a compared step of the run's trellis. Taken modulo,
+  // the pair bounds leave room for metrics spread round the whole range once
+  // three times the widest bound reaches it (3 x 800 against 2048 in the product's
+  // one-track trellis). Such a trellis also keeps every metric within the
+  // widest bound above one of them. The small runs leave this out because it
+  // follows from the pair bounds there and slows the two-track run by half.
   always_comb begin
     if (i_rst_n) begin
       assert (i_bounded == started_r);
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        if (started_r[c]) assert (i_trellis[c] == i_pair);
+        if (started_r[c]) begin
+          assert (i_trellis[c] == i_pair);
+          if (i_pair ? ROUND_2T : ROUND_1T)
+            assert (within_window(i_metric_held[c], i_pair ? WINDOW_2T : WINDOW_1T));
+        end
       end
       if (i_stage2_valid) assert (started_r[i_stage2_ctx]);
       if (i_stage1_valid) begin
@@ -131,5 +164,6 @@ bind sbr_sova_acs sbr_sova_acs_spread_check #(
     .i_stage2_ctx     (stage2_ctx_r),
     .i_bounded        (bounded_r),
     .i_trellis        (trellis_r),
-    .i_pairs_ok       (pairs_ok)
+    .i_pairs_ok       (pairs_ok),
+    .i_metric_held    (metric_held)
 );
