@@ -249,7 +249,7 @@ module sbr_sova_acs
     return width - shared;
   endfunction
 
-  // The two tracks shift apart, so their paths meet once both fields have met
+  // Each track field meets on its own, and the paths meet once both have met
   function automatic int meet_steps(input int unsigned a, input int unsigned b, input logic pair);
     int lower;
     int upper;
@@ -316,10 +316,13 @@ module sbr_sova_acs
   end
 
   // Candidates against the held metrics they were formed from
+  acs_metric_t [STATES-1:0] candidate_held;
   acs_metric_t candidate_base;
   acs_metric_t candidate_added;
   acs_metric_t candidate_limit;
   logic candidates_ok;
+
+  assign candidate_held = metric_held[stage1_ctx_r];
 
   always_comb begin
     candidates_ok   = 1'b1;
@@ -328,8 +331,9 @@ module sbr_sova_acs
     candidate_limit = acs_metric_t'(branch_max(stage1_pair_r));
     for (int state = 0; state < STATES; state++) begin
       for (int m = 0; m < MAX_BRANCHES; m++) begin
-        candidate_base = metric_held[stage1_ctx_r][pred(state, m, stage1_pair_r||m>=2)];
         if (stage1_start_r) candidate_base = '0;
+        else if (stage1_pair_r || m >= 2) candidate_base = candidate_held[pred(state, m, 1'b1)];
+        else candidate_base = candidate_held[pred(state, m, 1'b0)];
         candidate_added = cand_r[state][m] - candidate_base;
         if ((stage1_pair_r || m < 2) && candidate_added > candidate_limit) candidates_ok = 1'b0;
       end
