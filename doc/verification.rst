@@ -565,25 +565,27 @@ Formal proofs
 The proofs run on SymbiYosys at the reduced sizes (``SBR_SMALL``), each from
 its own sby file and harness in ``dv/formal``. A harness drives the unit's
 ports freely, within the assumptions listed below, and keeps its own
-reference state. The proved properties are written as immediate assertions
-under ``FORMAL``, because Yosys takes no other form, and the same rules are
-concurrent assertions in the RTL, which every Verilator build checks (the
-unit and top-level testbenches build with ``--assert``).
+reference state. Yosys takes immediate assertions and clocked assertions of
+one expression only. The proved properties are written as immediate
+assertions under ``FORMAL`` and the same rules are concurrent assertions in
+the RTL, which every Verilator build checks (the unit and top-level
+testbenches build with ``--assert``). The metric-spread proof also reads the
+ACS's own concurrent assertions, which are written as one expression each.
 
 We prove by k-induction with the smtbmc engine, using Yices for the window
-order and Bitwuzla for the buffer segments and the LLR retirement, where
-Yices did not finish the induction step. Induction only closes on an
-inductive property, so each harness also asserts helper invariants that tie
-its reference state to the unit's own registers (for example, the scheduler
-harness's mirror of busy contexts equals the issue unit's ``ctx_busy_r``
-except for the window reported on ``issue_valid`` in that cycle). The
-helpers are proved along with the property. Every sby file sets a time
-limit, and ``make formal`` fails on a failed, undecided or timed-out run.
-``make -j formal`` runs the proofs side by side. The metric spread does not
-close by induction yet, and its runs are collected in ``make formal-open``,
-outside CI, where each fails on its time limit of 10 minutes. CI runs ``make
-formal`` first and alone, because beside the builds the proofs were starved
-past their limits.
+order and Bitwuzla for the buffer segments, the LLR retirement and the metric
+spread, where Yices did not finish the induction step. Induction only closes
+on an inductive property, so each harness also asserts helper invariants that
+tie its reference state to the unit's own registers (for example, the
+scheduler harness's mirror of busy contexts equals the issue unit's
+``ctx_busy_r`` except for the window reported on ``issue_valid`` in that
+cycle). The helpers are proved along with the property. Every sby file sets a
+time limit, and ``make formal`` fails on a failed, undecided or timed-out
+run. ``make -j formal`` runs the proofs side by side. The metric spread is
+proved on small trellises. Its runs at the full 16 states do not close by
+induction yet and are collected in ``make formal-open``, outside CI. CI runs
+``make formal`` first and alone, because beside the builds the proofs were
+starved past their limits.
 
 The times below are the user CPU time of each make target, run one after the
 other on the shared 8-core machine. The CPU time hardly depends on the load,
@@ -614,13 +616,21 @@ of 23), which is why the time limits are several times the CPU figures.
      - ``make formal-segment-ownership``
      - 1
      - unbounded, passes (59 s of CPU)
-   * - Metric spread, two tracks
+   * - Metric spread, two tracks, 8 states
      - ``make formal-metric-spread-two-track``
-     - 1
-     - not closed, time limit
-   * - Metric spread, one track
+     - 2
+     - unbounded, passes (115 s of CPU)
+   * - Metric spread, one track, 4 states
      - ``make formal-metric-spread-one-track``
-     - 1
+     - 2
+     - unbounded, passes (4 s of CPU)
+   * - Metric spread, two tracks, 16 states
+     - ``make formal-metric-spread-two-track-full``
+     - 2
+     - not closed, time limit
+   * - Metric spread, one track, 16 states
+     - ``make formal-metric-spread-one-track-full``
+     - 2
      - not closed, time limit
 
 Window order
@@ -672,29 +682,160 @@ free-list assertion.
 Metric spread
 ~~~~~~~~~~~~~
 
-``sbr_sova_acs_spread_check`` is bound into the ACS, which has the same 16
-states, 11-bit metrics and two contexts in both size sets. For every context
-that has started a window since reset, every path metric lies within v
-branch metrics above the context's smallest one, where v is the number of
-steps in which every state reaches every other: 2 x 336 = 672 for two tracks
-and 4 x 200 = 800 for one track. With one more branch metric this is still
-below 1,024, half the modulo range, so every modulo comparison of the
-candidates is exact. Every survivor is also the modulo minimum of its
-candidates. The helper invariants bound states that share ancestors more
-tightly (one branch metric for two-track states with equal bits 2 and 0, and
-k branch metrics for one-track states that share their low 4 - k bits), and
-keep the candidates in stage one within one branch metric of their
-predecessors.
+The ACS keeps its path metrics modulo 2048 and compares them by the top bit
+of their difference, which is only right while the metrics being compared are
+less than 1,024 apart. The proof shows that they are, on small builds of the
+ACS that the proof makes through its parameters (``TRELLIS_W``, ``LOWER_W``,
+``METRIC_W``, ``BRANCH_W``, ``BRANCH_MAX_1T`` and ``BRANCH_MAX_2T``, whose
+defaults are the product values). A small build has the product's two-stage
+pipeline, two interleaved contexts, clock gates, window start and modulo
+compare, and it takes its predecessors from the same rule on the state bits:
+each track field of the to-state moves up one bit and the track's bit of the
+dropped symbol fills the field's lowest bit. The lower track holds the low
+``LOWER_W`` bits in two-track mode, and one-track mode has a single field.
+At the defaults this is the 16-state trellis of :doc:`sova`. Yosys's
+``equiv_simple`` finds the default build equivalent to the ACS as it was
+before the parameters, and generic synthesis gives both 11,882 cells.
 
-The environment keeps the branch metrics of every used branch within
-``BM_MAX`` of the trellis, lets a context step again two cycles later at the
-earliest, and starts a window before a context's first step after reset. Each
-run uses one trellis, which is enough because a window start loads the branch
-metrics alone. The clock gates are their simulation model, so these runs use
-``multiclock on`` with a clock from ``sbr_formal_clock.v`` that toggles every
-solver step, and ``sbr_clock_gate_check`` holds the gates' sampled enables
-equal to their enables while the clock is low. The concurrent forms are
-``a_metric_spread`` and ``a_survivor_min`` in ``sbr_sova_acs``.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 12 16 14 16
+
+   * - Run
+     - Trellis
+     - Metric bits
+     - Branch metrics
+     - Widest bound
+     - Bound plus one branch metric
+   * - Two tracks
+     - 8 states, upper track 2 bits, lower track 1
+     - 6 (half range 32)
+     - 3 bits, limit 7
+     - 14
+     - 21
+   * - One track
+     - 4 states, memory 2
+     - 6 (half range 32)
+     - 3 bits, limit 6
+     - 12
+     - 18
+   * - Product, two tracks
+     - 16 states
+     - 11 (half range 1,024)
+     - 9 bits, limit 336
+     - 672
+     - 1,008
+   * - Product, one track
+     - 16 states, memory 4
+     - 11 (half range 1,024)
+     - 9 bits, limit 200
+     - 800
+     - 1,000
+
+The 8-state trellis is the smallest two-track one in which not every state
+shares its predecessors. States with equal bit 1 share theirs, and any two
+states meet 2 steps back. With 4 states and one bit a track, every state
+would have the same four predecessors.
+
+The invariant is pairwise. Two states whose paths can meet in one state j
+steps back have metrics at most j branch-metric limits apart, measured the
+shorter way round the modulo range. Within one track field of w bits, j is w
+less the number of low bits that the two states share, and in two-track mode
+the larger j of the two fields counts. In the product two-track trellis, for
+example, states 5 (0101) and 7 (0111) have j = 1 and must be within 336,
+while states 5 and 4 (0100) have j = 2 and must be within 672. The invariant
+holds after every step in exact arithmetic. If b takes its survivor through
+predecessor p, a has a predecessor q whose path meets that of p one step
+sooner, so the new metric of a is at most that of q plus one limit, which is
+at most that of p plus j limits. The widest bound plus one more branch
+metric stays below half the range, so every candidate comparison is exact
+and the modulo arithmetic follows the exact one.
+
+Taken modulo, the pair bounds only place all metrics of a context inside one
+arc of the range while three times the widest bound is below the full range.
+This holds at the small sizes (42 of 64 for two tracks) and for the product's
+two-track trellis (2,016 of 2,048), but not for its one-track trellis (2,400
+of 2,048). There metrics in three groups about 700 apart meet every pair
+bound and still go round the whole range. Without more, the full-size
+induction step finds such states (one had a context's metrics near 500,
+1,270 and 1,860) and fails on ``a_metric_spread`` or on the pair bound. The
+checker therefore also keeps every metric within the widest bound above one
+of them in a trellis where this can happen.
+
+The properties are concurrent assertions of one expression each in
+``sbr_sova_acs``, so Verilator checks them in every engine and top-level
+test, and the proof reads the same lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Assertion
+     - Property
+   * - ``a_metric_pairs``
+     - The pairwise bound on the held metrics of every context in a bounded
+       window.
+   * - ``a_candidate_step``
+     - Every candidate in stage one of a bounded step lies 0 to one limit
+       above the held metric of its predecessor (above 0 on a window start).
+   * - ``a_survivor_min``
+     - The survivor metric is the modulo minimum of the candidates and one
+       of them.
+   * - ``a_metric_spread``
+     - Some metric of the context in stage two has every metric of the
+       context within the half range above it.
+
+A window is bounded from a start step whose branch metrics are within the
+limit of its trellis for as long as every step stays in that trellis and
+within its limit. The ACS keeps that flag for each context in code outside
+synthesis. The engine test that switches trellis inside a window is
+therefore not held to either bound.
+
+``sbr_sova_acs_spread_check`` is bound into the ACS for the proof. It asserts
+the pairwise and candidate bounds again as immediate assertions, because a
+clocked assertion is only sampled at rising edges and the induction would
+otherwise lack them in the half cycle before a metric write. Its helpers tie
+the ACS's bounded flags to the contexts that started a window since reset,
+keep stage one in the run's trellis and keep the registered pair compares
+equal to the compares of the registered candidates.
+
+The environment keeps the branch metrics of every used branch within the
+limit of the trellis, lets a context step again two cycles later at the
+earliest, and starts a window before a context's first step after reset. The
+harness holds ``i_pair`` for a whole run, which is enough because a window
+start loads the branch metrics alone. The clock gates are their simulation
+model, so these runs use ``multiclock on`` with a clock from
+``sbr_formal_clock.v`` that toggles every solver step, and
+``sbr_clock_gate_check`` holds the gates' sampled enables equal to their
+enables while the clock is low. A depth of 2 is one clock cycle. Depth 1 also
+closes (two tracks in about 2 minutes), because the helpers are checked on
+both halves of the cycle. In a trial with 5-bit metrics, Yices did not finish
+the two-track induction step in 5 minutes, where Bitwuzla needed about 2.5
+minutes of CPU.
+
+To check that the proof can fail, we ran it on scratch copies of the ACS,
+each with one line changed. No copy was committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Fault
+     - Run
+     - Result
+   * - Stage two takes the high pair on the wrong sign of the cross
+       difference
+     - two tracks
+     - induction step fails on ``a_survivor_min``, and a bounded run from
+       reset fails it at solver step 8
+   * - Stage one compares branches 0 and 1 the wrong way round
+     - one track
+     - induction step fails on the helper for the registered compares, at
+       step 6 from reset, and without that helper on ``a_survivor_min`` at
+       step 8
+   * - One-track branches read the two-track predecessors
+     - one track
+     - induction step fails on the candidate bound, at step 10 from reset
 
 LLR retirement
 ~~~~~~~~~~~~~~
@@ -782,19 +923,25 @@ bounded companion run.
 Not proved yet
 ~~~~~~~~~~~~~~
 
-The metric spread has no unbounded proof. Its base case passes, and the
-induction step does not finish at depth 1 with Yices within the 10-minute
-limit, nor in a 40-minute run. A bounded run from reset reaches 8 solver
-steps, and the ninth did not finish in 19 minutes in either trellis. With
-``multiclock on`` a step is half a cycle, so those 8 steps end before the
-first metric is written. Such a run cannot fail on a spread fault, so it is
-not part of ``make formal``.
+The metric spread has no unbounded proof at the full 16 states with 11-bit
+metrics. The runs of ``make formal-open`` are the small set-up at the
+default parameters. Both base cases pass, and with Bitwuzla neither
+induction step finished at depth 2 within the 10-minute limit on the loaded
+machine. Without the window above, the one-track induction step failed
+within 2 minutes on a state of the kind described there.
 
-We also tried the following, each on a scratch copy that is not committed:
+Before the small trellises, we tried the following at full size with the
+earlier set-up, each on a scratch copy that is not committed. That set-up
+bounded every metric by the window above the context's smallest one, with
+closer bounds for states that share ancestors.
 
-* The committed set-up with Bitwuzla in both trellises and with Boolector for
-  two tracks. None finished the induction step in 40 minutes (about 12
-  minutes of solver CPU each on the loaded machine).
+* Yices at depth 1, within the 10-minute limit and in a 40-minute run. A
+  bounded run from reset reached 8 solver steps, and the ninth did not
+  finish in 19 minutes in either trellis. Those 8 steps end before the first
+  metric is written.
+* Bitwuzla in both trellises and Boolector for two tracks. None finished the
+  induction step in 40 minutes (about 12 minutes of solver CPU each on the
+  loaded machine).
 * The pairwise form of the bound on every pair of states, with the modulo
   distance taken both ways. Yices did not finish the induction step in 15
   minutes, Bitwuzla in 14 and Boolector in 5 (about 5 minutes of solver CPU
@@ -810,9 +957,11 @@ We also tried the following, each on a scratch copy that is not committed:
 * ABC's PDR on the whole invariant as one property, which had not converged
   when we stopped it after 3 minutes.
 
-An induction step that does not finish is no evidence of a fault, but the
-spread is only checked in simulation, by ``a_metric_spread`` and
-``a_survivor_min``, which are on in every test of the engine and the top.
+The small proofs cover the ACS's structure (pipeline, interleave, clock
+gates, window start, modulo compare and predecessor rule), not its product
+widths and 16 states. At full size the spread is checked in simulation, by
+the four assertions above, which are on in every test of the engine and the
+top.
 
 The retirement proofs leave one link of the three-track cascade to
 simulation: that the engines and lanes finish every window they were given.

@@ -59,8 +59,8 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `make coverage` | the `make test` tier once on builds with Verilator line, branch and cover-point counters, then the merged report: line and branch figures of `rtl/` (target 90 % each) and each test-plan cover point hit or missed; fails on a failed test, a figure under target or a missed point |
 | `make test-long` | the long top-level runs and the full accuracy sweep (outside CI) |
 | `make elab` | Yosys elaboration of the full-size design unit by unit with the hierarchy kept, and of the reduced build flat, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | k-induction proofs of the scheduler's window order and issue progress, the buffer segment ownership, and the LLR retirement's window order and progress under decoder backpressure, at reduced size, each with a time limit; an undecided or timed-out run fails |
-| `make formal-open` | the k-induction proofs of the ACS metric spread, which do not close yet (outside CI) |
+| `make formal` | k-induction proofs of the scheduler's window order and issue progress, the buffer segment ownership, the LLR retirement's window order and progress under decoder backpressure, and the ACS metric spread on a 4-state one-track and an 8-state two-track trellis, at reduced size, each with a time limit; an undecided or timed-out run fails |
+| `make formal-open` | the k-induction proofs of the ACS metric spread at the full 16 states, which do not close yet (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the committed `rtl/` and runs its test, proves the rows of `dv/mutants/equivalent.tsv` equivalent with eqy, and fails unless every row is killed or proved equivalent (`MUTANT_JOBS` runs side by side, half the cores by default) |
 | `make latency` | latency of a 4 KB one-track sector, prints the measured figure |
 | `make throughput` | engine occupancy of 200 back-to-back 4 KB two-track sectors with one global iteration, with the decoder at the contract's bounds and with a random decoder, prints the measured figures (about 45 minutes of simulation a run at full size on a shared machine, and the model comparisons, outside CI) |
@@ -218,7 +218,8 @@ side queues moved into register-file macros (`make synth-unit`).
 | Buffer segment ownership with its invariants | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | LLR retirement order: windows leave the LLR stream whole, once and in hand-over order within their pass class | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
-| ACS metric spread, one and two tracks | `make formal-open` | not closed, the induction step times out |
+| ACS metric spread: states whose paths can meet j steps back stay within j branch-metric limits, and the survivor is the modulo minimum, on a 4-state one-track and an 8-state two-track trellis with 6-bit metrics and 3-bit branch metrics | `make formal` | unbounded (k-induction, depth 2, Bitwuzla), passes |
+| ACS metric spread at the full 16 states and 11-bit metrics | `make formal-open` | not closed, both induction steps reach the 10-minute limit (Bitwuzla, depth 2) |
 | Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration | `make test-long` | no overflow, every beat and status record equal to the model |
@@ -362,13 +363,12 @@ ideal timing and a fixed gain, which none of these changes enters.
 * Size: the full-size SOVA engine is 331,881 cells against 200,000. The 240
   reliability-update units are about 290,000 of them (1,209 cells each). The
   block is 4.85 million cells against the plan's two million.
-* Formal: the metric spread has no proof after two attempts. Its k-induction
-  runs (`make formal-open`) do not close with Yices, Bitwuzla or Boolector,
-  nor with pairwise invariants, narrower metrics, a split into per-term runs
-  or ABC's PDR. A bounded run from reset reaches 8 solver steps (4 cycles),
-  which end before the first metric is written, so it is not in CI. The
-  spread is checked in simulation only, by `a_metric_spread` and
-  `a_survivor_min`.
+* Formal: the metric spread is proved on a 4-state one-track and an 8-state
+  two-track build of the ACS with 6-bit metrics, not at the product's 16
+  states and 11 bits. The same set-up at full size (`make formal-open`) does
+  not close within 10 minutes in either trellis, so at full size the pairwise
+  bound and the spread are checked in simulation only, by the ACS's
+  assertions.
 * The deadlock proof covers window issue and the LLR retirement, with the
   scheduler's side as assumptions and the LLR values abstracted. That the
   engines and lanes finish every window they are given is checked in
