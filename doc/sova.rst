@@ -257,6 +257,13 @@ survivor minimum                            a new metric is not ``less``-or-equa
 metric spread                               the 16 metrics of a context do not fit in an arc of
                                             1023 (some metric is not within 1023 above another
                                             that is not ``less`` than any)
+metric pairs                                in a window that keeps one trellis and branch
+                                            metrics within its ``BM_MAX``, two states whose
+                                            paths can meet j steps back have metrics more than
+                                            j x ``BM_MAX`` apart (shorter way round)
+candidate step                              in such a window, a candidate is not 0 to
+                                            ``BM_MAX`` above the metric of its predecessor
+                                            (above 0 on a ``start`` step)
 outputs                                     ``o_step.valid`` differs from the emission rule,
                                             recomputed from a count of steps in the window
 ==========================================  ====================================================
