@@ -176,10 +176,16 @@ pass yet.
 
 ## Measured results
 
-Synthesis figures are from `make synth` on this release's RTL, at 533 MHz on ASAP7 before placement (gate delays, no wires), with the worst
-setup slack at the slow corner and the worst hold slack at the fast corner.
-Cells exclude the RAM macros. The report checked every unit against the
-digest of its RTL.
+Synthesis figures are from `make synth` at 533 MHz on ASAP7 before
+placement (gate delays, no wires), with the worst setup slack at the slow
+corner and the worst hold slack at the fast corner. Cells exclude the RAM
+macros. The report checked every unit against the digest of its RTL. That
+run is of the previous release's RTL. This release registers the macro
+inputs of the register unit, the AXI manager with capture, the LLR unit and
+the engine, and moves the front-end lane's DC shift and tracking select
+behind the accumulators' adders, and `make synth` was not run again on it.
+The second table gives those units from `make synth-unit` on this release's
+RTL, which puts a fifth of the period of input delay on every port.
 
 | Unit | Instances | Cells | Macros | Setup slack | Hold slack |
 | --- | --- | --- | --- | --- | --- |
@@ -196,6 +202,21 @@ digest of its RTL.
 | `sbr_bmu_lane` | 10 | 44,167 | 0 | +585.0 ps | +4.7 ps |
 | `sbr_sova_engine` | 10 | 331,881 | 8 | +347.2 ps | +15.6 ps |
 | `sbr_top` glue, timed through the models of all twelve units | 1 | 0 | 0 | +213.9 ps | -8.0 ps |
+
+| Unit, this release's RTL | Make target | Cells | Setup slack | Hold slack |
+| --- | --- | --- | --- | --- |
+| `sbr_regs` | `make synth-unit UNIT=sbr_regs FILELIST=rtl/sbr_regs.f` | 26,437 | +892.4 ps | +5.3 ps |
+| `sbr_axi` with capture | `make synth-unit UNIT=sbr_axi FILELIST=rtl/sbr_axi.f` | 37,973 | +773.0 ps | -7.9 ps (`i_axi_rdata` into `r_data_r`, unchanged) |
+| `sbr_frontend`, flat | `make synth-unit UNIT=sbr_frontend FILELIST=rtl/sbr_frontend.f` | 75,751 | +184.9 ps | -1.9 ps (`i_servo_gate` into `valid_r`, unchanged) |
+| `sbr_sova_engine`, layout set | `make synth-unit UNIT=sbr_sova_engine FILELIST=rtl/sbr_sova_engine.f SMALL=1 LAYOUT=1` | 41,912 | +485.4 ps | -2.3 ps (frozen-ring write data into its macro) |
+
+The front end's unit run failed setup by 36.7 ps on the previous release's
+RTL, from the zone's DC shift into `dc_acc_r`. The lane now forms the DC
+update for all 16 shifts and the AGC update for both tracking states, and
+the ports only pick one in front of each register, which costs 7.9 % more
+cells in the flat front end (70,207 before). The ACS's new trellis
+parameters leave the product build as it was (Yosys `equiv_simple` on the
+default build against the previous ACS).
 
 The block is 4,853,964 cells and 606 macros, of which the ten engines are
 3.3 million cells. The plan's figure for the whole block is about two million
