@@ -360,7 +360,9 @@ def tready_allowance(fmt=Format(), gate_low_bits=0):
 # TREADY holds tied to a tag's beat count. A window's beats leave back to back
 # (LLR unit document), so a hold that starts after any beat but the last of its
 # window has the window's next beat waiting. The last beat of a window is
-# refused, because the next window may not be complete yet.
+# refused, because the next window may not be complete yet. Windows of one
+# pass leave in issue order. The count runs on across a tag's passes, which
+# follow each other because every answer or retry comes after the pass before.
 
 @dataclass
 class LlrHold:
@@ -369,9 +371,15 @@ class LlrHold:
     cycles: int
 
 
+THREE_TRACKS = 3
+
+
 @lru_cache
 def window_end_beats(data_len, tracks):
-    """Beat numbers, from 1, that close a window in one pass of a sector."""
+    """Beat numbers, from 1, that close a window in one pass of a sector. In a
+    three-track pass every beat that might close one is included."""
+    if tracks == THREE_TRACKS:
+        return _three_track_ends(data_len)
     ends, count = set(), 0
     for first, last in core_windows(data_len):
         count += tracks * (last - first + 1) // 16
@@ -379,11 +387,34 @@ def window_end_beats(data_len, tracks):
     return frozenset(ends)
 
 
+def _three_track_ends(data_len):
+    """A three-track pass interleaves its lower (T0) and upper (T1, T2) windows
+    in an order set by when each may issue. Only two windows have a fixed
+    place: lower window 0 always goes first and the last upper window always
+    goes last, since upper window w waits until lower window w + 1 or every
+    lower window has issued. We treat every beat between the two as a window
+    end."""
+    total = THREE_TRACKS * data_len // 16
+    lower_first, lower_last = core_windows(data_len)[0]
+    upper_first, upper_last = upper_windows(data_len)[-1]
+    head = (lower_last - lower_first + 1) // 16
+    tail = 2 * (upper_last - upper_first + 1) // 16
+    return frozenset(range(head, total - tail + 1)) | {total}
+
+
 def inside_window(beat, data_len, tracks):
-    """Whether beat (both passes counted together, from 1) has a later beat of
-    its own window."""
-    pass_beats = tracks * data_len // 16
-    return (beat - 1) % pass_beats + 1 not in window_end_beats(data_len, tracks)
+    """Whether beat (every pass of the tag counted together, from 1) has a
+    later beat of its own window. tracks is the track count of every pass, or
+    the counts pass by pass."""
+    if isinstance(tracks, int):
+        pass_beats = tracks * data_len // 16
+        return (beat - 1) % pass_beats + 1 not in window_end_beats(data_len, tracks)
+    for count in tracks:
+        pass_beats = count * data_len // 16
+        if beat <= pass_beats:
+            return beat not in window_end_beats(data_len, count)
+        beat -= pass_beats
+    return False
 
 
 # A late hold starts this many beats before the end of a first pass
@@ -396,7 +427,8 @@ def late_first_pass_beat(data_len, tracks, left=LATE_HOLD_LEFT):
 
 
 def hold_llr(script, tag, beat, cycles, data_len, tracks):
-    """TREADY low for cycles after the edge that takes beat number beat of tag."""
+    """TREADY low for cycles after the edge that takes beat number beat of tag.
+    tracks is as for inside_window."""
     assert inside_window(beat, data_len, tracks), \
         f"tag {tag:#x}: beat {beat} closes a window, so no beat need be waiting after it"
     script.add("llr_hold", tag, beat, cycles)

@@ -11,7 +11,7 @@ import tb_run  # noqa: E402
 from tb_run import LlrHold, Script  # noqa: E402
 
 FULL_SECTOR = 36864
-TWO_TRACKS = 2
+ONE_TRACK, TWO_TRACKS, THREE_TRACKS = 1, 2, 3
 TAG = 0x12
 OTHER_TAG = 0x13
 
@@ -34,6 +34,33 @@ def test_window_ends():
     assert len(ends) == len(tb_run.core_windows(FULL_SECTOR))
     assert max(ends) == TWO_TRACKS * FULL_SECTOR // 16
     assert 2 * tb_run.WIN_CORE // 16 in ends
+
+
+def test_three_track_window_ends():
+    # 4 KB: lower window 0 holds 30 T0 beats, the last upper window 2 x 21
+    total = THREE_TRACKS * FULL_SECTOR // 16
+    inside = [beat for beat in range(1, total + 1)
+              if tb_run.inside_window(beat, FULL_SECTOR, THREE_TRACKS)]
+    assert inside == list(range(1, 30)) + list(range(total - 41, total))
+
+    # 64 bits: one lower and one upper window, 4 beats a packet
+    assert [beat for beat in range(1, 13) if tb_run.inside_window(beat, 64, THREE_TRACKS)] == \
+        [1, 2, 3, 5, 6, 7, 8, 9, 10, 11]
+
+
+def test_mixed_passes():
+    # A two-track first pass, a one-track retry and a three-track one
+    tracks = (TWO_TRACKS, ONE_TRACK, THREE_TRACKS)
+    first = TWO_TRACKS * 512 // 16
+    assert tb_run.inside_window(first - 1, 512, tracks)
+    assert not tb_run.inside_window(first, 512, tracks)
+    assert tb_run.inside_window(first + 29, 512, tracks)
+    assert not tb_run.inside_window(first + 30, 512, tracks)
+    retry = first + 512 // 16
+    assert tb_run.inside_window(retry + 29, 512, tracks)
+    assert not tb_run.inside_window(retry + 30, 512, tracks)
+    assert not tb_run.inside_window(retry + THREE_TRACKS * 512 // 16, 512, tracks)
+    assert not tb_run.inside_window(retry + THREE_TRACKS * 512 // 16 + 1, 512, tracks)
 
 
 def test_hold_placement():
