@@ -17,7 +17,6 @@ ONE_TRACK, TWO_TRACKS, THREE_TRACKS = range(3)
 PASS_FIRST, PASS_ITER, PASS_RETRY = range(3)
 COMMANDED, THREE, SCALE, APRIORI = range(4)
 APR_WRITTEN, APR_WRONG, APR_ZERO, APR_RANDOM = range(4)
-READY_SECTOR_RANDOM = 5
 
 FULL_SECTOR = 36864
 GAIN_ONE = 8
@@ -27,6 +26,8 @@ STATUS_DEPTH = 8
 NUM_SLOTS = 4
 # Two ADC words of low read gate at the least between back-to-back sectors
 GATE_LOW_WORDS = 2
+TREADY_ALLOWANCE = tb_run.tready_allowance(gate_low_bits=4 * GATE_LOW_WORDS)
+MAX_HOLDS = 4
 # Inside the contract's 7,000 cycles with room for the script's view of the
 # last first-pass beat
 APR_DELAY_MAX = 1500
@@ -69,6 +70,7 @@ class Sector:
     answers: list = field(default_factory=list)
     retries: list = field(default_factory=list)
     release: bool = False
+    holds: list = field(default_factory=list)
 
     def beats(self, mode=None):
         return ((self.mode if mode is None else mode) + 1) * self.length // 16
@@ -76,6 +78,11 @@ class Sector:
     def passes(self):
         kinds = [(PASS_FIRST, 0)] + [(PASS_ITER, n + 1) for n in range(self.iterations)]
         return kinds + [(PASS_RETRY, n + 1) for n in range(len(self.retries))]
+
+    def pass_tracks(self):
+        """Track count of every pass in the order the passes leave."""
+        return ((self.mode + 1,) * (1 + self.iterations)
+                + tuple(retry.mode + 1 for retry in self.retries))
 
 
 @dataclass
@@ -86,7 +93,6 @@ class Plan:
     axi_ready: int
     axi_latency: tuple
     apr_gap: int
-    ready_span: int
 
     def sectors(self):
         return [sector for group in self.groups for sector in group]
@@ -130,6 +136,26 @@ def draw_retries(rng, sector, policy):
     return retries
 
 
+def draw_holds(rng, sector):
+    """Up to four TREADY holds after random beats of the sector's passes, as
+    (beat, cycles). Each beat has another beat of its window behind it, and the
+    holds share a budget of at most the contract's allowance."""
+    tracks = sector.pass_tracks()
+    total = sum(tracks) * sector.length // 16
+    candidates = [beat for beat in range(1, total + 1)
+                  if tb_run.inside_window(beat, sector.length, tracks)]
+
+    # A 64-bit one-track sector has only three beats to hold after
+    most = min(MAX_HOLDS, len(candidates))
+    budget = rng.randint(1, TREADY_ALLOWANCE)
+    lengths = []
+    while budget and len(lengths) < most:
+        length = budget if len(lengths) == most - 1 else rng.randint(1, budget)
+        lengths.append(length)
+        budget -= length
+    return list(zip(sorted(rng.sample(candidates, len(lengths))), lengths))
+
+
 # An answer takes two cycles a beat at the contract's rate and waits behind the
 # answers queued before it. Later sectors of a group iterate only while that
 # backlog leaves their own first beat inside 7,000 cycles.
@@ -171,8 +197,11 @@ def draw_plan(seed, long_run):
             index += 1
         groups.append(group)
     latency = (rng.randint(60, 90), 120) if k_late else (4, rng.choice([4, 5, 6]))
-    return Plan(groups, policies, k_late, rng.choice([60, 80, 100]), latency,
-                rng.choice([0, 20, 40]), rng.randint(200, 3000))
+    plan = Plan(groups, policies, k_late, rng.choice([60, 80, 100]), latency,
+                rng.choice([0, 20, 40]))
+    for sector in plan.sectors():
+        sector.holds = draw_holds(rng, sector)
+    return plan
 
 
 # Script
@@ -228,6 +257,7 @@ def run_retries(s, sector, limit):
 
 
 def build_script(plan, seed):
+    """The script of a plan and the TREADY holds it places."""
     s = Script().set("seed", seed).set("snr", 99).set("gap", 400).set("apb_gap", 1)
     tb_run.media_format(s, Format(), plan.groups[0][0].length)
     for mode, policy in plan.policies.items():
@@ -235,8 +265,8 @@ def build_script(plan, seed):
     s.set("axi_ready", plan.axi_ready)
     s.set("axi_lat_min", plan.axi_latency[0]).set("axi_lat_max", plan.axi_latency[1])
     s.set("apr_period", 1).set("apr_deadline", 2).set("apr_gap", plan.apr_gap)
-    allowance = tb_run.tready_allowance(gate_low_bits=4 * GATE_LOW_WORDS)
-    s.add("llr_ready", READY_SECTOR_RANDOM, plan.ready_span, allowance)
+    holds = [tb_run.hold_llr(s, sector.tag, beat, cycles, sector.length, sector.pass_tracks())
+             for sector in plan.sectors() for beat, cycles in sector.holds]
 
     limit = 60000 + 2 * sum(sector.length for sector in plan.sectors())
     for number, group in enumerate(plan.groups):
@@ -262,7 +292,7 @@ def build_script(plan, seed):
                 run_retries(s, sector, limit)
     s.idle(200)
     s.read(OVERFLOW_COUNT).read(APR_DISCARD).read(RETRY_REJECT_COUNT).read(IRQ_STATUS)
-    return s
+    return s, holds
 
 
 # Checks
@@ -367,7 +397,8 @@ def compare_ports(records, result):
 
 def run_seed(seed, long_run):
     plan = draw_plan(seed, long_run)
-    records = tb_run.run(build_script(plan, seed), f"random_{seed}", timeout=RUN_TIMEOUT)
+    script, holds = build_script(plan, seed)
+    records = tb_run.run(script, f"random_{seed}", timeout=RUN_TIMEOUT)
     check_records(records, plan)
     with model_decisions() as decisions:
         result = tb_run.model_top().run(records.folder)
@@ -381,6 +412,7 @@ def run_seed(seed, long_run):
     if gain_one:
         check_signs(records, decisions, lambda b: b.pass_ != PASS_RETRY and b.tag in gain_one)
     check_written_signs(records, plan)
+    print(tb_run.check_llr_holds(records, holds))
 
 
 SHORT_SEEDS = (1, 2)
