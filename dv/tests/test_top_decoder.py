@@ -594,29 +594,26 @@ def test_top_decoder_random_inside(seed):
 
 @long_run
 def test_top_decoder_llr_backpressure_in_iteration():
-    """TREADY low for the sector's whole allowance while the iteration's packets
-    leave. The held beats stay steady (the testbench's protocol checks) and
-    the iteration is the model's."""
+    """TREADY low for the sector's whole allowance in the middle of the
+    iteration, with a beat of the iteration waiting through the hold. The held
+    beats stay steady (the testbench's protocol checks) and the iteration is
+    the model's."""
     data_len, tag = 2048, 0xC4
+    hold_beat = beats(data_len) + beats(data_len) // 2
+    # One sector and nothing behind it, so no low read gate counts
+    hold = tb_run.tready_allowance(Format(preamble_len=FIRST_SECTOR_PREAMBLE))
     s = setup(data_len=data_len, snr=24, seed=630)
     s.set("apr_period", APR_PERIOD_AT_BOUND)
+    tb_run.hold_llr(s, tag, hold_beat, hold, data_len, TRACK_COUNT)
     sector(s, tag, data_len, iterations=1, first=True)
     s.add("wait_llr", beats(data_len), 30000, tag)
     s.add("apr", 0, tag, 0, BOTH_TRACKS, 16, APR_WRITTEN, 20)
-    s.add("wait_llr", beats(data_len) + 40, 30000, tag)
-
-    # One sector and nothing behind it, so no low read gate counts
-    hold = tb_run.tready_allowance(Format(preamble_len=FIRST_SECTOR_PREAMBLE))
-    s.add("llr_ready", READY_HOLD, hold, 0)
     s.add("wait_llr", 2 * beats(data_len), 30000, tag)
     s.idle(200)
     tb_run.read_status(s, 2)
     records = tb_run.run(s, "decoder_backpressure_iteration", timeout=RUN_TIMEOUT)
 
-    # The hold must have met a beat of the iteration waiting
-    iteration = [b for b in records.llr() if b.pass_ == PASS_ITER]
-    gaps = [later.cycle - earlier.cycle for earlier, later in zip(iteration, iteration[1:])]
-    assert max(gaps) >= hold, f"longest gap between iteration beats {max(gaps)} cycles"
+    check_holds(records, [tag], hold_beat, hold, PASS_ITER)
     check_pass_packets(records, tag, data_len, PASS_ITER, 1)
     check_status(tb_run.status_records(records)[1], tag, data_len, PASS_ITER, 1)
     check_with_model(records)
