@@ -99,7 +99,8 @@ watch every port. A cycle watchdog fails a run that hangs.
        4 KB sector after short ones.
    * - ``test_tb_holds.py``
      - The tests' TREADY hold placement and its check, in Python without a
-       build: a hold after a beat that closes a window is refused, and on
+       build: a hold after a beat that closes a window is refused, in two-
+       and three-track passes and across passes of different modes, and on
        made-up records a hold that took a beat, met no waiting beat or never
        started fails.
    * - ``test_top_regs.py``
@@ -147,11 +148,12 @@ watch every port. A cycle watchdog fails a run that hangs.
        (an answer a few cycles past the measured margin, a hold one cycle over
        the allowance), searches for the smallest lateness and hold that
        overflow, a random decoder inside the contract, LLR backpressure during
-       an iteration, a soft reset in mid-iteration. The 4 KB sectors' TREADY
-       holds start after a beat that has another beat of its window behind
-       it. The tests at the bounds, one cycle over the allowance and far past
-       it fail unless a beat waited in every hold (``llr_wait.txt``). The
-       margin searches do not check their holds.
+       an iteration, a soft reset in mid-iteration. The TREADY holds of the
+       4 KB sectors and of the backpressure test start after a beat that has
+       another beat of its window behind it. The tests at the bounds, one
+       cycle over the allowance and far past it, and the backpressure test,
+       fail unless a beat waited in every hold (``llr_wait.txt``). The margin
+       searches do not check their holds.
    * - ``test_top_defect.py``
      - Asperities and drop-outs through the front end, defect monitor and
        erasure spans (LLRs over a span zero, AFE codes unchanged in every
@@ -176,7 +178,8 @@ watch every port. A cycle watchdog fails a run that hangs.
        iterations fed the written bits, the wrong sign (saturated or at the
        lanes' clip), zero or random values, one held sector a group retried
        under a random zone policy (and released when the policy keeps it),
-       and TREADY dropped at random within the decoder contract. Every LLR
+       and up to four TREADY holds a sector after random beats of its
+       passes, within the contract's allowance in all. Every LLR
        beat and AFE code must equal the model, and the status records must
        be the model's, each sector's in pass order and in any order between
        sectors, as the status queue allows. Every pass must leave one clean
@@ -184,7 +187,8 @@ watch every port. A cycle watchdog fails a run that hangs.
        every pass that should decode the written bits must on its matching
        tracks (T0 and T1 in three-track mode). These are first passes,
        retries in the command's own mode without a-priori input, and
-       iterations fed the written bits, judged a-posteriori. Two short seeds run in
+       iterations fed the written bits, judged a-posteriori. A beat must have
+       waited in every hold (``llr_wait.txt``). Two short seeds run in
        ``make test`` and eight longer ones in ``make test-long``.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window

@@ -436,6 +436,19 @@ ideal timing and a fixed gain, which none of these changes enters.
   (`test_top_throughput_short` and `test_top_throughput_short_random`) pass,
   and in both a beat waited through every cycle of every hold (ten holds of
   36 cycles, and 27 random holds of 193 cycles in all).
+  `test_top_decoder_llr_backpressure_in_iteration` holds for 67 cycles after
+  the middle beat of its iteration, and the random tests (`test_top_random.py`)
+  give each sector up to four holds, 45 cycles at most in all, after random
+  beats of any of its passes. Both fail unless a beat waited in every hold.
+  In a three-track pass the random tests hold only within the first lower and
+  the last upper window, because the windows in between leave in an order
+  set at run time. All ten random seeds and the backpressure test pass, and a
+  beat waited through every cycle of every hold (179 random holds of 1,284
+  cycles in all, 50 of them in three-track passes, 41 in iterations and 33
+  in retries). The one- and three-track backpressure tests
+  (`test_top_onetrack_llr_backpressure` and
+  `test_top_threetrack_llr_backpressure`) still start their holds by the
+  clock and check only the longest gap between beats.
 * The a-priori margin is smaller than the sample buffer's derivation says. On
   three back-to-back 4 KB two-track sectors with the decoder otherwise at the
   bounds, the third sector overflows when the first sector's answer comes 434
