@@ -237,7 +237,7 @@ before its lanes' side queues moved into register-file macros
 | Accuracy, one track | `make accuracy` | fixed point 23.31 dB, floating point 23.29 dB at BER 1e-3, gap 0.01 dB (limit 0.3) |
 | Accuracy, two tracks | `make accuracy` | 23.61 dB and 23.65 dB, gap -0.04 dB |
 | Accuracy, three tracks | `make accuracy` | 26.07 dB and 25.78 dB, gap 0.29 dB |
-| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 13 in 9,072 (26 dB, the RTL before the a-priori read skid and the preamble frequency estimate), every beat equal to the model |
+| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 13 in 9,072 (26 dB, this release's RTL), every beat equal to the model |
 | Scheduler window order, hand-over to retirement and issue progress | `make formal` | unbounded (k-induction, depth 3), passes |
 | Buffer segment ownership with its invariants | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | LLR retirement order: windows leave the LLR stream whole, once and in hand-over order within their pass class | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
@@ -251,8 +251,9 @@ before its lanes' side queues moved into register-file macros
 | A-priori margin, the same sectors, first sector's answer late | `make test-long` | this release's RTL: the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
 | TREADY margin, the same sectors, hold late in every first pass | `make test-long` | this release's RTL: the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
 | Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | this release's RTL: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats) |
-| Throughput, the same with a random decoder inside the contract | `make throughput` | this release's RTL: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors and sector 100 equal to the model |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | previous release's RTL, with the TREADY hold at the start of each first pass: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats) |
+| Throughput, the same with a random decoder inside the contract | `make throughput` | previous release's RTL, with holds at random times: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors and sector 100 equal to the model |
+| Throughput, 10 4 KB two-track sectors with an iteration, at the contract's bounds and with a random decoder, every TREADY hold placed after a beat with another waiting | `make test-long` (`test_top_throughput_short`, `test_top_throughput_short_random`) | this release's RTL: engine occupancy 77.8 % and 80.9 % (no target for 10 sectors), no overflow or abort, a-priori 7,000 cycles and 4,320 to 6,533 cycles after the first pass, no bit error in either pass, every beat equal to the model, a beat waiting through every cycle of every hold |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
 | Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's RTL: 24 runs without a bit error and equal to the model, each sector's status records in pass order |
@@ -288,24 +289,20 @@ checks (27.3 minutes, limit 100) and ended with 291 passed and 0 failed:
 `make formal` 83 s alone, then side by side `make coverage` 1,503 s, lint
 1,557 s, elaboration 1,396 s and mutants 1,221 s.
 
-On this release's RTL and model, with the a-priori read skid and the
-preamble frequency estimate, one `pytest -m long` run on three workers passed
-all 110 long top-level runs of the capture, statistics, defect, defect-sync,
-one-track, one-track control, two-track, three-track, iteration, retry,
-re-sync, occupancy, context budget, random, decoder (15) and noiseless sweep
-(24) files in 25 minutes. `make robustness` and `make latency` passed on the
-same build with the figures of the table, and both 200-sector runs of `make
-throughput` passed every check. That `pytest` run printed no figures, so
-the three-track occupancy, context budget and decoder margin tests and the
-robustness run against the model were run again alone with their output,
-and they pass with the figures of the table. The other decoder rows pass on
-this RTL, and the figures they give were printed on the RTL before those two
-changes. The long model runs
-of `test_timing.py`, `test_timing_first_sector.py` and `test_sync.py` passed
-with the final timing model before the model's memory change, which leaves
-every record unchanged (checked byte for byte on a 40,056-cycle cut).
-`make accuracy` and `test_accuracy.py` were not rerun, because they use
-ideal timing and a fixed gain, which none of these changes enters.
+On this release's RTL, before the ACS's trellis parameters (whose default
+build Yosys finds equivalent to the ACS before them), one `pytest -m long`
+run on three workers passed all 113 long top-level runs of the capture,
+statistics, defect, defect-sync, one-track, one-track control, two-track,
+three-track, iteration, latency, retry, re-sync, occupancy, context budget,
+random, decoder (15) and noiseless sweep (24) files and the two 10-sector
+throughput runs in 28.5 minutes, and printed the latency, three-track,
+context budget, decoder margin and 10-sector throughput figures of the table.
+The long random seeds and the iteration backpressure test then got holds
+that must meet a waiting beat, and they pass on the final RTL. The 200-sector
+throughput runs were not run on this release's RTL (see Known issues). The
+reference model did not change in this release, so its long runs
+(`test_timing.py`, `test_timing_first_sector.py`, `test_sync.py`) and `make
+accuracy`, which use the model alone, were not rerun.
 
 ## Known issues
 
