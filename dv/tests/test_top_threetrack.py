@@ -163,7 +163,7 @@ def test_top_threetrack_llr_backpressure():
         back_to_back(s, sectors)
         if name == "hold":
             for tag, _, _ in sectors:
-                # First upper packet of the sector is out, lower windows remain
+                # Three beats of the sector are out, most of its packets remain
                 s.add("wait_llr", 3, 40000, tag)
                 s.add("llr_ready", READY_HOLD, hold, 0)
         finish(s, sum(beats(length) for length in lengths), len(lengths), limit=60000)

@@ -466,7 +466,13 @@ accuracy`, which use the model alone, were not rerun.
   in retries). The one- and three-track backpressure tests
   (`test_top_onetrack_llr_backpressure` and
   `test_top_threetrack_llr_backpressure`) still start their holds by the
-  clock and check only the longest gap between beats.
+  clock and check only the longest gap between beats, and
+  `test_top_decoder_random_inside` still draws its holds at random times.
+* The first AGC update of the first sector after reset uses the zone port's
+  value of the cycle before the sector starts, which after reset is the empty
+  zone (targets and shift 0). In the model this halves the gain in one
+  cycle, and the preamble then acquires it again. The model and the RTL
+  agree and every test passes, but the update is not a useful one.
 * The a-priori margin is smaller than the sample buffer's derivation says. On
   three back-to-back 4 KB two-track sectors with the decoder otherwise at the
   bounds, the third sector overflows when the first sector's answer comes 434
