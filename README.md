@@ -262,7 +262,7 @@ before its lanes' side queues moved into register-file macros
 | `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
 | `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
-| Gate level, synthesis of the reduced top | `make gate-netlist` | RTL before the a-priori read skid and the preamble frequency estimate, 1,086,451 cells in 58 modules with the hierarchy kept, 99,633 flip-flops, 304 RAM macros and 14 clock gates, 2,337 s (mapping 2.30 GB at its peak) |
+| Gate level, synthesis of the reduced top | `make gate-netlist` | this release's RTL, 1,082,047 cells with the hierarchy kept, 101,299 flip-flops, 304 RAM macros and 14 clock gates, 1,923 s (mapping 2.38 GB at its peak) |
 | Gate level, reset from X, reduced top | `make gate-reset` | RTL before the a-priori read skid and the preamble frequency estimate, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 329 s and 7.35 GB to compile, 55 s to run) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | RTL before the a-priori read skid and the preamble frequency estimate, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 413 s and 4.36 GB) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | RTL before the a-priori read skid and the preamble frequency estimate, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 174 s and 1.10 GB) |
