@@ -829,6 +829,14 @@ at the slow corner and the worst hold slack at the fast corner.
      - +194.5
      - +15.2
      - 2,960
+   * - ``sbr_sync_detect``
+     - 4,628
+     - 4,657
+     - 4,657
+     - 0
+     - +629.9
+     - +25.4
+     - 575
    * - ``sbr_bmu_lane``
      - 43,758
      - 46,334
@@ -867,6 +875,11 @@ its hook found 135 ps early and 222 ps late.
 
 An earlier layout of the defect unit, timed at both corners against one
 latency from the hook, passed at +217.8 ps and +11.4 ps.
+
+The sync unit's preamble detector (``sbr_sync_detect``) was laid out with
+the 50 ps early margin. Its hook found 80 ps early (30 ps after the margin)
+and 155 ps late, and the routed tree has 66 ps at the fast corner and 141 ps
+at the slow one.
 
 The BMU lane passes sign-off. Its CTS hook set the port clock's latency to
 200 ps, and after global routing the flow reported +32.2 ps of setup and
