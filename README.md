@@ -264,16 +264,16 @@ before its lanes' side queues moved into register-file macros
 | `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | this release's RTL, 1,082,047 cells with the hierarchy kept, 101,299 flip-flops, 304 RAM macros and 14 clock gates, 1,923 s (mapping 2.38 GB at its peak) |
-| Gate level, reset from X, reduced top | `make gate-reset` | RTL before the a-priori read skid and the preamble frequency estimate, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 329 s and 7.35 GB to compile, 55 s to run) |
+| Gate level, reset from X, reduced top | `make gate-reset` | this release's RTL, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 396 s to build the view and compile and run the test) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | RTL before the a-priori read skid and the preamble frequency estimate, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 413 s and 4.36 GB) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | RTL before the a-priori read skid and the preamble frequency estimate, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 174 s and 1.10 GB) |
 | Gate level, the same test on the whole netlist | `make gate-test` | RTL before the AGC's slower data tracking and the timing detector's residual limit, passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 2.41 GB at the peak, 38 minutes to build and 28 s to run) |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass on this release's RTL |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
-| Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 263 s in the 8-core CI run |
-| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.2 % (935 of 962), branch points 99.1 % (1,346 of 1,358), target 90 % each; 37 of 37 cover points hit |
-| Unit and top-level tests | `make coverage` (the `make test` tier) | 287 passed, no known failure, long runs deselected |
+| Mutants, 30 rows | `make mutants` | 28 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 212 s in the 8-core CI run |
+| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.3 % (980 of 1,007), branch points 99.0 % (1,400 of 1,414), target 90 % each; 37 of 37 cover points hit |
+| Unit and top-level tests | `make coverage` (the `make test` tier) | 297 passed, no known failure, long runs deselected |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out. They
@@ -282,13 +282,13 @@ The sweep sets the variances itself, so the zone's per-track floor does not
 enter it.
 
 One run of `bash .ci/run` on this release, from a fresh clone with an empty
-HOME on all 8 cores, took 651 s for its checks and ended with 291 passed and
-0 failed: `make formal` 78 s alone, then side by side `make coverage` 482 s
-(287 tests passed), lint 573 s, elaboration 320 s and mutants 263 s. A
-second run of the same code under `taskset -c 0,1` took 1,640 s for its
-checks (27.3 minutes, limit 100) and ended with 291 passed and 0 failed:
-`make formal` 83 s alone, then side by side `make coverage` 1,503 s, lint
-1,557 s, elaboration 1,396 s and mutants 1,221 s.
+HOME on all 8 cores, took 667 s for its checks and ended with 301 passed and
+0 failed: `make formal` 167 s alone, then side by side `make coverage` 422 s
+(297 tests passed), lint 500 s, elaboration 325 s and mutants 212 s. A layout
+of two threads shared the machine. This release was not timed on two cores.
+The previous release took 1,640 s for its checks under `taskset -c 0,1`
+(limit 100 minutes), and this one adds about two minutes of CPU in `make
+formal` for the metric-spread proofs.
 
 On this release's RTL, before the ACS's trellis parameters (whose default
 build Yosys finds equivalent to the ACS before them), one `pytest -m long`
