@@ -323,7 +323,7 @@ Results
 
 One run of ``.ci/run`` on this release's RTL, on an 8-core machine, gave
 the figures below for ``make coverage``. The
-tier passed (287 tests, no known failure), and the coverage step took 482 s
+tier passed (297 tests, no known failure), and the coverage step took 422 s
 of wall time.
 
 .. list-table::
@@ -333,14 +333,14 @@ of wall time.
    * - Figure
      - Result
    * - Line points in ``rtl/``
-     - 97.2 % (935 of 962), target 90 %
+     - 97.3 % (980 of 1,007), target 90 %
    * - Branch points in ``rtl/``
-     - 99.1 % (1,346 of 1,358), target 90 %
+     - 99.0 % (1,400 of 1,414), target 90 %
    * - Cover points
      - 37 of 37 hit
 
 The lowest files are ``sbr_llr_apr.sv`` (87.3 % of line points) and
-``sbr_frontend_lane.sv`` (88.2 %). In both the unhit points are arms of
+``sbr_frontend_lane.sv`` (88.9 %). In both the unhit points are arms of
 functions called from continuous assignments (``track_count`` and
 ``times_tracks``, and the interpolator's ``coef_row``). We have not excluded
 them. Note that every arm of ``track_count`` reads 0 although one-, two- and
