@@ -837,6 +837,14 @@ at the slow corner and the worst hold slack at the fast corner.
      - +629.9
      - +25.4
      - 575
+   * - ``sbr_sync_writer``
+     - 13,068
+     - 13,975
+     - 13,975
+     - 0
+     - +368.1
+     - +17.5
+     - 2,608
    * - ``sbr_bmu_lane``
      - 43,758
      - 46,334
@@ -876,10 +884,13 @@ its hook found 135 ps early and 222 ps late.
 An earlier layout of the defect unit, timed at both corners against one
 latency from the hook, passed at +217.8 ps and +11.4 ps.
 
-The sync unit's preamble detector (``sbr_sync_detect``) was laid out with
-the 50 ps early margin. Its hook found 80 ps early (30 ps after the margin)
+The sync unit's preamble detector (``sbr_sync_detect``) and writer
+(``sbr_sync_writer``) were laid out with the 50 ps early margin. The
+detector's hook found 80 ps early (30 ps after the margin)
 and 155 ps late, and the routed tree has 66 ps at the fast corner and 141 ps
-at the slow one.
+at the slow one. The writer's hook found 110 ps early (60 ps after the
+margin) and 190 ps late, against 85 ps and 163 ps routed, and its detailed
+routing peaked at 7.9 GB for 13,068 cells.
 
 The BMU lane passes sign-off. Its CTS hook set the port clock's latency to
 200 ps, and after global routing the flow reported +32.2 ps of setup and

@@ -260,6 +260,7 @@ before its lanes' side queues moved into register-file macros
 | `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | passes: 12,864 cells, 13,061 of 13,061 nets routed, 0 DRC violations, setup +221.1 ps at the slow corner, hold +3.8 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,914 s |
 | `sbr_timing` layout | `make pnr-unit UNIT=sbr_timing` | passes: 19,884 cells, 20,056 of 20,056 nets routed, 0 DRC violations, setup +194.5 ps at the slow corner, hold +15.2 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,960 s |
 | `sbr_sync_detect` layout | `make pnr-unit UNIT=sbr_sync_detect` | passes: 4,628 cells, 4,657 of 4,657 nets routed, 0 DRC violations, setup +629.9 ps at the slow corner, hold +25.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 575 s |
+| `sbr_sync_writer` layout | `make pnr-unit UNIT=sbr_sync_writer` | passes: 13,068 cells, 13,975 of 13,975 nets routed, 0 DRC violations, setup +368.1 ps at the slow corner, hold +17.5 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,608 s |
 | `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
 | `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
