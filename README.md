@@ -268,7 +268,7 @@ before its lanes' side queues moved into register-file macros
 | Gate level, reset from X, reduced top | `make gate-reset` | this release's RTL, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, simulation view of the netlist, 396 s to build the view and compile and run the test) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | RTL before the a-priori read skid and the preamble frequency estimate, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 413 s and 4.36 GB) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | RTL before the a-priori read skid and the preamble frequency estimate, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 174 s and 1.10 GB) |
-| Gate level, the same test on the whole netlist | `make gate-test` | RTL before the AGC's slower data tracking and the timing detector's residual limit, passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 2.41 GB at the peak, 38 minutes to build and 28 s to run) |
+| Gate level, the same test on the whole netlist | `make gate-test` | this release's RTL, passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 825 s to build and run) |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass on this release's RTL |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
