@@ -266,7 +266,7 @@ before its lanes' side queues moved into register-file macros
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | this release's RTL, 1,082,047 cells with the hierarchy kept, 101,299 flip-flops, 304 RAM macros and 14 clock gates, 1,923 s (mapping 2.38 GB at its peak) |
 | Gate level, reset from X, reduced top | `make gate-reset` | this release's RTL, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, on the simulation view of the netlist, which Yosys wrote in 192 s, 396 s to compile and run) |
-| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | RTL before the a-priori read skid and the preamble frequency estimate, passes, every LLR beat, AFE code and status word equal to the model (Verilator build 413 s and 4.36 GB) |
+| Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's RTL, passes, every LLR beat, AFE code and status word equal to the model (271 s to build and run) |
 | Gate level, the same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's RTL, passes, every LLR beat, AFE code and status word equal to the model (104 s to build and run) |
 | Gate level, the same test on the whole netlist | `make gate-test` | this release's RTL, passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 825 s to build and run) |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass on this release's RTL |
@@ -398,13 +398,9 @@ accuracy`, which use the model alone, were not rerun.
   simulation only. The retirement proofs take about 100 s of CPU each and
   reached their 10-minute limit beside builds on a loaded machine, so CI runs
   `make formal` first and alone.
-* The gate-level figures are of the RTL before the a-priori read skid and the
-  preamble frequency estimate, which change `sbr_llr` and `sbr_timing`, and
-  the whole-netlist result of `make gate-test` is older still, of the RTL
-  before the AGC's slower data tracking and the timing detector's residual
-  limit. The 38-minute whole-netlist build did not fit in the time. The
-  layouts of the defect unit, the BMU lane, the register unit and the
-  equalizer track are of RTL that this release does not change.
+* The layouts of the BMU lane and the equalizer track are of RTL that this
+  release does not change, made with the earlier CTS hook. The register
+  unit's layout is of the RTL before its macro inputs were registered.
 * The frequency estimate that a first sector after reset or clear read
   without K loads from its preamble is limited by the ADC's quantization of
   the preamble. In the model's noiseless closed-loop runs of
