@@ -361,20 +361,18 @@ accuracy`, which use the model alone, were not rerun.
   `--hierarchical` mode parses the whole view first and passed 6.5 GB doing
   so. `dv/gate/test_gate.py` therefore verilates 13 modules of the view
   alone into protected libraries (at most 947 MB each, two at a time) and
-  the testbench with the rest (2.41 GB). On the loaded shared machine the
-  build took 38 minutes. The LLR unit has no test of its own from the
+  the testbench with the rest (2.41 GB). The build took 38 minutes on the
+  loaded shared machine of the previous release and 14 minutes on this one.
+  The LLR unit has no test of its own from the
   netlist, because synthesis flattened its top into `sbr_top`, but its lanes,
   retirement and a-priori modules stay separate and run in the whole-netlist
   test.
 * The gate-level runs are heavy for the shared machine. Yosys needs 6.7 GB to
   write the simulation view that `make gate-reset` and the gate tests read,
-  and the Icarus compile of `make gate-reset` needs 7.35 GB. On the earlier
-  RTL the out-of-memory killer stopped that compile three times before it ran
-  through. On this release's RTL the reduced top's netlist (2.3 GB) was made
-  at the fourth attempt, because the first three were stopped when a layout
-  and other runs left the machine short of memory, once by the out-of-memory
-  killer. The reset check then ran beside the last five minutes of the port
-  units' test build.
+  and the Icarus compile of `make gate-reset` needs 7.35 GB. On this
+  release's RTL that compile ran beside a layout in detailed routing, and the
+  out-of-memory killer stopped the layout (13.9 GB) rather than the compile.
+  Gate-level runs and layouts should not share the machine.
 * Hold before placement fails by 50.0 ps in `sbr_llr` and by 7.9 to 8.0 ps
   in `sbr_regs`, `sbr_sync`, `sbr_axi` and the top (`make synth`), with an
   ideal clock and a minimum input delay of zero. Hold buffers are added in
