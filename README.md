@@ -308,25 +308,24 @@ accuracy`, which use the model alone, were not rerun.
 
 ## Known issues
 
-* Layout sign-off is met by `sbr_defect`, the BMU lane and the equalizer
-  track at its layout size only (`make pnr-unit`). The register unit routes
-  every net without a DRC violation but fails hold at the fast corner by
-  15.5 ps, on an input into a zone RAM macro, after two attempts (the first
-  stopped at an 8 GB limit in detailed routing, the second resumed there and
-  finished). It is listed as a miss with that figure. The engine reached
-  global routing at -1.0 ps setup and +1.7 ps hold in its third attempt and
-  is listed as a miss with that figure. The front-end lane reached global
-  routing at +1.8 ps and +14.0 ps on the RTL before the AGC change, and its
-  detailed routing was stopped by the out-of-memory killer. It has not been
-  rerun on this release's RTL. The LLR unit at its layout size reached
-  global routing at -12.1 ps and +0.2 ps before the a-priori read skid, which
-  removed the failing port path, and its run on the skid RTL was stopped in
-  placement to leave the machine to the release's checks. The timing unit
-  failed pin placement at 45 % utilization and now gets 25 %, and the timing
-  detector has since changed. The scheduler, AXI, reduced sample buffer and
-  soft mark search layouts were not run. The detailed router needs 9 to
-  14 GB for 27,000 to 45,000 instances, so on this 24 GB machine the layouts
-  run one at a time, one to four hours each beside other work.
+* Layout sign-off (`make pnr-unit`) is met by `sbr_defect`, `sbr_timing`,
+  the sync unit's preamble detector and writer, the BMU lane and the
+  equalizer track at its layout size. The engine's
+  layout on this release's RTL, with its ring inputs registered, reached
+  global routing at +2.8 ps of setup and -5.4 ps of hold (flow metrics,
+  against the hook's early and late latencies). Its detailed routing was
+  stopped by the out-of-memory killer once, and the resumed run had not
+  finished at landing. Its three earlier attempts on the older RTL ended
+  at or before global routing, the last at -1.0 ps of setup. The register
+  unit and the front-end lane changed in this release (registered macro
+  inputs, late selects) and have not been laid out again. The register
+  unit's last layout, on the earlier RTL, failed hold by 15.5 ps on
+  `i_pwdata` into a zone RAM macro, a path the new RTL no longer has. The
+  LLR unit, scheduler, AXI manager, reduced sample buffer, and the sync
+  unit's soft mark search, sequencer and sector start FIFO have not been laid
+  out. The detailed router needs 8 to 14 GB for 13,000 to 45,000 instances,
+  so on this 24 GB machine the layouts run one at a time, one to four hours
+  each.
 * The LLR unit is over 40,000 cells at the layout set with its two lanes
   (41,542), so it is laid out with one lane, and the equalizer track is
   43,397 cells at two taps a reader, so it is laid out with one, where the
