@@ -928,6 +928,14 @@ a write-data pin of a frozen-ring macro, and found no hold violation. The run
 was stopped there, in the antenna repair of global routing, so the engine has
 no routed or extracted figures.
 
+On the RTL with the ring's inputs registered the engine was laid out again
+with the early and late port latencies and the 50 ps margin. The hook found
+214 ps early (after the margin) and 425 ps late and added 168 hold buffers,
+and after global routing the flow reported +2.8 ps of setup and -5.4 ps of
+hold slack. Detailed routing ran at about 13.4 GB and was stopped by the
+out-of-memory killer in its third iteration (1,315 violations left), when
+an Icarus compile started beside it. It was resumed from the global route.
+
 The layout builds of the scheduler, LLR unit and equalizer track have been
 synthesized and floorplanned (``make -f syn/pnr.mk pnr-unit UNIT=<module>
 PNR_TARGET=floorplan PNR_CORES=1``), and nothing after the floorplan has run.
@@ -995,8 +1003,9 @@ during reset. Each passes one AND gate behind the reset's buffers and has
 listed them with OpenSTA on the synthesized netlist, asking for every path
 from each input port to any output port.
 
-The front-end lane, register, AXI, reduced sample buffer and sync layouts
-have not been run on this RTL.
+The front-end lane, register, LLR, scheduler, AXI and reduced sample buffer
+layouts, and those of the sync unit's soft mark search, sequencer and sector
+start FIFO, have not been run on this RTL.
 
 Gate-level netlist
 ------------------
