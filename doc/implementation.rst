@@ -861,6 +861,14 @@ at the slow corner and the worst hold slack at the fast corner.
      - +147.1
      - +14.0
      - 4,219
+   * - ``sbr_sova_engine``
+     - 46,987
+     - 47,704
+     - 47,704
+     - 0
+     - +55.6
+     - -11.3
+     - 3,152
    * - ``sbr_regs``
      - 30,614
      - 30,865
@@ -914,7 +922,7 @@ The register unit routes cleanly but fails hold at the fast corner by
 after the mean. Its detailed routing also resumed from the global route,
 took 1,890 s and peaked at 11.6 GB.
 
-The SOVA engine has not been routed. Its earlier run placed 42,999 standard
+Before this release the SOVA engine had not been routed. Its earlier run placed 42,999 standard
 cells and 8 macros at 45 % utilization, and after detailed placement the
 worst setup slack at the slow corner was +36.0 ps, from ``u_acs.o_ctx`` to a
 frozen-ring macro (flow metrics). Clock tree synthesis then stopped on hold
@@ -934,7 +942,19 @@ with the early and late port latencies and the 50 ps margin. The hook found
 and after global routing the flow reported +2.8 ps of setup and -5.4 ps of
 hold slack. Detailed routing ran at about 13.4 GB and was stopped by the
 out-of-memory killer in its third iteration (1,315 violations left), when
-an Icarus compile started beside it. It was resumed from the global route.
+an Icarus compile started beside it. It was resumed from the global route,
+and the second detailed routing closed in 45 minutes with no violation left,
+at a peak of 13.9 GB. Every net is routed, and with extracted parasitics the
+engine meets setup at +55.6 ps (slow corner, from ``u_acs.o_ctx``) but
+fails hold at the fast corner by 11.3 ps, from ``ring_wdata_r`` into the
+write data of a frozen-ring macro. The macro's clock pin sits 38 ps later on
+the tree (205 ps) than the register's (167 ps), and the three hold buffers
+that the repair after global routing put on the path were not enough once
+the wires were extracted. The routed tree has means of 331 ps at the slow
+corner and 182 ps at the fast one.
+The engine's time in the table is that of the resumed run, from the
+global route to sign-off. The register unit's row is of the RTL before its
+macro inputs were registered.
 
 The layout builds of the scheduler, LLR unit and equalizer track have been
 synthesized and floorplanned (``make -f syn/pnr.mk pnr-unit UNIT=<module>

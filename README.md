@@ -261,6 +261,7 @@ before its lanes' side queues moved into register-file macros
 | `sbr_timing` layout | `make pnr-unit UNIT=sbr_timing` | passes: 19,884 cells, 20,056 of 20,056 nets routed, 0 DRC violations, setup +194.5 ps at the slow corner, hold +15.2 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,960 s |
 | `sbr_sync_detect` layout | `make pnr-unit UNIT=sbr_sync_detect` | passes: 4,628 cells, 4,657 of 4,657 nets routed, 0 DRC violations, setup +629.9 ps at the slow corner, hold +25.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 575 s |
 | `sbr_sync_writer` layout | `make pnr-unit UNIT=sbr_sync_writer` | passes: 13,068 cells, 13,975 of 13,975 nets routed, 0 DRC violations, setup +368.1 ps at the slow corner, hold +17.5 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,608 s |
+| `sbr_sova_engine` layout, layout size | `make pnr-unit UNIT=sbr_sova_engine` | fails hold: 46,987 cells, 47,704 of 47,704 nets routed, 0 DRC violations, setup +55.6 ps at the slow corner, hold -11.3 ps at the fast corner (ring write data into a frozen-ring macro), detailed routing 2,689 s and 13.9 GB after a resumption from global routing |
 | `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
 | `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
@@ -310,13 +311,17 @@ accuracy`, which use the model alone, were not rerun.
 
 * Layout sign-off (`make pnr-unit`) is met by `sbr_defect`, `sbr_timing`,
   the sync unit's preamble detector and writer, the BMU lane and the
-  equalizer track at its layout size. The engine's
-  layout on this release's RTL, with its ring inputs registered, reached
-  global routing at +2.8 ps of setup and -5.4 ps of hold (flow metrics,
-  against the hook's early and late latencies). Its detailed routing was
-  stopped by the out-of-memory killer once, and the resumed run had not
-  finished at landing. Its three earlier attempts on the older RTL ended
-  at or before global routing, the last at -1.0 ps of setup. The register
+  equalizer track at its layout size. The engine at its
+  layout size, on this release's RTL with its ring inputs registered, routes
+  every net without a DRC violation and meets setup (+55.6 ps) but fails
+  hold at the fast corner by 11.3 ps, from a ring write-data register into a
+  frozen-ring macro whose clock arrives 38 ps after the register's. This is
+  its fourth attempt, after three on the older RTL that ended at or before
+  global routing (the last at -1.0 ps of setup), and it is listed as a miss
+  with this figure. The repair after global routing had left that path with
+  three hold buffers and the whole unit at -5.4 ps. A hold margin for the
+  repair would add buffers on such flop-to-macro paths, and has not been
+  run. The register
   unit and the front-end lane changed in this release (registered macro
   inputs, late selects) and have not been laid out again. The register
   unit's last layout, on the earlier RTL, failed hold by 15.5 ps on
