@@ -378,9 +378,10 @@ accuracy`, which use the model alone, were not rerun.
   out-of-memory killer stopped the layout (13.9 GB) rather than the compile.
   Gate-level runs and layouts should not share the machine.
 * Hold before placement fails by 50.0 ps in `sbr_llr` and by 7.9 to 8.0 ps
-  in `sbr_regs`, `sbr_sync`, `sbr_axi` and the top (`make synth`), with an
-  ideal clock and a minimum input delay of zero. Hold buffers are added in
-  layout, which has not run for these units.
+  in `sbr_regs`, `sbr_sync`, `sbr_axi` and the top (`make synth` on the
+  previous release's RTL), with an ideal clock and a minimum input delay of
+  zero. Hold buffers are added in layout, which has not run on this release's
+  RTL for these units except the sync unit's detector and writer.
 * The sample buffer's response pick, decoded a cycle earlier, cut the bank
   module from 41,287 to 32,407 generic gates (Yosys `stat` with the hierarchy
   kept), but the mapped unit grew from 194,110 cells in the earlier release's
