@@ -318,11 +318,11 @@ accuracy`, which use the model alone, were not rerun.
   frozen-ring macro whose clock arrives 38 ps after the register's. This is
   its fourth attempt, after three on the older RTL that ended at or before
   global routing (the last at -1.0 ps of setup), and it is listed as a miss
-  with this figure. The repair after global routing had left that path with
-  three hold buffers and the whole unit at -5.4 ps. A hold margin for the
-  repair would add buffers on such flop-to-macro paths, and has not been
-  run. The register
-  unit and the front-end lane changed in this release (registered macro
+  with this figure. The repair had put three hold buffers on that path, and
+  after global routing the flow reported -5.4 ps of hold against the hook's
+  latencies. A hold margin for the repair would add buffers on such
+  flop-to-macro paths, and has not been run. The register unit and the
+  front-end lane changed in this release (registered macro
   inputs, late selects) and have not been laid out again. The register
   unit's last layout, on the earlier RTL, failed hold by 15.5 ps on
   `i_pwdata` into a zone RAM macro, a path the new RTL no longer has. The
