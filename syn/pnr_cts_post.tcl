@@ -13,21 +13,8 @@
 # corner that limits each check, and outputs up to that difference
 # pessimistically at both corners.
 
-proc mean_clock_arrival {property} {
-  set sum 0.0
-  set count 0
-  foreach pin [all_registers -clock_pins] {
-    set arrival [get_property $pin $property]
-    if {[string is double -strict $arrival]} {
-      set sum [expr {$sum + $arrival}]
-      incr count
-    }
-  }
-  if {$count == 0} {
-    error "no clock arrival at any register"
-  }
-  return [expr {round($sum / $count)}]
-}
+source $::env(UNIT_SYN_DIR)/pnr_clock.tcl
+
 # The tree before routing arrives about 50 ps later than the routed one at
 # both corners (defect unit: 144 and 234 ps here, 98 and 181 ps at sign-off),
 # so the early latency is taken that much earlier to keep the input hold

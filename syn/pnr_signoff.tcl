@@ -1,5 +1,6 @@
 # Sign-off figures of one routed unit, read by pnr_report.py
 source $::env(SCRIPTS_DIR)/load.tcl
+source $::env(UNIT_SYN_DIR)/pnr_clock.tcl
 load_design 6_final.odb 6_final.sdc
 
 set spef $::env(RESULTS_DIR)/6_final.spef
@@ -46,21 +47,6 @@ puts "PNR_NETS $nets $routed"
 # corners from the tree before routing; here the routed tree gives one a
 # corner. A clock pin's earliest arrival over the corners is the fast
 # corner's (BC) and its latest the slow corner's (WC).
-proc mean_clock_arrival {property} {
-  set sum 0.0
-  set count 0
-  foreach pin [all_registers -clock_pins] {
-    set arrival [get_property $pin $property]
-    if {[string is double -strict $arrival]} {
-      set sum [expr {$sum + $arrival}]
-      incr count
-    }
-  }
-  if {$count == 0} {
-    error "no clock arrival at any register"
-  }
-  return [expr {round($sum / $count)}]
-}
 set io_latency(WC) [mean_clock_arrival arrival_max_rise]
 set io_latency(BC) [mean_clock_arrival arrival_min_rise]
 
