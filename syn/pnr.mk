@@ -70,12 +70,10 @@ pnr-unit:
 	@test -n "$(UNIT)" || { echo "set UNIT"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
 	@mkdir -p $(PNR_WORK)/$(UNIT)
-	@rm -f $(PNR_WORK)/$(UNIT)/run_time $(PNR_WORK)/$(UNIT)/signoff.log
+	@rm -f $(PNR_WORK)/$(UNIT)/signoff.log
 	@echo "laying out $(UNIT)"
-	@start=$$(date +%s); \
-	$(call pnr_flow,$(UNIT)) $(PNR_TARGET) > $(PNR_WORK)/$(UNIT)/flow.log 2>&1 \
-	  || { tail -20 $(PNR_WORK)/$(UNIT)/flow.log; exit 1; }; \
-	echo "seconds $$(( $$(date +%s) - start ))" > $(PNR_WORK)/$(UNIT)/run_time
+	@$(call pnr_flow,$(UNIT)) $(PNR_TARGET) > $(PNR_WORK)/$(UNIT)/flow.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/$(UNIT)/flow.log; exit 1; }
 	@$(call pnr_flow,$(UNIT)) run RUN_SCRIPT=$(PNR_SYN_DIR)/pnr_signoff.tcl RUN_LOG_NAME_STEM=signoff \
 	  > $(PNR_WORK)/$(UNIT)/signoff.log 2>&1 \
 	  || { tail -20 $(PNR_WORK)/$(UNIT)/signoff.log; exit 1; }

@@ -6,6 +6,26 @@ import sys
 from pathlib import Path
 
 
+# Stage logs of a finished flow. A resumed flow reruns only the stages after
+# the last finished one, so the sum over the logs counts every stage once.
+FLOW_STAGES = (
+    "1_1_yosys_canonicalize", "1_2_yosys", "1_synth",
+    "2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell", "2_4_floorplan_pdn",
+    "3_1_place_gp_skip_io", "3_2_place_iop", "3_3_place_gp", "3_4_place_resized",
+    "3_5_place_dp",
+    "4_1_cts",
+    "5_1_grt", "5_2_route", "5_3_fillcell",
+    "6_1_fill", "6_1_merge", "6_report",
+)
+ROUTE_STAGE = "5_2_route"
+
+# The time tool's line, with minutes:seconds.hundredths under an hour and
+# hours:minutes:seconds from an hour on
+ELAPSED = re.compile(
+    r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+    r"Peak memory: (\d+)KB\.\s*$", re.M)
+
+
 class Missing(Exception):
     pass
 
@@ -30,6 +50,25 @@ def number(text, source):
         raise Missing(f"unparsed value '{text}' in {source}") from None
 
 
+def stage_time(text, source):
+    """Wall seconds and peak MB of one stage, in MB of 1,024 KB as in the flow's own table."""
+    lines = ELAPSED.findall(text)
+    if not lines:
+        raise Missing(f"no elapsed time line in {source}")
+    if len(lines) > 1:
+        raise Missing(f"{len(lines)} elapsed time lines in {source}")
+    hours, minutes, seconds, peak = lines[0]
+    elapsed = int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+    return elapsed, int(peak) / 1024
+
+
+def flow_time(logs):
+    stages = {stem: stage_time(read(logs / f"{stem}.log"), f"{stem}.log")
+              for stem in FLOW_STAGES}
+    total = sum(elapsed for elapsed, _ in stages.values())
+    return total, stages[ROUTE_STAGE]
+
+
 def drc_count(report):
     # The router lists each violation that is left with its own type line.
     return len(re.findall(r"^\s*violation type:", report, re.M))
@@ -39,7 +78,7 @@ def unit_figures(work, unit):
     folder = work / unit
     signoff = read(folder / "signoff.log")
     drc_report = read(folder / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
-    run_time = field(read(folder / "run_time"), "seconds", 1, "run_time")[0]
+    seconds, (route_seconds, route_peak) = flow_time(folder / "logs" / "asap7" / unit / "base")
 
     cells = int(field(signoff, "PNR_CELLS", 1, "signoff.log")[0])
     nets, routed = (int(x) for x in field(signoff, "PNR_NETS", 2, "signoff.log"))
@@ -51,7 +90,8 @@ def unit_figures(work, unit):
         setup, hold = field(signoff, f"PNR_CORNER {name}", 2, "signoff.log")
         corners[name] = (number(setup, "signoff.log"), number(hold, "signoff.log"))
     return dict(cells=cells, nets=nets, routed=routed, drc=drc_count(drc_report),
-                corners=corners, seconds=int(run_time), parasitics=parasitics)
+                corners=corners, parasitics=parasitics, seconds=round(seconds),
+                route_seconds=round(route_seconds), route_peak=round(route_peak))
 
 
 def main():
@@ -63,7 +103,8 @@ def main():
 
     failed = []
     print(f"{'unit':<20} {'cells':>7} {'nets':>7} {'routed':>7} {'drc':>4} "
-          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'time s':>7}")
+          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
+          f"{'flow s':>7} {'route s':>7} {'route MB':>8}")
     for unit in units:
         try:
             f = unit_figures(work, unit)
@@ -75,7 +116,7 @@ def main():
         (setup_wc, hold_wc), (setup_bc, hold_bc) = f["corners"]["WC"], f["corners"]["BC"]
         print(f"{unit:<20} {f['cells']:>7} {f['nets']:>7} {f['routed']:>7} {f['drc']:>4} "
               f"{setup_wc:>9.1f} {hold_wc:>8.1f} {setup_bc:>9.1f} {hold_bc:>8.1f} "
-              f"{f['seconds']:>7}")
+              f"{f['seconds']:>7} {f['route_seconds']:>7} {f['route_peak']:>8}")
 
         problems = []
         if f["routed"] != f["nets"]:
