@@ -730,6 +730,8 @@ configuration (``syn/pnr_config.mk``) and the same constraints
      - Latency of the port clock after CTS, then the timing repair of CTS
    * - ``syn/pnr_signoff.tcl``
      - Timing of the routed unit with extracted parasitics, cell and net counts
+   * - ``syn/pnr_clock.tcl``
+     - Mean clock arrival at the unit's registers, for the CTS hook and sign-off
    * - ``syn/pnr_report.py``
      - Sign-off table, fails on any violation or missing figure
 
@@ -791,7 +793,10 @@ worst setup and hold slack at the slow corner (``WC``) and the fast corner
 them that carry a routed wire. The report reads these figures and the
 router's final violation list (``5_route_drc.rpt``), and a unit passes only
 with every net routed, no DRC violation, and no negative setup or hold slack
-at either corner. A missing file or figure is a failure.
+at either corner. A missing file or figure is a failure. The unit's time is
+the sum of the elapsed time lines of the flow's stage logs, so a layout that
+was resumed after a kill is counted from synthesis on, and the detailed
+routing stage's time and peak memory are given apart.
 
 Layout results
 --------------
@@ -868,7 +873,7 @@ at the slow corner and the worst hold slack at the fast corner.
      - 0
      - +55.6
      - -11.3
-     - 3,152
+     - 4,052
    * - ``sbr_regs``
      - 30,614
      - 30,865
@@ -952,9 +957,9 @@ the tree (205 ps) than the register's (167 ps), and the three hold buffers
 that the repair after global routing put on the path were not enough once
 the wires were extracted. The routed tree has means of 331 ps at the slow
 corner and 182 ps at the fast one.
-The engine's time in the table is that of the resumed run, from the
-global route to sign-off. The register unit's row is of the RTL before its
-macro inputs were registered.
+The engine's time in the table is the sum of its stage logs, with the
+resumed detailed routing stage at 2,995 s. The register unit's row is of the
+RTL before its macro inputs were registered.
 
 The layout builds of the scheduler, LLR unit and equalizer track have been
 synthesized and floorplanned (``make -f syn/pnr.mk pnr-unit UNIT=<module>

@@ -101,6 +101,24 @@ are laid out whole. At `SBR_SMALL` the scheduler is 84,141 cells, the LLR unit
 85,514 and an equalizer track 57,496, and `doc/implementation.rst` says
 where those cells go.
 
+After sign-off, `syn/pnr_report.py` prints one row a unit with these columns:
+
+| Column | Contents |
+| --- | --- |
+| `cells` | instances other than fillers, tap cells and end caps, macros included |
+| `nets`, `routed` | signal nets with two or more pins, and those of them that carry a routed wire |
+| `drc` | violations left in the router's final list (`5_route_drc.rpt`) |
+| `setup WC`, `hold WC`, `setup BC`, `hold BC` | worst slack in ps at the slow and the fast corner, with extracted parasitics |
+| `flow s` | wall time of the flow, summed over its stage logs from synthesis to the final report |
+| `route s`, `route MB` | wall time and peak memory of the detailed routing stage (`5_2_route`) |
+
+The times come from the `Elapsed time` line that the flow writes into each
+stage log, and memory is in MB of 1,024 KB, as in the flow's own table. Because the sum
+runs over the stage logs, a layout resumed after a kill (the same `make
+pnr-unit` again, which continues after the last finished stage) is counted
+whole, but not the part of a stage that was killed. A missing stage log, or
+one without exactly one elapsed time line, fails the report for that unit.
+
 ## Features
 
 These are built and pass their own tests:
@@ -261,7 +279,7 @@ before its lanes' side queues moved into register-file macros
 | `sbr_timing` layout | `make pnr-unit UNIT=sbr_timing` | passes: 19,884 cells, 20,056 of 20,056 nets routed, 0 DRC violations, setup +194.5 ps at the slow corner, hold +15.2 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,960 s |
 | `sbr_sync_detect` layout | `make pnr-unit UNIT=sbr_sync_detect` | passes: 4,628 cells, 4,657 of 4,657 nets routed, 0 DRC violations, setup +629.9 ps at the slow corner, hold +25.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 575 s |
 | `sbr_sync_writer` layout | `make pnr-unit UNIT=sbr_sync_writer` | passes: 13,068 cells, 13,975 of 13,975 nets routed, 0 DRC violations, setup +368.1 ps at the slow corner, hold +17.5 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,608 s |
-| `sbr_sova_engine` layout, layout size | `make pnr-unit UNIT=sbr_sova_engine` | fails hold: 46,987 cells, 47,704 of 47,704 nets routed, 0 DRC violations, setup +55.6 ps at the slow corner, hold -11.3 ps at the fast corner (ring write data into a frozen-ring macro), detailed routing 2,689 s and 13.9 GB after a resumption from global routing |
+| `sbr_sova_engine` layout, layout size | `make pnr-unit UNIT=sbr_sova_engine` | fails hold: 46,987 cells, 47,704 of 47,704 nets routed, 0 DRC violations, setup +55.6 ps at the slow corner, hold -11.3 ps at the fast corner (ring write data into a frozen-ring macro), 4,052 s, detailed routing 2,995 s and 13.9 GB, resumed after global routing |
 | `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
 | `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
 | `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
