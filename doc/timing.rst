@@ -147,7 +147,10 @@ sector of 8,192 bits (seed 2) with the loop open and the samples at a fixed
 offset from the bit centres, on the open-loop set-up of
 ``test_detector_without_k_at_offset`` (``dv/tests/test_timing.py``, run by
 ``make test-long``). The last column is with the residual limit described
-below.
+below. The test itself runs the two rows at 0.2 bit of that column. We ran the
+other offsets and the slicer column without the limit by hand on the same
+set-up and the current model. The column of right decisions is from an
+earlier run of the set-up and was not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -159,32 +162,32 @@ below.
      - Slicer decisions, with limit
    * - −0.3 (early)
      - +64.7
-     - +3.1
-     - +5.5
+     - +2.0
+     - +4.3
    * - −0.2
      - +44.5
-     - −0.3
-     - +6.2
+     - −1.0
+     - +5.5
    * - −0.1
      - +23.8
-     - −0.4
-     - +4.1
+     - −0.8
+     - +3.6
    * - 0
      - +3.0
-     - +1.1
-     - −1.4
+     - +1.3
+     - −1.3
    * - +0.1
      - −18.0
-     - −6.1
-     - −4.2
+     - −5.7
+     - −3.6
    * - +0.2
      - −38.8
-     - −15.9
-     - −6.3
+     - −15.3
+     - −5.4
    * - +0.3 (late)
      - −59.0
-     - −20.7
-     - −6.6
+     - −19.8
+     - −5.7
 
 With the slicer's decisions the detector is dead from 0.2 bit early to the
 right phase and negative on average, so the loop drifts early until it slips
