@@ -33,7 +33,7 @@ README.
        w - 1, hold their contexts too long and need 25 contexts.
      - Offset of 48 steps. Upper window w lies inside lower windows w and
        w + 1.
-     - ``test_scheduler.py`` (three-track tiling and issue), ``test_llr_model.py::test_window_tiling``, ``test_top_threetrack.py`` (every three-track sector, bit-exact with the model), ``test_top_occupancy.py::test_top_occupancy_threetrack`` (three back-to-back 4 KB sectors, long tier, run alone with pytest: latency 1,321, 1,323 and 1,293 cycles against 2,000, 18.61 of 20 contexts busy over the middle sector, no overflow, bit-exact with the model)
+     - ``test_scheduler.py`` (three-track tiling and issue), ``test_llr_model.py::test_window_tiling``, ``test_top_threetrack.py`` (every three-track sector, bit-exact with the model), ``test_top_occupancy.py::test_top_occupancy_threetrack`` (three back-to-back 4 KB sectors, ``make test-long`` on this release's RTL: latency 1,321, 1,323 and 1,293 cycles against 2,000, 18.61 of 20 contexts busy over the middle sector, no overflow, bit-exact with the model)
    * - R3
      - serious
      - Windows at the sector edges wait for bits that never come (K before the
@@ -75,7 +75,7 @@ README.
      - A slow decoder makes the buffer overflow or the backlog grow.
      - The decoder contract in :doc:`interface`, and an a-priori ring of ten
        window ranges.
-     - ``test_top_decoder.py::test_top_decoder_at_bounds`` (every bound at once, no overflow) and ``::test_top_decoder_random_inside``, ``test_top_throughput.py`` (``make throughput``: occupancy 92.3 % at the bounds and 92.4 % with the random decoder, no overflow or abort, no bit error, README), ``::test_top_decoder_whole_allowance``, ``::test_top_decoder_apriori_margin`` and ``::test_top_decoder_tready_margin`` (the whole TREADY allowance late in a first pass and in an iteration, and the measured margin past each bound), ``test_top_onetrack_control.py::test_top_onetrack_llr_backpressure`` (TREADY low for the contract's whole allowance)
+     - ``test_top_decoder.py::test_top_decoder_at_bounds`` (every bound at once, no overflow) and ``::test_top_decoder_random_inside``, ``::test_top_decoder_whole_allowance``, ``::test_top_decoder_apriori_margin`` and ``::test_top_decoder_tready_margin`` (the whole TREADY allowance late in a first pass and in an iteration, and the measured margin past each bound), ``test_top_onetrack_control.py::test_top_onetrack_llr_backpressure`` (TREADY low for the contract's whole allowance), ``test_top_throughput.py`` (``make throughput`` on the previous release's RTL: occupancy 92.3 % at the bounds and 92.4 % with the random decoder, no overflow or abort, no bit error, README)
    * - R9
      - serious
      - The 200-sector throughput proof alone fills the CI budget.
@@ -124,9 +124,12 @@ README.
      - A reduced layout of fewer engines can't get under 40,000 cells.
      - The layout reduces path and reliability depth, lane count and FIR taps
        and keeps the real critical paths.
-     - ``make synth``: full-size BMU lane 44,166 cells; ``make synth-unit``:
-       full-size engine 331,889 cells (over the review's figure, listed in the
-       README). No layout run yet
+     - ``make synth`` on the previous release's RTL: full-size BMU lane
+       44,167 cells and engine 331,881 cells (over the review's figure, listed
+       in the README). ``make synth-unit`` with ``SMALL=1 LAYOUT=1`` on this
+       release's RTL: engine 41,912 cells. ``make pnr-unit`` has laid out the
+       full-size BMU lane and the engine at its layout size, with the results
+       in the README
    * - S1
      - serious
      - After a soft reset the decoder still sends a-priori data for a sector
