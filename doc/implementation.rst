@@ -177,19 +177,27 @@ against the two budgets.
 Results
 -------
 
-The figures below are from one ``make synth`` run on this release's RTL,
-three units at a time on an 8-core machine that CI, a layout and
-simulations shared. The report checked each unit against the digest of its
-RTL. The run took 3,298 s of wall time.
-Cells are standard cells and exclude the RAM macros, which are
-counted apart. Setup slack is the worst at the slow corner and hold slack the
-worst at the fast corner, both before placement. The run time is synthesis
-and timing of the unit. The instance counts are those the report counted
-through the top.
+The figures below are from ``make synth`` on the previous release's RTL. A
+full run on the RTL before the a-priori read skid and the preamble frequency
+estimate took 5,398 s of wall time with two units at a time
+(``SYNTH_JOBS=2``) on an 8-core machine that a layout and simulations
+shared, and 10,722 s of synthesis and timing summed over the units. The run
+after those two changes redid only the LLR unit, the timing unit and the top,
+whose RTL digests had changed, in 524 s, and its report checked every unit
+against the digest of its RTL. This release registers the macro inputs of
+the register unit, the AXI manager, the LLR unit and the engine (see `Macro
+inputs`_) and moves the front-end lane's DC shift and tracking select behind
+the accumulators' adders. ``make synth`` was not run again on it, and the
+README gives those units from ``make synth-unit`` on this release's RTL.
+
+Cells are standard cells and exclude the RAM macros, which are counted
+apart. Setup slack is the worst at the slow corner and hold slack the worst
+at the fast corner, both before placement. The instance counts are those the
+report counted through the top.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 12 9 13 13 10
+   :widths: 28 12 14 10 18 18
 
    * - Unit
      - Instances
@@ -197,108 +205,93 @@ through the top.
      - Macros
      - Setup WNS (ps)
      - Hold WNS (ps)
-     - Run time (s)
    * - ``sbr_sova_engine``
      - 10
      - 331,881
      - 8
      - +347.2
      - +15.6
-     - 2,955
    * - ``sbr_equalizer``
      - 1
      - 365,570
      - 0
      - +186.0
      - +1.1
-     - 3,159
    * - ``sbr_llr``
      - 1
-     - 177,646
+     - 178,039
      - 54
-     - +235.2
+     - +268.7
      - -50.0
-     - 898
    * - ``sbr_sample_buffer``
      - 1
      - 219,756
      - 280
      - +743.7
      - +8.3
-     - 1,249
    * - ``sbr_scheduler``
      - 1
      - 72,067
      - 144
      - +109.3
      - +3.0
-     - 356
    * - ``sbr_bmu_lane``
      - 10
      - 44,167
      - 0
      - +585.0
      - +4.7
-     - 243
    * - ``sbr_sync``
      - 1
      - 85,442
      - 0
      - +461.9
      - -7.9
-     - 334
    * - ``sbr_axi``
      - 1
      - 36,770
      - 40
      - +635.3
      - -7.9
-     - 148
    * - ``sbr_regs``
      - 1
      - 27,207
      - 8
      - +689.0
      - -8.0
-     - 91
    * - ``sbr_frontend_lane``
      - 3
-     - 23,541
+     - 23,843
      - 0
-     - +83.8
+     - +59.8
      - +1.1
-     - 134
    * - ``sbr_timing``
      - 1
-     - 17,992
+     - 21,668
      - 0
-     - +514.9
+     - +499.5
      - +1.1
-     - 108
    * - ``sbr_defect``
      - 1
      - 15,287
      - 0
      - +510.5
      - +1.1
-     - 79
    * - ``sbr_frontend``
      - 1
      - 149
      - 0
-     - +83.8
+     - +59.8
      - +1.1
-     - 21
    * - ``sbr_top``
      - 1
      - 0
      - 0
-     - +225.4
+     - +213.9
      - -8.0
-     - 30
 
-The block is 4,848,989 standard cells and 606 macros, 735,802 um2 in all.
-No unit has a failing setup endpoint.
+The block is 4,853,964 standard cells and 606 macros. No unit has a failing
+setup endpoint.
 
 Five units fail hold at the fast corner. In the LLR unit the worst is
 -50.0 ps. In the sync unit, the AXI manager, the register block and the top it
@@ -313,17 +306,18 @@ Top level
 
 The top has no cells of its own. It is timed through the models of all twelve
 units, the ten engines and the equalizer included, and every path between
-them meets timing. The worst path (+225.4 ps) runs from the sync unit's
-sequencer flags (``u_sync/o_seq[21]``) into the front end's AGC gating, the
-path that failed by 122.1 ps before the flag came from a flop. Next come the
-BMU lanes' a-priori read requests into the LLR unit's grant (+301.9 ps and
-up).
+them meets timing. The worst path (+213.9 ps) runs from the sync unit's
+sequencer flags (``u_sync/o_seq[21]``) into the front end's AGC gating,
+the path that failed by 122.1 ps before the flag came from a flop.
 
 Worst paths
 -----------
 
 The worst setup path of each unit at the slow corner, with its depth in
-cells. Every unit meets timing.
+cells. Every unit meets timing. The paths of the LLR unit, the timing unit
+and the front-end lane are not in the table, because they were not recorded
+in the run that gave their slacks. The front-end lane's worst path runs from
+the AGC's tracking select into ``gain_acc_r``.
 
 .. list-table::
    :header-rows: 1
@@ -344,11 +338,6 @@ cells. Every unit meets timing.
      - 30
      - ``i_zone[3294]``
      - ``g_track[2].u_track/o_var_acc[30]``
-   * - ``sbr_llr``
-     - +235.2
-     - 21
-     - ``i_apr_rd_word[84]``
-     - ``o_apr_rd_ready[7]``
    * - ``sbr_sample_buffer``
      - +743.7
      - 7
@@ -379,27 +368,15 @@ cells. Every unit meets timing.
      - 8
      - ``i_penable``
      - ``u_prep/u_zone_ram ... u_ram/addr_in[0]``
-   * - ``sbr_frontend_lane``
-     - +83.8
-     - 34
-     - ``i_agc_shift[1]``
-     - ``gain_acc_r[22]``
-   * - ``sbr_timing``
-     - +514.9
-     - 22
-     - ``i_zone[3141]``
-     - ``ideal_table_r[3][9]``
    * - ``sbr_defect``
      - +510.5
      - 31
      - ``pre_margin_r[2]``
      - ``u_erase_span/remaining_r[0]``
 
-The ``make synth`` figures of ``sbr_llr`` in both tables are of the RTL
-before the a-priori read port got its request skid, when ready came straight
-from the grant. That RTL has not been through ``make synth`` again. In
-``make synth-unit`` at full size the unit now has +247.7 ps, from
-``i_apr_rd_word[75]`` into the grant's address register ``grant_addr_r``.
+In ``make synth-unit`` at full size, on the RTL with the skid, the LLR unit
+has +247.7 ps from ``i_apr_rd_word[75]`` into the grant's address register
+``grant_addr_r`` (see :doc:`llr`).
 
 Engine cells
 ------------
@@ -1128,9 +1105,8 @@ top module into ``sbr_top``.
 Results
 ~~~~~~~
 
-The figures below are from one run of each target on this release's RTL,
-on the 8-core machine with layouts, long simulations and other builds
-beside it, so that free memory often fell below 1 GB. Times are wall-clock.
+The figures below are from one run of each target on this release's RTL, on
+the shared 8-core machine. Times are wall-clock.
 
 .. list-table::
    :header-rows: 1
@@ -1141,40 +1117,32 @@ beside it, so that free memory often fell below 1 GB. Times are wall-clock.
      - Result
    * - Synthesis
      - ``make gate-netlist``
-     - 2,064 s in all. The canonicalize step took 21 s and 287 MB, the
-       merge of module copies included. The mapping took 2,041 s, 1,937 s
-       of CPU and 2.33 GB at its peak, most of it in ABC.
+     - 1,923 s in all, with the mapping at 2.38 GB at its peak.
    * - Netlist
      - ``make gate-netlist``
-     - 58 module definitions. Through the hierarchy the reduced top is
-       1,081,636 standard cells and 304 RAM macros, with 99,601 flip-flops
-       (all ``DFFHQx4``) and 14 clock gates.
+     - Through the hierarchy the reduced top is 1,082,047 standard cells and
+       304 RAM macros, with 101,299 flip-flops and 14 clock gates.
    * - Simulation view
      - ``make gate-reset``
-     - 271 s, a 108 MB file with 1,548,567 assignments in 58 modules. Its
-       peak memory was not recorded. It was above 6.1 GB.
+     - Yosys wrote it in 192 s. It needs about 6.7 GB.
    * - Reset from X
      - ``make gate-reset``
      - Passes. The handshake outputs are low from the second edge under
        reset, and every control output is known in each of the 200 cycles
-       after it. Some data output bit holds an X in each of the 200 cycles,
-       which is allowed. Icarus took 867 s and about 7.2 GB to compile the
-       view and 64 s to run 216 cycles. Three earlier tries were stopped by
-       the out-of-memory killer when other jobs grew.
+       after it. Icarus took 396 s to compile the view and run the test, and
+       its compile needs 7.35 GB. It ran beside a layout in detailed routing,
+       and the out-of-memory killer stopped the layout rather than the
+       compile.
    * - One-track test, whole netlist
      - ``make gate-test``
      - Passes. Both sectors sync, and all 64 LLR beats, every AFE code and
-       every status word equal the model's. The 13 block libraries took
-       43 MB (reliability update) to 947 MB (equalizer track) each in
-       Verilator, built two at a time. The testbench's verilation took
-       428 s and 2.41 GB. The whole target took 2,278 s, of which the run
-       took 28 s.
+       every status word equal the model's. The build and run took 825 s. On
+       the previous release's RTL the 13 block libraries took at most 947 MB
+       each in Verilator, built two at a time, and the testbench's
+       verilation 2.41 GB.
    * - One-track test, engines from the netlist
      - ``make gate-test-engine``
-     - Passes, with the same comparison. The build took 595 s and 4.37 GB
-       in Verilator, and the run about 2 s.
+     - Passes, with the same comparison. The build and run took 271 s.
    * - One-track test, port units from the netlist
      - ``make gate-test-ports``
-     - Passes, with the same comparison. The build took 505 s and 1.11 GB
-       in Verilator, and the run about 2 s.
-
+     - Passes, with the same comparison. The build and run took 104 s.
