@@ -571,7 +571,6 @@ on ``o_issue_valid`` within 3 cycles, and it is repeated on ``o_retire_valid``
 a cycle later. A bound of 2 fails, because the dependency and the issue are
 both registered. The inputs are free apart from the rules stated in the
 harness, one of which is that a pass keeps running while a window of it is
-pending. The bounded task (14 cycles, enough for five windows of one kind)
-passes in about 4 minutes. The unbounded task (PDR) did not finish within 30
-minutes when it was last run, and it was not run again after the stall check
-was added.
+pending. The proof is by k-induction at depth 3 with Yices
+(``make formal-window-order``) and closes, so it holds in every reachable
+state. :doc:`verification` gives its result and run time.
