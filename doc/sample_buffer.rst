@@ -297,5 +297,5 @@ run. The highest latency seen was 23 cycles.
 ``dv/formal/sbr_sample_buffer_segments.sby`` proves the segment bookkeeping
 at ``SBR_SMALL`` by k-induction: a segment is never allocated while on a map,
 never returned while on none, and the free list and the maps together always
-hold every segment once (``make formal-segment-ownership``, see the test
-plan for the invariants and figures).
+hold every segment once (``make formal-segment-ownership``, see
+:doc:`verification` for the invariants and figures).
