@@ -406,7 +406,9 @@ start record, which comes the cycle before its first buffer write, to come
 before the last LLR beat of the sector ahead of it, so every change is made
 with the buffer occupied.
 
-Every test in the table was run at full size on the current RTL and passes.
+Every test in the table passed at full size in one ``make test-long`` run on
+this release's RTL, before the ACS got its trellis parameters (Yosys finds
+the default build equivalent to the ACS before them).
 
 Throughput
 ----------
