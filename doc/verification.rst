@@ -130,12 +130,12 @@ watch every port. A cycle watchdog fails a run that hangs.
        mark search, and sectors at the accuracy run's SNR.
    * - ``test_top_noiseless.py``
      - Noiseless sectors in every mode on fixed seeds, back to back at up to
-       4 KB, at 0 and ±300 ppm with K in time, and at 0 ppm with K late (a
-       first sector without K cannot take up an offset, see :doc:`timing`).
-       Every sector must be free of bit errors on its matching tracks (T0 and
-       T1 in three-track mode) and every port must equal the model. Three
-       short sectors a mode run in ``make test``, and 24 sectors a mode in
-       ``make test-long``.
+       4 KB, at 0 and ±300 ppm with K in time and with K late. With K late
+       every sector of the run, the first after reset included, is read
+       without K (see :doc:`timing`). Every sector must be free of bit errors
+       on its matching tracks (T0 and T1 in three-track mode) and every port
+       must equal the model. Three short sectors a mode run in ``make test``,
+       and eight runs of four sectors a mode (24 runs) in ``make test-long``.
    * - ``test_top_iteration.py``
      - One global iteration of one- and two-track sectors, bit-exact, a-priori
        saturated with the wrong sign, a-priori beats no pass waits for, signs
