@@ -231,5 +231,11 @@ recorded stimulus by the rules above, and every strobed beat in memory is
 compared with them. The tests cover each source and track, starts at the
 smallest values above and beyond them, a 4 KB crossing, a W stall that the
 FIFO absorbs and one that overruns it, an error response, a soft reset with a
-burst open, and the cases that must not arm. They run in ``make test``. A
-top-level test of the capture is not written yet.
+burst open, and the cases that must not arm. They run in ``make test``.
+
+At the top level ``dv/tests/test_top_capture.py`` captures each source
+during a sector and compares the bytes in the testbench's memory with the
+recorded ports. It also covers a window across 4 KB boundaries, the
+outstanding limit, write backpressure with and without overrun, a write
+error response, a soft reset in mid-burst and arming. One source (T0's
+equalized samples) runs in ``make test`` and the rest in ``make test-long``.
