@@ -237,20 +237,20 @@ before its lanes' side queues moved into register-file macros
 | Accuracy, one track | `make accuracy` | fixed point 23.31 dB, floating point 23.29 dB at BER 1e-3, gap 0.01 dB (limit 0.3) |
 | Accuracy, two tracks | `make accuracy` | 23.61 dB and 23.65 dB, gap -0.04 dB |
 | Accuracy, three tracks | `make accuracy` | 26.07 dB and 25.78 dB, gap 0.29 dB |
-| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB), three tracks 13 in 9,072 (26 dB, this release's RTL), every beat equal to the model |
-| Scheduler window order, hand-over to retirement and issue progress | `make formal` | unbounded (k-induction, depth 3), passes |
-| Buffer segment ownership with its invariants | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
-| LLR retirement order: windows leave the LLR stream whole, once and in hand-over order within their pass class | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
-| LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | unbounded (k-induction, depth 1, Bitwuzla), passes |
-| ACS metric spread: states whose paths can meet j steps back stay within j branch-metric limits, and the survivor is the modulo minimum, on a 4-state one-track and an 8-state two-track trellis with 6-bit metrics and 3-bit branch metrics | `make formal` | unbounded (k-induction, depth 2, Bitwuzla), passes |
-| ACS metric spread at the full 16 states and 11-bit metrics | `make formal-open` | not closed, both induction steps reach the 10-minute limit (Bitwuzla, depth 2) |
+| RTL against the model at the accuracy run's SNR | `make test-long` | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB, `test_accuracy.py` on RTL older than the previous release's), three tracks 13 in 9,072 (26 dB, this release's RTL), every beat equal to the model |
+| Scheduler window order, hand-over to retirement and issue progress | `make formal` | this release's RTL: unbounded (k-induction, depth 3), passes |
+| Buffer segment ownership with its invariants | `make formal` | this release's RTL: unbounded (k-induction, depth 1, Bitwuzla), passes |
+| LLR retirement order: windows leave the LLR stream whole, once and in hand-over order within their pass class | `make formal` | this release's RTL: unbounded (k-induction, depth 1, Bitwuzla), passes |
+| LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | this release's RTL: unbounded (k-induction, depth 1, Bitwuzla), passes |
+| ACS metric spread: states whose paths can meet j steps back stay within j branch-metric limits, and the survivor is the modulo minimum, on a 4-state one-track and an 8-state two-track trellis with 6-bit metrics and 3-bit branch metrics | `make formal` | this release's RTL: unbounded (k-induction, depth 2, Bitwuzla), passes |
+| ACS metric spread at the full 16 states and 11-bit metrics | `make formal-open` | this release's RTL: not closed, both induction steps reach the 10-minute limit (Bitwuzla, depth 2) |
 | Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
-| Decoder at every contract bound, three 4 KB two-track sectors with an iteration, TREADY low for the whole allowance (45 cycles) after the 60th beat before the end of each first pass | `make test-long` | no overflow, a beat waiting through all 45 cycles of every hold, every beat and status record equal to the model |
-| Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | both placements: no overflow, a beat waiting through every cycle of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
+| Decoder at every contract bound, three 4 KB two-track sectors with an iteration, TREADY low for the whole allowance (45 cycles) after the 60th beat before the end of each first pass | `make test-long` | this release's RTL: no overflow, a beat waiting through all 45 cycles of every hold, every beat and status record equal to the model |
+| Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | this release's RTL, both placements: no overflow, a beat waiting through every cycle of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
 | A-priori margin, the same sectors, first sector's answer late | `make test-long` | this release's RTL: the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
 | TREADY margin, the same sectors, hold late in every first pass | `make test-long` | this release's RTL: the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
-| Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
+| Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | this release's RTL: the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
 | Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | previous release's RTL, with the TREADY hold at the start of each first pass: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats) |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | previous release's RTL, with holds at random times: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors and sector 100 equal to the model |
 | Throughput, 10 4 KB two-track sectors with an iteration, at the contract's bounds and with a random decoder, every TREADY hold placed after a beat with another waiting | `make test-long` (`test_top_throughput_short`, `test_top_throughput_short_random`) | this release's RTL: engine occupancy 77.8 % and 80.9 % (no target for 10 sectors), no overflow or abort, a-priori 7,000 cycles and 4,320 to 6,533 cycles after the first pass, no bit error in either pass, every beat equal to the model, a beat waiting through every cycle of every hold |
