@@ -558,7 +558,7 @@ measured angle by a few hundredths of a bit, and a noiseless preamble gives
 every word of a window the same rounding. In the
 noiseless closed-loop runs of ``test_first_sector_without_k_at_offset`` (see
 the section on words read without K), the code 16 cycles after the mark, which
-is the estimate plus the tracking updates up to then, was 5 to 13 codes off at
+is the estimate plus the tracking updates up to then, was 3 to 13 codes off at
 ±300 ppm and up to 31 codes off (about 120 ppm) at smaller offsets. The data
 words then take up the rest at their gains.
 

@@ -73,9 +73,9 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `bash .ci/run` | the test command CI runs: installs the Python packages, then lint, elab, formal, mutants and coverage side by side; the test tier runs inside `make coverage`, so the suite runs once |
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible,
-SymbiYosys with Yices, eqy, Icarus Verilog and the OpenROAD flow scripts, as
-found on the project's machines, and Python 3 with NumPy, SciPy, pytest and
-pytest-xdist, which `.ci/run` installs.
+SymbiYosys with Yices and Bitwuzla, eqy, Icarus Verilog and the OpenROAD flow
+scripts, as found on the project's machines, and Python 3 with NumPy, SciPy,
+pytest and pytest-xdist, which `.ci/run` installs.
 
 Layout runs unit by unit from one config and SDC (`make pnr`). Units over
 about 40,000 cells are laid out at the reduced size set (`SBR_SMALL`) with
@@ -408,7 +408,7 @@ accuracy`, which use the model alone, were not rerun.
   without K loads from its preamble is limited by the ADC's quantization of
   the preamble. In the model's noiseless closed-loop runs of
   `test_first_sector_without_k_at_offset` (`make test-long`) the code 16
-  cycles after the mark was 5 to 13 codes off at ±300 ppm but up to 31 codes
+  cycles after the mark was 3 to 13 codes off at ±300 ppm but up to 31 codes
   (about 120 ppm) off at ±50 to ±150 ppm, and the one-track sector at
   -50 ppm kept lock with a phase error of 0.226 bit against the test's limit
   of 0.25 bit. On a noisy preamble the estimate can be far worse (47 codes off
@@ -519,8 +519,9 @@ accuracy`, which use the model alone, were not rerun.
   gain and SNR.
 * A sector is read without K unless its whole neighbor fetch is in by sync,
   so a 4 KB sector's fetch must start about 1,700 cycles before its sync.
-  Without K, 10 to 17 % of T0's tentative decisions are wrong on noiseless
-  media. The residual limit and the lower gains keep the six 4 KB sectors of
+  Without K, 9.4 % of T0's tentative decisions are wrong on the noiseless
+  sectors of the model's closed-loop test at the right phase, and 13.7 % at
+  0.2 bit early. The residual limit and the lower gains keep the six 4 KB sectors of
   the model's closed-loop test locked, but the loop is slower and noisier than
   with K, so sectors should be read with K.
 * The noiseless margin of T1 in two-track mode is thin. In the worst case
