@@ -63,7 +63,8 @@ Units
    * - ``sbr_llr``
      - Ten LLR conversion lanes, retirement and both streams. See :doc:`llr`.
    * - ``sbr_axi``
-     - AXI4 manager for the neighbor fetch. See :doc:`interface`.
+     - AXI4 manager for the neighbor fetch and the diagnostic capture.
+       See :doc:`interface` and :doc:`capture`.
    * - ``sbr_top``
      - Instances and wiring.
 
