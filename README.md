@@ -521,9 +521,9 @@ accuracy`, which use the model alone, were not rerun.
   so a 4 KB sector's fetch must start about 1,700 cycles before its sync.
   Without K, 9.4 % of T0's tentative decisions are wrong on the noiseless
   sectors of the model's closed-loop test at the right phase, and 13.7 % at
-  0.2 bit early. The residual limit and the lower gains keep the six 4 KB sectors of
-  the model's closed-loop test locked, but the loop is slower and noisier than
-  with K, so sectors should be read with K.
+  0.2 bit early. The residual limit and the lower gains keep the six 4 KB
+  sectors of the model's closed-loop test locked, but the loop is slower and
+  noisier than with K, so sectors should be read with K.
 * The noiseless margin of T1 in two-track mode is thin. In the worst case
   over the data around it, the misfit of the testbench's 20 dB zone design
   takes about 0.76 of a single T1 error's half distance (0.34 on T0), about
