@@ -99,7 +99,7 @@ README.
      - minor
      - A metric tie gives a zero a-posteriori LLR with decision 1.
      - A zero becomes one LSB with the decision's sign.
-     - ``test_llr_lane.py::test_study_example_ties_and_saturated_apriori``, ``test_llr_model.py::test_tie_takes_sign_of_decision``, and the sign of every bit LLR against its hard decision on every beat of ``test_top_twotrack.py``, ``test_top_iteration.py`` and ``test_top_decoder.py``
+     - ``test_llr_lane.py::test_study_example_ties_and_saturated_apriori``, ``test_llr_model.py::test_tie_takes_sign_of_decision``, and the sign of every bit LLR against its hard decision on every beat of ``test_top_twotrack.py``, ``test_top_iteration.py`` and ``test_top_decoder.py`` (except its two margin searches, which check only for an overflow)
    * - R13
      - minor
      - A sector held for retry pins half of a circular buffer.
