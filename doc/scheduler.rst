@@ -218,7 +218,8 @@ input of a window depends on when it is issued.
 
 For example, take a 4 KB two-track sector with one iteration followed by two
 4 KB three-track sectors, with the decoder at the bounds of its contract
-(``test_top_context_limit.py`` in ``make test-long``). The decoder offers the 4,608 a-priori beats in 9,216 cycles, and the block takes
+(``test_top_context_limit.py`` in ``make test-long``, on this release's
+RTL). The decoder offers the 4,608 a-priori beats in 9,216 cycles, and the block takes
 them in 17,247 cycles while every context is busy in 11,944 of the 18,494
 cycles of the three-track data. The three-track first passes end 1,476 and
 1,459 cycles after their last samples.
@@ -571,7 +572,6 @@ on ``o_issue_valid`` within 3 cycles, and it is repeated on ``o_retire_valid``
 a cycle later. A bound of 2 fails, because the dependency and the issue are
 both registered. The inputs are free apart from the rules stated in the
 harness, one of which is that a pass keeps running while a window of it is
-pending. The bounded task (14 cycles, enough for five windows of one kind)
-passes in about 4 minutes. The unbounded task (PDR) did not finish within 30
-minutes when it was last run, and it was not run again after the stall check
-was added.
+pending. The proof is by k-induction at depth 3 with Yices
+(``make formal-window-order``) and closes, so it holds in every reachable
+state. :doc:`verification` gives its result and run time.
