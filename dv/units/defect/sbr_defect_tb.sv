@@ -14,7 +14,8 @@
 module sbr_defect_tb;
   import sbr_pkg::*;
 
-  logic                                              clk;
+  `include "dv/units/sbr_unit_stimulus.svh"
+
   logic                                              rst_n;
   logic                                              clear;
   ctrl_t                                             ctrl;
@@ -50,14 +51,6 @@ module sbr_defect_tb;
       .o_ev_reader_fail(ev_reader_fail)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  string stim_name;
-  string out_name;
-  string keyword;
-  integer stim;
-  integer out;
   integer cycle;
   integer field[6];
   integer value[7];
@@ -72,11 +65,7 @@ module sbr_defect_tb;
   endfunction
 
   initial begin
-    if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim=<file>");
-    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out=<file>");
-    stim = $fopen(stim_name, "r");
-    out  = $fopen(out_name, "w");
-    if (stim == 0 || out == 0) $fatal(1, "cannot open the stimulus or output file");
+    open_files();
 
     ctrl       = '0;
     zone       = '0;
@@ -89,9 +78,7 @@ module sbr_defect_tb;
     clear      = 1'b0;
     cycle      = 0;
 
-    while ($fscanf(
-        stim, "%s", keyword
-    ) == 1) begin
+    while (next_keyword()) begin
       if (keyword == "zone") begin
         for (int index = 0; index < 7; index++) void'($fscanf(stim, "%d", value[index]));
         zone.ta_threshold      = 12'(value[0]);
@@ -133,10 +120,7 @@ module sbr_defect_tb;
         $fatal(1, "unknown stimulus keyword %s", keyword);
       end
     end
-    @(negedge clk);
-    $fclose(stim);
-    $fclose(out);
-    $finish;
+    close_files();
   end
 
 endmodule

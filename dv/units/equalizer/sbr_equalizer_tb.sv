@@ -19,7 +19,8 @@
 module sbr_equalizer_tb;
   import sbr_pkg::*;
 
-  logic                                             clk;
+  `include "dv/units/sbr_unit_stimulus.svh"
+
   logic                                             rst_n;
   logic                                             clear;
   zone_cfg_t                                        zone;
@@ -63,14 +64,6 @@ module sbr_equalizer_tb;
       .o_mse          (eq_mse)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  string stim_name;
-  string out_name;
-  string keyword;
-  integer stim;
-  integer out;
   integer cycle;
   integer field[17];
   integer value[5];
@@ -78,11 +71,7 @@ module sbr_equalizer_tb;
   logic [NUM_READERS-1:0][LANES-1:0][FE_W-1:0] fe_next;
 
   initial begin
-    if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim=<file>");
-    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out=<file>");
-    stim = $fopen(stim_name, "r");
-    out  = $fopen(out_name, "w");
-    if (stim == 0 || out == 0) $fatal(1, "cannot open the stimulus or output file");
+    open_files();
 
     zone          = '0;
     seq           = '0;
@@ -96,9 +85,7 @@ module sbr_equalizer_tb;
     clear         = 1'b0;
     cycle         = 0;
 
-    while ($fscanf(
-        stim, "%s", keyword
-    ) == 1) begin
+    while (next_keyword()) begin
       if (keyword == "seed") begin
         void'($fscanf(stim, "%d %d %d %d %d", value[0], value[1], value[2], value[3], value[4]));
         zone.seed[value[0]][value[1]][value[2]][value[3]] = COEF_W'(value[4]);
@@ -145,10 +132,7 @@ module sbr_equalizer_tb;
         $fatal(1, "unknown stimulus keyword %s", keyword);
       end
     end
-    @(negedge clk);
-    $fclose(stim);
-    $fclose(out);
-    $finish;
+    close_files();
   end
 
   function automatic int to_int(logic [EQ_W-1:0] value);

@@ -13,7 +13,8 @@
 module sbr_frontend_tb;
   import sbr_pkg::*;
 
-  logic                                              clk;
+  `include "dv/units/sbr_unit_stimulus.svh"
+
   logic                                              rst_n;
   logic                                              clear;
   logic      [NUM_READERS-1:0][LANES-1:0][ADC_W-1:0] adc;
@@ -44,14 +45,6 @@ module sbr_frontend_tb;
       .o_valid        (valid)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  string stim_name;
-  string out_name;
-  string keyword;
-  integer stim;
-  integer out;
   integer cycle;
   integer field[7];
   integer value[9];
@@ -59,11 +52,7 @@ module sbr_frontend_tb;
   logic [NUM_READERS-1:0][LANES-1:0][ADC_W-1:0] adc_next;
 
   initial begin
-    if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim=<file>");
-    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out=<file>");
-    stim = $fopen(stim_name, "r");
-    out  = $fopen(out_name, "w");
-    if (stim == 0 || out == 0) $fatal(1, "cannot open the stimulus or output file");
+    open_files();
 
     zone       = '0;
     seq        = '0;
@@ -75,9 +64,7 @@ module sbr_frontend_tb;
     clear      = 1'b0;
     cycle      = 0;
 
-    while ($fscanf(
-        stim, "%s", keyword
-    ) == 1) begin
+    while (next_keyword()) begin
       if (keyword == "zone") begin
         for (int index = 0; index < 9; index++) void'($fscanf(stim, "%d", value[index]));
         zone.dc_shift   = 4'(value[0]);
@@ -121,10 +108,7 @@ module sbr_frontend_tb;
         $fatal(1, "unknown stimulus keyword %s", keyword);
       end
     end
-    @(negedge clk);
-    $fclose(stim);
-    $fclose(out);
-    $finish;
+    close_files();
   end
 
 endmodule

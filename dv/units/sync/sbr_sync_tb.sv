@@ -26,7 +26,8 @@
 module sbr_sync_tb;
   import sbr_pkg::*;
 
-  logic                                                           clk;
+  `include "dv/units/sbr_unit_stimulus.svh"
+
   logic                                                           rst_n;
   logic                                                           clear;
   logic                                                           drain;
@@ -103,9 +104,6 @@ module sbr_sync_tb;
       .o_ev_overflow       (ev_overflow)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
   // Prepared commands
   cmd_t                   queue_cmd [$];
   zone_cfg_t              queue_zone[$];
@@ -120,14 +118,9 @@ module sbr_sync_tb;
     cmd_slot  = cmd_valid ? queue_slot[0] : '0;
   endtask
 
-  string     stim_name;
-  string     out_name;
-  string     keyword;
-  integer    stim;
-  integer    out;
   integer    cycle;
-  integer    field     [14];
-  integer    value     [10];
+  integer    field    [14];
+  integer    value    [10];
   integer    number;
   cmd_t      new_cmd;
   zone_cfg_t new_zone;
@@ -169,11 +162,7 @@ module sbr_sync_tb;
   endtask
 
   initial begin
-    if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim=<file>");
-    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out=<file>");
-    stim = $fopen(stim_name, "r");
-    out  = $fopen(out_name, "w");
-    if (stim == 0 || out == 0) $fatal(1, "cannot open the stimulus or output file");
+    open_files();
 
     rst_n         = 1'b0;
     clear         = 1'b0;
@@ -197,9 +186,7 @@ module sbr_sync_tb;
     popped        = 1'b0;
     offer_command();
 
-    while ($fscanf(
-        stim, "%s", keyword
-    ) == 1) begin
+    while (next_keyword()) begin
       if (keyword == "command") begin
         for (int index = 0; index < 10; index++) void'($fscanf(stim, "%d", value[index]));
         new_cmd                 = '0;
@@ -282,10 +269,7 @@ module sbr_sync_tb;
         $fatal(1, "unknown stimulus keyword %s", keyword);
       end
     end
-    @(negedge clk);
-    $fclose(stim);
-    $fclose(out);
-    $finish;
+    close_files();
   end
 
 endmodule

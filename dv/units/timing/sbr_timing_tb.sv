@@ -18,7 +18,8 @@
 module sbr_timing_tb;
   import sbr_pkg::*;
 
-  logic                                             clk;
+  `include "dv/units/sbr_unit_stimulus.svh"
+
   logic                                             rst_n;
   logic                                             clear;
   zone_cfg_t                                        zone;
@@ -54,14 +55,6 @@ module sbr_timing_tb;
       .o_lock_lost  (lock_lost)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  string stim_name;
-  string out_name;
-  string keyword;
-  integer stim;
-  integer out;
   integer cycle;
   integer field[7];
   integer value[4];
@@ -74,11 +67,7 @@ module sbr_timing_tb;
   logic nbr_use_next;
 
   initial begin
-    if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim=<file>");
-    if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out=<file>");
-    stim = $fopen(stim_name, "r");
-    out  = $fopen(out_name, "w");
-    if (stim == 0 || out == 0) $fatal(1, "cannot open the stimulus or output file");
+    open_files();
 
     zone         = '0;
     seq          = '0;
@@ -96,9 +85,7 @@ module sbr_timing_tb;
     data_next    = 1'b0;
     nbr_use_next = 1'b0;
 
-    while ($fscanf(
-        stim, "%s", keyword
-    ) == 1) begin
+    while (next_keyword()) begin
       if (keyword == "gains") begin
         void'($fscanf(stim, "%d %d %d %d", value[0], value[1], value[2], value[3]));
         zone.timing_kp_shift = 4'(value[0]);
@@ -152,10 +139,7 @@ module sbr_timing_tb;
         $fatal(1, "unknown stimulus keyword %s", keyword);
       end
     end
-    @(negedge clk);
-    $fclose(stim);
-    $fclose(out);
-    $finish;
+    close_files();
   end
 
 endmodule
