@@ -7,10 +7,9 @@ module sbr_axi_tb
   localparam int MAX_BURSTS = 64;
   localparam int STREAM_LATENCY = 6;
   localparam int FIRST_KNOWN = STEP_BIAS - NBR_EDGE_PRE;
+  localparam int ERROR_LIMIT = 20;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #5 clk = !clk;
+  `include "dv/units/sbr_unit_checks.svh"
 
   // Knobs from plusargs
   int unsigned seed = 1;
@@ -22,7 +21,6 @@ module sbr_axi_tb
   int outstanding = 4;
   int max_len = 4096;
   int same_bank = 0;
-  int errors = 0;
   int checked_words = 0;
   int checked_stream = 0;
 
@@ -155,12 +153,6 @@ module sbr_axi_tb
       .i_axi_rvalid        (rvalid),
       .o_axi_rready        (rready)
   );
-
-  task automatic fail(input string text);
-    errors++;
-    $display("TB ERROR at %0t: %s", $time, text);
-    if (errors > 20) $fatal(1, "TB FAIL too many errors");
-  endtask
 
   // Memory image: a byte and an error flag per address, both hashed
   int unsigned salt = 0;
@@ -403,14 +395,6 @@ module sbr_axi_tb
     end
   end
 
-  // Stimulus helpers
-  // Tasks drive and sample one time unit after a rising edge, so the DUT and
-  // the clocked processes above see stable values at every rising edge.
-  task automatic step();
-    @(posedge clk);
-    #1;
-  endtask
-
   // Fetch requests are driven from a queue by a clocked process
   typedef struct {
     int                    slot;
@@ -619,9 +603,7 @@ module sbr_axi_tb
              checked_words, checked_stream, max_in_flight);
     $display("TB INFO: longest wait for a bank %0d cycles", max_wait);
     if (checked_words == 0 || checked_stream == 0) fail("nothing was checked");
-    if (errors == 0) $display("TB PASS");
-    else $display("TB FAIL %0d errors", errors);
-    $finish;
+    finish_run();
   end
 
 endmodule

@@ -7,9 +7,10 @@ module sbr_sample_buffer_tb;
   localparam int FIRST_STEP = STEP_BIAS - EDGE_STEPS;
   localparam int LATENCY_MAX = 28;
   localparam int CLOSE_WAIT = NUM_SEGMENTS + 4;
+  localparam int ERROR_LIMIT = 10;
 
-  logic                                      clk;
-  logic                                      rst_n;
+  `include "dv/units/sbr_unit_checks.svh"
+
   logic                                      clear;
   logic                                      drain;
   logic                                      drained;
@@ -58,9 +59,6 @@ module sbr_sample_buffer_tb;
       .i_rdata_pop         (rdata_pop)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
   // Reference data
   function automatic logic [EQ_W-1:0] sample_of(int sector, int track, int step);
     int unsigned mix;
@@ -97,7 +95,6 @@ module sbr_sample_buffer_tb;
   int    sectors_total;
   int    data_len;
   int    cycle;
-  int    errors;
 
   // Slot model
   typedef enum {
@@ -156,12 +153,6 @@ module sbr_sample_buffer_tb;
     end
     return lowest;
   endfunction
-
-  task automatic fail(string message);
-    $display("ERROR cycle %0d: %s", cycle, message);
-    errors++;
-    if (errors > 10) $fatal(1, "too many errors");
-  endtask
 
   task automatic idle_inputs();
     write_valid   = 1'b0;
@@ -414,7 +405,6 @@ module sbr_sample_buffer_tb;
     if (data_len > 4096) data_len = 4096;
     if (test_name == "overflow") data_len = MAX_DATA_STEPS;
     if (test_name == "overflow") sectors_total = 3;
-    errors          = 0;
     cycle           = 0;
     responses       = 0;
     max_latency     = 0;
@@ -518,9 +508,7 @@ module sbr_sample_buffer_tb;
     if (max_latency > LATENCY_MAX)
       fail($sformatf("latency %0d above %0d", max_latency, LATENCY_MAX));
     if (responses < 100) fail("too few reads checked");
-    if (errors == 0) $display("RESULT PASS");
-    else $display("RESULT FAIL %0d errors", errors);
-    $finish;
+    finish_run();
   end
 
 endmodule

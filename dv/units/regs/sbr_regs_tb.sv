@@ -5,6 +5,7 @@ module sbr_regs_tb
 ;
 
   localparam int ZONE_USED = 160;
+  localparam int ERROR_LIMIT = 20;
 
   // Register map of the interface document
   localparam logic [15:0] CTRL = 16'h0000;
@@ -29,11 +30,8 @@ module sbr_regs_tb
   localparam logic [15:0] ERR_COUNT0 = 16'h00C0;
   localparam logic [15:0] ZONE = 16'h2000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #5 clk = !clk;
+  `include "dv/units/sbr_unit_checks.svh"
 
-  int errors = 0;
   int unsigned seed = 1;
 
   logic [APB_ADDR_W-1:0] paddr = '0;
@@ -116,18 +114,6 @@ module sbr_regs_tb
       .i_reader_failed  (reader_failed),
       .o_irq            (irq)
   );
-
-  task automatic fail(input string text);
-    errors++;
-    $display("TB ERROR at %0t: %s", $time, text);
-    if (errors > 20) $fatal(1, "TB FAIL too many errors");
-  endtask
-
-  // Drive and sample one time unit after a rising edge
-  task automatic step();
-    @(posedge clk);
-    #1;
-  endtask
 
   // APB access; returns the wait states seen
   int last_waits;
@@ -914,9 +900,7 @@ module sbr_regs_tb
     if ($test$plusargs("back_to_back")) begin
       check_back_to_back();
       $display("TB INFO: back-to-back transfers only");
-      if (errors == 0) $display("TB PASS");
-      else $display("TB FAIL %0d errors", errors);
-      $finish;
+      finish_run();
     end
 
     check_registers();
@@ -979,9 +963,7 @@ module sbr_regs_tb
 
     $display("TB INFO: %0d commands prepared, %0d fetches", prepared, fetches);
     if (prepared != CMD_DEPTH + directed) fail("not every command was prepared");
-    if (errors == 0) $display("TB PASS");
-    else $display("TB FAIL %0d errors", errors);
-    $finish;
+    finish_run();
   end
 
 endmodule

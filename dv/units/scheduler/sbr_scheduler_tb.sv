@@ -8,9 +8,10 @@ module sbr_scheduler_tb;
   localparam int RETRY_PASS = 8;
   localparam int TIMEOUT = 2000000;
   localparam int DRAIN_LIMIT = 20000;
+  localparam int ERROR_LIMIT = 10;
 
-  logic                                            clk;
-  logic                                            rst_n;
+  `include "dv/units/sbr_unit_checks.svh"
+
   logic                                            clear;
   logic                                            drain;
   logic                                            drained;
@@ -117,9 +118,6 @@ module sbr_scheduler_tb;
       .o_ev_retry_reject   (ev_retry_reject)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
   // Sector plan and progress
   typedef struct {
     int            tag;
@@ -194,7 +192,6 @@ module sbr_scheduler_tb;
   string    test_name;
   int       seed;
   int       cycle;
-  int       errors;
   int       statuses;
   int       rejects_expected;
   int       rejects_seen;
@@ -210,12 +207,6 @@ module sbr_scheduler_tb;
   int       media_state;  // 0 idle, 1 slot taken, 2 writing, 3 gap
   int       media_timer;
   int       media_slot;
-
-  task automatic fail(string message);
-    $display("ERROR cycle %0d: %s", cycle, message);
-    errors++;
-    if (errors > 10) $fatal(1, "too many errors");
-  endtask
 
   // Reference rules, written out again from the documents
   function automatic bit decision_of(int tag, int step);
@@ -926,7 +917,6 @@ module sbr_scheduler_tb;
     if (!$value$plusargs("sectors=%d", sectors_wanted)) sectors_wanted = 10;
     void'($urandom(seed));
     plan_sectors(sectors_wanted);
-    errors           = 0;
     cycle            = 0;
     statuses         = 0;
     rejects_expected = 0;
@@ -1115,9 +1105,7 @@ module sbr_scheduler_tb;
     if (test_name == "retry" && (retries_apriori == 0 || rejects_expected == 0))
       fail("retry test ran no a-priori retry or no rejected command");
     if (windows_total < (draining ? drain_after : 10)) fail("too few windows");
-    if (errors == 0) $display("RESULT PASS");
-    else $display("RESULT FAIL %0d errors", errors);
-    $finish;
+    finish_run();
   end
 
 endmodule
