@@ -115,11 +115,9 @@ module sbr_regs_tb
       .o_irq            (irq)
   );
 
-  // APB access; returns the wait states seen
-  int last_waits;
-
-  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] data,
-                         input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+  // APB setup phase, one cycle
+  task automatic setup_phase(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                             input logic [3:0] strb);
     psel    = 1'b1;
     penable = 1'b0;
     paddr   = addr;
@@ -127,6 +125,14 @@ module sbr_regs_tb
     pwdata  = write ? data : '0;
     pstrb   = write ? strb : '0;
     step();
+  endtask
+
+  // APB access; returns the wait states seen
+  int last_waits;
+
+  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] data,
+                         input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    setup_phase(write, addr, data, strb);
     penable    = 1'b1;
     last_waits = 0;
     while (!pready) begin
@@ -518,13 +524,7 @@ module sbr_regs_tb
   // One transfer with PSEL left high for the next setup phase
   task automatic held_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
                              input logic [3:0] strb, output logic [31:0] rdata);
-    psel    = 1'b1;
-    penable = 1'b0;
-    paddr   = addr;
-    pwrite  = write;
-    pwdata  = write ? data : '0;
-    pstrb   = write ? strb : '0;
-    step();
+    setup_phase(write, addr, data, strb);
     penable = 1'b1;
     step();
     if (!pready) fail($sformatf("held access %h: no PREADY with one wait state", addr));
