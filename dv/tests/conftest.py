@@ -215,6 +215,14 @@ def run_sim(binary, plusargs=(), timeout=300, cwd=None):
     return result
 
 
+def run_harness(binary, stim, out, seed, timeout=120):
+    """Run a stimulus-file harness from random initial state and return the
+    lines it wrote."""
+    run_sim(binary, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
+                     f"+verilator+seed+{seed}"], timeout=timeout)
+    return out.read_text().splitlines()
+
+
 @pytest.fixture(scope="session")
 def root():
     return ROOT

@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from conftest import run_sim, verilator_build
+from conftest import run_harness, verilator_build
 from sbr_model import defect, stimulus
 
 SOURCES = ["rtl/sbr_defect.f", "dv/units/defect/sbr_defect_tb.sv"]
@@ -29,9 +29,8 @@ def compare(harness, tmp_path, seed, entries, zone, skip=()):
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stimulus.write_defect_stimulus(stim, entries, zone)
-    run_sim(harness, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
-                      f"+verilator+seed+{seed}"], timeout=120)
-    actual = [tuple(int(value) for value in line.split()) for line in out.read_text().splitlines()]
+    actual = [tuple(int(value) for value in line.split())
+              for line in run_harness(harness, stim, out, seed)]
     expected = defect.run_defect(entries, zone)
     assert len(actual) == len(expected)
     for cycle, (want, got) in enumerate(zip(expected, actual)):

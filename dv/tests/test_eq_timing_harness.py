@@ -8,7 +8,7 @@ import random
 
 import pytest
 
-from conftest import run_sim, verilator_build
+from conftest import run_harness, verilator_build
 
 EQ_LATENCY = 14
 STREAM_LATENCY = 6
@@ -16,7 +16,6 @@ LANES = 4
 READERS = 3
 TRACKS = 3
 EQ_FIELDS = 5 + TRACKS * 3 * LANES + 2 * TRACKS
-RAND_RESET = "+verilator+rand+reset+2"
 
 
 def eq_cycle(samples, rst_n=1, clear=0, valid=1, hold=0, fallback=0, failed=0,
@@ -39,9 +38,7 @@ def run(binary, lines, tmp_path, name, seed):
     stim = tmp_path / f"{name}.stim"
     out = tmp_path / f"{name}.out"
     stim.write_text("\n".join(lines) + "\n")
-    run_sim(binary, [f"stim={stim}", f"out={out}", RAND_RESET, f"+verilator+seed+{seed}"],
-            timeout=120)
-    return [list(map(int, row.split())) for row in out.read_text().splitlines()]
+    return [list(map(int, row.split())) for row in run_harness(binary, stim, out, seed)]
 
 
 @pytest.fixture(scope="module")

@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from conftest import run_sim, verilator_build
+from conftest import run_harness, verilator_build
 from sbr_model import equalizer, stimulus
 from sbr_model.params import FULL
 
@@ -57,10 +57,8 @@ def run(harness, tmp_path, sectors, seed, **options):
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stimulus.write_equalizer_stimulus(stim, cycles, zones)
-    run_sim(harness, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
-                      f"+verilator+seed+{seed}"], timeout=120)
     actual = [tuple(int(value) for value in line.split())
-              for line in out.read_text().splitlines() if line.strip()]
+              for line in run_harness(harness, stim, out, seed) if line.strip()]
     expected = model_lines(cycles, zones, neighbors)
     return expected, actual
 

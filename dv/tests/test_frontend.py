@@ -5,7 +5,7 @@ import sys
 import numpy as np
 import pytest
 
-from conftest import ROOT, run_sim, verilator_build
+from conftest import ROOT, run_harness, verilator_build
 from sbr_model import accuracy, frontend, media, records, stimulus
 
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
@@ -28,9 +28,8 @@ def run(harness, tmp_path, seed, zones, **options):
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stimulus.write_frontend_stimulus(stim, entries, zones)
-    run_sim(harness, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
-                      f"+verilator+seed+{seed}"], timeout=120)
-    actual = [[int(value) for value in line.split()] for line in out.read_text().splitlines()]
+    actual = [[int(value) for value in line.split()]
+              for line in run_harness(harness, stim, out, seed)]
     model = frontend.Frontend()
     zone = None
     compared = 0

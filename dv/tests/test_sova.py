@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from conftest import run_sim, verilator_build
+from conftest import run_harness, verilator_build
 from sbr_model import llr, stimulus
 from sbr_model import sova as sova_model
 from sbr_model.params import FULL, SMALL
@@ -36,10 +36,8 @@ def run_engine(binary, package, tmp_path, queues, seed, idle_rate=0.0, clears=()
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stimulus.write_engine_stimulus(stim, commands)
-    run_sim(binary, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
-                     f"+verilator+seed+{seed + 1}"], timeout=120)
     actual = [tuple(int(field) for field in line.split())
-              for line in out.read_text().splitlines() if line.strip()]
+              for line in run_harness(binary, stim, out, seed + 1) if line.strip()]
     windows = [window for queue in queues for window in queue]
     expected = sova_model.engine_outputs(windows, clears, path_depth=package.PATH_DEPTH,
                                          rel_depth=package.REL_DEPTH)
@@ -180,10 +178,8 @@ def test_mode_change_within_window(engine, tmp_path):
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stim.write_text("\n".join(lines) + "\n")
-    run_sim(binary, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
-                     "+verilator+seed+42"], timeout=120)
     actual = [tuple(int(field) for field in line.split())
-              for line in out.read_text().splitlines() if line.strip()]
+              for line in run_harness(binary, stim, out, 42) if line.strip()]
 
     windows = [window for queue in queues for window in queue]
     emitted = sova_model.sova(np.stack([window.bm for window in windows]),

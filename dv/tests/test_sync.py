@@ -6,7 +6,7 @@ import sys
 import numpy as np
 import pytest
 
-from conftest import ROOT, run_sim, verilator_build
+from conftest import ROOT, run_harness, verilator_build
 from sbr_model import stimulus
 from sbr_model import sync as sync_model
 
@@ -36,10 +36,8 @@ def run(harness, tmp_path, seed, plans):
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stimulus.write_sync_stimulus(stim, cycles, commands)
-    run_sim(harness, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
-                      f"+verilator+seed+{seed}"], timeout=120)
     got = {"seq": [], "start": [], "end": [], "write": []}
-    for line in out.read_text().splitlines():
+    for line in run_harness(harness, stim, out, seed):
         kind, *values = line.split()
         got[kind].append(tuple(int(value) for value in values))
     want = sync_model.run_sync(cycles, copy.deepcopy(commands))

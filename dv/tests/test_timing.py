@@ -6,7 +6,7 @@ import sys
 import numpy as np
 import pytest
 
-from conftest import ROOT, run_sim, verilator_build
+from conftest import ROOT, run_harness, verilator_build
 from sbr_model import media, records, sample_path, stimulus, sync, timing
 from sbr_model.params import FULL
 
@@ -73,10 +73,8 @@ def run(harness, tmp_path, seed, sectors, nbr_use=None, data_starts=None, hold_a
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     write_stimulus(stim, cycles, zone)
-    run_sim(harness, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
-                      f"+verilator+seed+{seed}"], timeout=120)
     actual = [tuple(int(value) for value in line.split())
-              for line in out.read_text().splitlines() if line.strip()]
+              for line in run_harness(harness, stim, out, seed) if line.strip()]
     model = timing.Timing()
     expected = []
     for index, entry in enumerate(cycles):
