@@ -23,6 +23,16 @@ The hardest units have their own testbenches in ``dv/units``. A harness reads
 a stimulus file, drives the unit every cycle and writes every output to a
 file, which the test compares with the model.
 
+The harnesses of the front end, defect monitor, equalizer, timing loop and
+sync take their clock and their stimulus and output files from
+``dv/units/sbr_unit_stimulus.svh``. The self-checking benches of the AXI
+manager, the register block, the sample buffer and the scheduler draw their
+own stimulus instead and end with ``TB PASS`` or ``TB FAIL``. They share the
+clock, the error count and the verdict through ``dv/units/sbr_unit_checks.svh``,
+and each sets the error limit at which its run stops. Both files are included
+with their path from the repository root, so Verilator must run there, as
+``dv/tests/conftest.py`` does.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
