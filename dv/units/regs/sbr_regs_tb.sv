@@ -5,6 +5,7 @@ module sbr_regs_tb
 ;
 
   localparam int ZONE_USED = 160;
+  localparam int ERROR_LIMIT = 20;
 
   // Register map of the interface document
   localparam logic [15:0] CTRL = 16'h0000;
@@ -29,11 +30,8 @@ module sbr_regs_tb
   localparam logic [15:0] ERR_COUNT0 = 16'h00C0;
   localparam logic [15:0] ZONE = 16'h2000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #5 clk = !clk;
+  `include "dv/units/sbr_unit_checks.svh"
 
-  int errors = 0;
   int unsigned seed = 1;
 
   logic [APB_ADDR_W-1:0] paddr = '0;
@@ -117,23 +115,9 @@ module sbr_regs_tb
       .o_irq            (irq)
   );
 
-  task automatic fail(input string text);
-    errors++;
-    $display("TB ERROR at %0t: %s", $time, text);
-    if (errors > 20) $fatal(1, "TB FAIL too many errors");
-  endtask
-
-  // Drive and sample one time unit after a rising edge
-  task automatic step();
-    @(posedge clk);
-    #1;
-  endtask
-
-  // APB access; returns the wait states seen
-  int last_waits;
-
-  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] data,
-                         input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+  // APB setup phase, one cycle
+  task automatic setup_phase(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                             input logic [3:0] strb);
     psel    = 1'b1;
     penable = 1'b0;
     paddr   = addr;
@@ -141,6 +125,14 @@ module sbr_regs_tb
     pwdata  = write ? data : '0;
     pstrb   = write ? strb : '0;
     step();
+  endtask
+
+  // APB access; returns the wait states seen
+  int last_waits;
+
+  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] data,
+                         input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    setup_phase(write, addr, data, strb);
     penable    = 1'b1;
     last_waits = 0;
     while (!pready) begin
@@ -532,13 +524,7 @@ module sbr_regs_tb
   // One transfer with PSEL left high for the next setup phase
   task automatic held_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
                              input logic [3:0] strb, output logic [31:0] rdata);
-    psel    = 1'b1;
-    penable = 1'b0;
-    paddr   = addr;
-    pwrite  = write;
-    pwdata  = write ? data : '0;
-    pstrb   = write ? strb : '0;
-    step();
+    setup_phase(write, addr, data, strb);
     penable = 1'b1;
     step();
     if (!pready) fail($sformatf("held access %h: no PREADY with one wait state", addr));
@@ -914,9 +900,7 @@ module sbr_regs_tb
     if ($test$plusargs("back_to_back")) begin
       check_back_to_back();
       $display("TB INFO: back-to-back transfers only");
-      if (errors == 0) $display("TB PASS");
-      else $display("TB FAIL %0d errors", errors);
-      $finish;
+      finish_run();
     end
 
     check_registers();
@@ -979,9 +963,7 @@ module sbr_regs_tb
 
     $display("TB INFO: %0d commands prepared, %0d fetches", prepared, fetches);
     if (prepared != CMD_DEPTH + directed) fail("not every command was prepared");
-    if (errors == 0) $display("TB PASS");
-    else $display("TB FAIL %0d errors", errors);
-    $finish;
+    finish_run();
   end
 
 endmodule
