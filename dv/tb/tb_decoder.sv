@@ -37,17 +37,13 @@ module tb_decoder
   } beat_hold_t;
 
   // TREADY pattern: random keeps ready_percent high, periodic is ready_on
-  // cycles high then ready_off low, hold is low for ready_off cycles from the
-  // cycle it is set. The sector patterns start at each sector's first
-  // first-pass beat: sector holds ready_off cycles low from ready_on cycles
-  // later, sector-random spends at most ready_off low cycles in up to four
-  // stretches placed at random in the next ready_on cycles.
+  // cycles high then ready_off low, hold is low for the given cycles from the
+  // cycle it is set
   ready_mode_e ready_mode = READY_ALWAYS;
   int ready_percent = 100;
   int ready_on = 1;
   int ready_off = 0;
   longint hold_until = 0;
-  ready_gap_t ready_gaps[$];
 
   // Holds tied to a tag's beat count: TREADY goes low for the given cycles from
   // the cycle after that beat is taken, on top of whatever the pattern gives
@@ -66,7 +62,6 @@ module tb_decoder
   // packet has closed and the cycle of the latest of those beats
   int pass_tracks[int];
   longint pass_end[int];
-  int last_sector_key = -1;
 
   apr_beat_t apr_queue[$];
   longint cycle = 0;
@@ -89,7 +84,7 @@ module tb_decoder
     ready_mode = mode;
     case (mode)
       READY_RANDOM: ready_percent = first;
-      READY_PERIODIC, READY_SECTOR, READY_SECTOR_RANDOM: begin
+      READY_PERIODIC: begin
         ready_on  = first;
         ready_off = second;
       end
@@ -137,36 +132,6 @@ module tb_decoder
     return 1'b0;
   endfunction
 
-  // Low stretches of a sector that starts at the given cycle
-  function automatic void plan_sector_gaps(longint start);
-    ready_gap_t gap;
-    case (ready_mode)
-      READY_SECTOR: begin
-        gap.from_cycle  = start + longint'(ready_on);
-        gap.until_cycle = gap.from_cycle + longint'(ready_off);
-        ready_gaps.push_back(gap);
-      end
-      READY_SECTOR_RANDOM: begin
-        int budget = int'(draw(32'(ready_off + 1)));
-        for (int i = 0; i < 4 && budget > 0; i++) begin
-          int length = (i == 3) ? budget : 1 + int'(draw(32'(budget)));
-          gap.from_cycle  = start + longint'(draw(32'(ready_on)));
-          gap.until_cycle = gap.from_cycle + longint'(length);
-          ready_gaps.push_back(gap);
-          budget -= length;
-        end
-      end
-      default: ;
-    endcase
-  endfunction
-
-  function automatic bit in_gap(longint at);
-    foreach (ready_gaps[i]) begin
-      if (at >= ready_gaps[i].from_cycle && at < ready_gaps[i].until_cycle) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   // TREADY for the edge after this one
   function automatic bit ready_next();
     if (beat_held(cycle + 1)) return 1'b0;
@@ -174,12 +139,6 @@ module tb_decoder
       READY_RANDOM:   return draw(100) < ready_percent;
       READY_PERIODIC: return (cycle % longint'(ready_on + ready_off)) < longint'(ready_on);
       READY_HOLD:     return cycle >= hold_until;
-      READY_SECTOR, READY_SECTOR_RANDOM: begin
-        while (ready_gaps.size() > 0 && ready_gaps[0].until_cycle <= cycle + 1) begin
-          void'(ready_gaps.pop_front());
-        end
-        return !in_gap(cycle + 1);
-      end
       default:        return 1'b1;
     endcase
   endfunction
@@ -201,12 +160,8 @@ module tb_decoder
         plan_beat_holds(int'(user.tag), cycle + 1);
         if (i_llr_tlast) llr_packets++;
 
-        // Sector start and first-pass end
+        // First-pass end
         first_pass = user.pass == PASS_FIRST;
-        if (first_pass && user.first && user.step == '0 && key != last_sector_key) begin
-          last_sector_key = key;
-          plan_sector_gaps(cycle + 1);
-        end
         if (first_pass && i_llr_tlast && user.final_packet && !user.abort) begin
           pass_tracks[key] = (pass_tracks.exists(key) ? pass_tracks[key] : 0) | (1 << user.track);
           pass_end[key]    = cycle;

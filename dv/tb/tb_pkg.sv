@@ -20,9 +20,7 @@ package tb_pkg;
     READY_ALWAYS,
     READY_RANDOM,
     READY_PERIODIC,
-    READY_HOLD,
-    READY_SECTOR,
-    READY_SECTOR_RANDOM
+    READY_HOLD
   } ready_mode_e;
 
   // xorshift64* so that a seed gives the same media on every simulator
