@@ -10,7 +10,7 @@ from tb_regs import (BLOCK_STATUS, CTRL, ERR_COUNT, IRQ_CLEAR, IRQ_ENABLE, IRQ_S
                      IRQ_STATUS, NBR_IN_TIME)
 
 IRQ_EVENT = [1 << (1 + e) for e in range(8)]
-READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
+READY_ALWAYS, READY_RANDOM, READY_PERIODIC = range(3)
 APB_RECORD_DELAY = 3
 
 # A 1024-bit preamble gives the decoder a TREADY-low allowance of 259 cycles,
@@ -43,32 +43,40 @@ def check_event_interrupt(s, bit):
 def test_top_onetrack_llr_backpressure():
     # No sector follows, so no low read gate adds to the allowance
     fmt = BACKPRESSURE_FORMAT
+    allowance = tb_run.tready_allowance(fmt)
     patterns = {
         "free": (),
         "random": (READY_RANDOM, 30, 0),
         "periodic": (READY_PERIODIC, 3, 17),
-        "hold": (READY_HOLD, tb_run.tready_allowance(fmt), 0),
+        "hold": (),
     }
-    runs = {}
+    runs, holds = {}, []
     for name, ready in patterns.items():
         s = setup(fmt=fmt, data_len=1008, snr=18, seed=21)
-        if name != "hold" and ready:
+        if ready:
             s.add("llr_ready", *ready)
-        lay_sector(s, 0x51, 1008, preamble=fmt.preamble_len)
 
-        # The hold starts once the first beat has left, with a packet open
+        # The hold follows the first beat, with the rest of window 0 behind it
         if name == "hold":
-            s.add("wait_llr", 1, 40000, 0x51)
-            s.add("llr_ready", *ready)
+            holds.append(tb_run.hold_llr(s, 0x51, 1, allowance, 1008, 1))
+        lay_sector(s, 0x51, 1008, preamble=fmt.preamble_len)
         finish_sectors(s, 1008 // 16, 1, limit=200000)
         runs[name] = tb_run.run(s, f"onetrack_ready_{name}")
 
-    # The hold stopped an open packet for the whole allowance
+    # A beat of the open packet waited through the whole allowance
+    print(tb_run.check_llr_holds(runs["hold"], holds))
+    for hold, start, _, waited in tb_run.hold_outcomes(runs["hold"].folder, holds):
+        assert waited == hold.cycles, \
+            f"a beat waited in {waited} of {hold.cycles} cycles from {start}"
     cycles = [b.cycle for b in runs["hold"].llr()]
-    assert max(b - a for a, b in zip(cycles, cycles[1:])) > tb_run.tready_allowance(fmt)
+    assert max(b - a for a, b in zip(cycles, cycles[1:])) > allowance
 
     # Stalls change timing and never values. The random and periodic patterns
     # go far past the contract's allowance, which one track can absorb.
+    for name in ("random", "periodic"):
+        waited = sum(last - first + 1 for first, last, _, _ in tb_run.llr_waits(runs[name].folder))
+        print(f"{name} pattern: beats waited {waited} cycles in all")
+        assert waited, f"{name}: no beat waited on TREADY"
     reference = [(b.step, b.llrs) for b in runs["free"].llr()]
     for name, records in runs.items():
         tb_run.check_packets(records.llr(), 0x51, 0, 0, 1008)

@@ -13,7 +13,6 @@ ONE_TRACK, TWO_TRACKS, THREE_TRACKS = 0, 1, 2
 # Zone m is designed for mode m
 ZONES = (0, 1, 2)
 PASS_FIRST = 0
-READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
 RUN_TIMEOUT = 1800
 # Three-track operating point of the accuracy run (BER 1e-3 at 26.07 dB)
 ACCURACY_SNR = 26
@@ -156,19 +155,24 @@ def test_top_threetrack_llr_backpressure():
     lengths = [1008, 1008, 1008]
     sectors = [(0xB0 + index, length, THREE_TRACKS) for index, length in enumerate(lengths)]
     hold = tb_run.tready_allowance(fmt, sequence_gap_bits(1008, 1008))
-    runs = {}
+    runs, holds = {}, []
     for name in ("free", "hold"):
         s = setup(data_len=1008, snr=24, seed=52)
         s.set("max_cycles", 60000)
-        back_to_back(s, sectors)
+
+        # Three beats of lower window 0 are out, most of the sector remains
         if name == "hold":
-            for tag, _, _ in sectors:
-                # Three beats of the sector are out, most of its packets remain
-                s.add("wait_llr", 3, 40000, tag)
-                s.add("llr_ready", READY_HOLD, hold, 0)
+            holds = [tb_run.hold_llr(s, tag, 3, hold, length, THREE_TRACKS + 1)
+                     for tag, length, _ in sectors]
+        back_to_back(s, sectors)
         finish(s, sum(beats(length) for length in lengths), len(lengths), limit=60000)
         runs[name] = tb_run.run(s, f"threetrack_ready_{name}", timeout=RUN_TIMEOUT)
 
+    # A beat waited through every hold
+    print(tb_run.check_llr_holds(runs["hold"], holds))
+    for held, start, _, waited in tb_run.hold_outcomes(runs["hold"].folder, holds):
+        assert waited == hold, \
+            f"tag {held.tag:#x}: a beat waited in {waited} of {hold} cycles from {start}"
     cycles = [b.cycle for b in runs["hold"].llr()]
     assert max(b - a for a, b in zip(cycles, cycles[1:])) >= hold
     reference = sorted((b.tag, b.track, b.step, b.llrs) for b in runs["free"].llr())
