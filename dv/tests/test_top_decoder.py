@@ -16,7 +16,6 @@ from tb_run import FIRST_SECTOR_PREAMBLE, Format
 from tb_regs import (ABORT_BITS, ABORT_OVERFLOW, APR_DISCARD, BLOCK_STATUS, CTRL, IRQ_STATUS,
                      OVERFLOW_COUNT, PREPARED, STATUS_AVAILABLE)
 
-READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
 APR_WRITTEN, APR_WRONG, APR_ZERO, APR_RANDOM = range(4)
 BOTH_TRACKS = 0x3
 TRACK_COUNT = TWO_TRACKS + 1
@@ -557,20 +556,41 @@ def test_top_decoder_tready_just_long():
 
 # Short sectors: the decoder's behavior rather than the buffer's
 
+# Back to back, a sector takes about its read time of (preamble + sync + data +
+# postamble) / 4 cycles, so one hold cycle for every twenty of those keeps
+# TREADY low about one cycle in twenty
+RANDOM_HOLD_EVERY = 20
+
+
+def random_holds(s, sectors, rng, fmt=Format()):
+    """One-cycle TREADY holds after beats of a sector's passes drawn at random
+    among those with another beat of their window behind them."""
+    holds = []
+    for tag, length, _, iterations in sectors:
+        read_cycles = (fmt.preamble_len + fmt.sync_len + length + fmt.postamble_len) // 4
+        count = read_cycles // RANDOM_HOLD_EVERY
+        assert count < ALLOWANCE, f"tag {tag:#x}: {count} hold cycles"
+        candidates = [beat for beat in range(1, (1 + iterations) * beats(length) + 1)
+                      if tb_run.inside_window(beat, length, TRACK_COUNT)]
+        for beat in sorted(rng.sample(candidates, count)):
+            holds.append(tb_run.hold_llr(s, tag, beat, 1, length, TRACK_COUNT))
+    return holds
+
 
 @long_run
 @pytest.mark.parametrize("seed", [620, 621])
 def test_top_decoder_random_inside(seed):
     """A decoder that stays inside the contract at random: a-priori delays up to
     3,000 cycles, beats held back at random but faster than 8 LLRs a cycle on
-    average, TREADY low about one cycle in twenty, random a-priori values."""
+    average, TREADY low about one cycle in twenty in one-cycle holds after
+    random beats, random a-priori values."""
     import random
     rng = random.Random(seed)
     lengths = [rng.choice([256, 512, 1008]) for _ in range(4)]
     sectors = [(0xB0 + index, length, TWO_TRACKS, 1) for index, length in enumerate(lengths)]
     s = setup(data_len=lengths[0], snr=24, seed=seed)
     s.set("apr_gap", 30)
-    s.add("llr_ready", READY_RANDOM, 95, 0)
+    holds = random_holds(s, sectors, random.Random(seed + 1))
     back_to_back(s, sectors)
     for index, (tag, length, _, _) in enumerate(sectors):
         s.add("wait_llr", beats(length), 30000, tag)
@@ -589,6 +609,7 @@ def test_top_decoder_random_inside(seed):
     assert records.reads(APR_DISCARD)[-1].data & 0xFFFF == 0
     for tag, length, _, _ in sectors:
         check_pass_packets(records, tag, length, PASS_ITER, 1)
+    print(tb_run.check_llr_holds(records, holds))
     check_with_model(records)
 
 
