@@ -114,20 +114,23 @@ watch every port. A cycle watchdog fails a run that hangs.
        back, frequency offset.
    * - ``test_top_onetrack_control.py``
      - One-track sectors under flow control, errors and resets: TREADY held
-       low for the decoder contract's whole allowance, early and late
-       neighbor data, a neighbor error response, sync failure, an empty
-       command queue, both resets in mid-traffic with an access in the first
-       cycle after, a soft reset with a fetch outstanding, random initial
-       state.
+       low for the decoder contract's whole allowance after a sector's first
+       beat (a beat of its window must wait through every cycle of the hold),
+       random and periodic TREADY, early and late neighbor data, a neighbor
+       error response, sync failure, an empty command queue, both resets in
+       mid-traffic with an access in the first cycle after, a soft reset with
+       a fetch outstanding, random initial state.
    * - ``test_top_twotrack.py``
      - Two-track sectors: noiseless (512 bits and 4 KB), noisy and bit-exact,
        back to back, a one-, two-, one-track mode change.
    * - ``test_top_threetrack.py``
      - Three-track sectors with K: noiseless, noisy and bit-exact, back to
        back at lengths that put windows on both sector edges, LLR
-       backpressure with the cascade in flight, K late (the BMU waits) and K
-       with an error response, mode changes to and from three tracks, the soft
-       mark search, and sectors at the accuracy run's SNR.
+       backpressure with the cascade in flight (TREADY low for the allowance
+       after each sector's third beat, and a beat must wait through every
+       cycle of the hold), K late (the BMU waits) and K with an error
+       response, mode changes to and from three tracks, the soft mark search,
+       and sectors at the accuracy run's SNR.
    * - ``test_top_noiseless.py``
      - Noiseless sectors in every mode on fixed seeds, back to back at up to
        4 KB, at 0 and ±300 ppm with K in time, and at 0 ppm with K late (a
@@ -148,12 +151,13 @@ watch every port. A cycle watchdog fails a run that hangs.
        (an answer a few cycles past the measured margin, a hold one cycle over
        the allowance), searches for the smallest lateness and hold that
        overflow, a random decoder inside the contract, LLR backpressure during
-       an iteration, a soft reset in mid-iteration. The TREADY holds of the
-       4 KB sectors and of the backpressure test start after a beat that has
-       another beat of its window behind it. The tests at the bounds, one
-       cycle over the allowance and far past it, and the backpressure test,
-       fail unless a beat waited in every hold (``llr_wait.txt``). The margin
-       searches do not check their holds.
+       an iteration, a soft reset in mid-iteration. Every TREADY hold starts
+       after a beat that has another beat of its window behind it. The
+       random decoder gives each sector one-cycle holds after beats of
+       either pass drawn at random among those, one for every 20 cycles of
+       the sector's read time, so TREADY is low about one cycle in twenty.
+       Every test with holds, except the margin searches, fails unless a
+       beat waited in every hold (``llr_wait.txt``).
    * - ``test_top_defect.py``
      - Asperities and drop-outs through the front end, defect monitor and
        erasure spans (LLRs over a span zero, AFE codes unchanged in every
