@@ -464,11 +464,15 @@ accuracy`, which use the model alone, were not rerun.
   set at run time. All ten random seeds and the backpressure test pass, and a
   beat waited through every cycle of every hold (179 random holds of 1,284
   cycles in all, 50 of them in three-track passes, 41 in iterations and 33
-  in retries). The one- and three-track backpressure tests
+  in retries). Every TREADY hold in the tests now starts after a beat. The
+  one- and three-track backpressure tests
   (`test_top_onetrack_llr_backpressure` and
-  `test_top_threetrack_llr_backpressure`) still start their holds by the
-  clock and check only the longest gap between beats, and
-  `test_top_decoder_random_inside` still draws its holds at random times.
+  `test_top_threetrack_llr_backpressure`) hold for the whole allowance after
+  a sector's first beat (259 cycles) and after each sector's third beat (45
+  cycles), and `test_top_decoder_random_inside` gives each sector one-cycle
+  holds after random beats, one for every 20 cycles of its read time. All
+  three pass, and a beat waited through every cycle of every hold (39 and 54
+  random holds in the two seeds).
 * The first AGC update of the first sector after reset uses the zone port's
   value of the cycle before the sector starts, which after reset is the empty
   zone (targets and shift 0). In the model this halves the gain in one
