@@ -71,12 +71,14 @@ def test_top_onetrack_llr_backpressure():
     cycles = [b.cycle for b in runs["hold"].llr()]
     assert max(b - a for a, b in zip(cycles, cycles[1:])) > allowance
 
-    # Stalls change timing and never values. The random and periodic patterns
-    # go far past the contract's allowance, which one track can absorb.
+    # Both patterns stalled beats
     for name in ("random", "periodic"):
         waited = sum(last - first + 1 for first, last, _, _ in tb_run.llr_waits(runs[name].folder))
         print(f"{name} pattern: beats waited {waited} cycles in all")
         assert waited, f"{name}: no beat waited on TREADY"
+
+    # Stalls change timing and never values. The random and periodic patterns
+    # go far past the contract's allowance, which one track can absorb.
     reference = [(b.step, b.llrs) for b in runs["free"].llr()]
     for name, records in runs.items():
         tb_run.check_packets(records.llr(), 0x51, 0, 0, 1008)
