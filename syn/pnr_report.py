@@ -69,6 +69,19 @@ def flow_time(logs):
     return total, stages[ROUTE_STAGE]
 
 
+def macro_count(stat):
+    # Instance lines of the RAM and register-file macros in the synthesis statistics
+    return sum(int(count) for count in
+               re.findall(r"^\s*(\d+)\s+\S+\s+fake(?:ram|regfile)\w+\s*$", stat, re.M))
+
+
+def utilization(report_log, source):
+    match = re.search(r"^Design area \S+ um\^2 (\d+)% utilization\.", report_log, re.M)
+    if not match:
+        raise Missing(f"no design area line in {source}")
+    return int(match.group(1))
+
+
 def drc_count(report):
     # The router lists each violation that is left with its own type line.
     return len(re.findall(r"^\s*violation type:", report, re.M))
@@ -77,8 +90,12 @@ def drc_count(report):
 def unit_figures(work, unit):
     folder = work / unit
     signoff = read(folder / "signoff.log")
-    drc_report = read(folder / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
-    seconds, (route_seconds, route_peak) = flow_time(folder / "logs" / "asap7" / unit / "base")
+    reports = folder / "reports" / "asap7" / unit / "base"
+    logs = folder / "logs" / "asap7" / unit / "base"
+    drc_report = read(reports / "5_route_drc.rpt")
+    seconds, (route_seconds, route_peak) = flow_time(logs)
+    macros = macro_count(read(reports / "synth_stat.txt"))
+    util = utilization(read(logs / "6_report.log"), "6_report.log")
 
     cells = int(field(signoff, "PNR_CELLS", 1, "signoff.log")[0])
     nets, routed = (int(x) for x in field(signoff, "PNR_NETS", 2, "signoff.log"))
@@ -89,7 +106,7 @@ def unit_figures(work, unit):
         number(field(signoff, f"PNR_IO_LATENCY {name}", 1, "signoff.log")[0], "signoff.log")
         setup, hold = field(signoff, f"PNR_CORNER {name}", 2, "signoff.log")
         corners[name] = (number(setup, "signoff.log"), number(hold, "signoff.log"))
-    return dict(cells=cells, nets=nets, routed=routed, drc=drc_count(drc_report),
+    return dict(cells=cells, macros=macros, util=util, nets=nets, routed=routed, drc=drc_count(drc_report),
                 corners=corners, parasitics=parasitics, seconds=round(seconds),
                 route_seconds=round(route_seconds), route_peak=round(route_peak))
 
@@ -102,7 +119,7 @@ def main():
         return 1
 
     failed = []
-    print(f"{'unit':<20} {'cells':>7} {'nets':>7} {'routed':>7} {'drc':>4} "
+    print(f"{'unit':<20} {'cells':>7} {'macros':>6} {'util %':>6} {'nets':>7} {'routed':>7} {'drc':>4} "
           f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
           f"{'flow s':>7} {'route s':>7} {'route MB':>8}")
     for unit in units:
@@ -114,7 +131,7 @@ def main():
             continue
 
         (setup_wc, hold_wc), (setup_bc, hold_bc) = f["corners"]["WC"], f["corners"]["BC"]
-        print(f"{unit:<20} {f['cells']:>7} {f['nets']:>7} {f['routed']:>7} {f['drc']:>4} "
+        print(f"{unit:<20} {f['cells']:>7} {f['macros']:>6} {f['util']:>6} {f['nets']:>7} {f['routed']:>7} {f['drc']:>4} "
               f"{setup_wc:>9.1f} {hold_wc:>8.1f} {setup_bc:>9.1f} {hold_bc:>8.1f} "
               f"{f['seconds']:>7} {f['route_seconds']:>7} {f['route_peak']:>8}")
 

@@ -106,6 +106,8 @@ After sign-off, `syn/pnr_report.py` prints one row a unit with these columns:
 | Column | Contents |
 | --- | --- |
 | `cells` | instances other than fillers, tap cells and end caps, macros included |
+| `macros` | RAM and register-file macros in the flow's synthesis statistics |
+| `util %` | the core's utilization in the final report (`6_report.log`) |
 | `nets`, `routed` | signal nets with two or more pins, and those of them that carry a routed wire |
 | `drc` | violations left in the router's final list (`5_route_drc.rpt`) |
 | `setup WC`, `hold WC`, `setup BC`, `hold BC` | worst slack in ps at the slow and the fast corner, with extracted parasitics |
