@@ -25,14 +25,14 @@ Per reader and step:
      - Rule
    * - asperity
      - S[n] = y[n] + y[n − 1] + ... + y[n − 7] (the last eight samples), and
-       the flag is |S[n]| > ``ta_threshold``. A large unipolar shift of the
+       the flag is \|S[n]\| > ``ta_threshold``. A large unipolar shift of the
        baseline shows up here within a few steps, while DC-free data sums to
        little.
    * - clip
-     - ``i_fe_clip`` of the lane, or |x| ≥ ``ta_adc_threshold`` for the ADC
+     - ``i_fe_clip`` of the lane, or \|x\| ≥ ``ta_adc_threshold`` for the ADC
        sample x of the step (see below).
    * - quiet
-     - Q[n] = |y[n] − y[n − 1]| + ... + |y[n − 7] − y[n − 8]| (the last eight
+     - Q[n] = \|y[n] − y[n − 1]\| + ... + \|y[n − 7] − y[n − 8]\| (the last eight
        absolute differences), and the flag is Q[n] < 8 × ``dropout_threshold``.
        A collapsed envelope and a stuck reader both give small differences.
    * - run
@@ -109,7 +109,7 @@ ADC level
 ---------
 
 The monitor also takes the block's ADC port (``i_adc_sample``). A sample x
-with |x| ≥ ``ta_adc_threshold`` (in ADC codes, 0 for off) is treated as
+with \|x\| ≥ ``ta_adc_threshold`` (in ADC codes, 0 for off) is treated as
 clipped. The flag is formed in the cycle the ADC word arrives and delayed by
 the front end's latency, so ADC word a joins front-end word a + 7 like the
 front end's own clip flag. A reset or clear flushes the delay line. The

@@ -74,19 +74,19 @@ AGC
 
 gain_acc is a 24-bit unsigned accumulator, and the gain g = gain_acc >>> 10 is
 14 bits with 12 fraction bits (0 to 3.9998). It resets to 2^20, which is a gain
-of 0.25. The loop has two targets. ``agc_target`` is the mean |v| wanted on
+of 0.25. The loop has two targets. ``agc_target`` is the mean \|v\| wanted on
 data, and ``agc_pre_target`` is the amplitude wanted on the 2T preamble when
 the gain is right for data. Both are unsigned, in front-end LSBs, and the
 firmware computes both for the zone's channel.
 
 For word a the unit registers two amplitudes in cycle a + 5:
 
-    A = |v0| + |v1| + |v2| + |v3|
+    A = \|v0\| + \|v1\| + \|v2\| + \|v3\|
 
     P = pair(v0, v1) + pair(v2, v3)
 
-where pair(p, q) = max(h, h − (h >>> 3) + (l >>> 1)) with h = max(|p|, |q|)
-and l = min(|p|, |q|). In cycle a + 6 it registers E = 4 × ``agc_target`` − A
+where pair(p, q) = max(h, h − (h >>> 3) + (l >>> 1)) with h = max(\|p\|, \|q\|)
+and l = min(\|p\|, \|q\|). In cycle a + 6 it registers E = 4 × ``agc_target`` − A
 and E\ :sub:`P` = 2 × ``agc_pre_target`` − P, each with the target as it
 stands in cycle a + 5. In the update cycle a + 6, when the update is enabled
 (see below), the loop does one of three things, with ``agc_shift`` also as it
@@ -120,7 +120,7 @@ Normal operation runs like this. The loop acquires on the preamble from bit
 of the preamble, the mark and the data before sync, and tracks with the data
 target from the cycle ``seq.data`` rises. Because the preamble target already
 gives the data's gain, nothing moves at the mark. For example, with
-``agc_target`` 160 on the study's read sensitivity matrix the mean |y| of
+``agc_target`` 160 on the study's read sensitivity matrix the mean \|y\| of
 random data is 1.107 media units (over the 512 patterns of the 3 × 3
 neighbourhood) and the preamble amplitude is 2.553, so the firmware sets
 ``agc_pre_target`` to 160 × 2.553 × 0.9938 / 1.107 = 367.
@@ -144,9 +144,9 @@ AGC was the main cause. Slow changes of the read-back amplitude are still
 tracked, with a time constant of about 600 words at a zone shift of 4.
 
 We use a separate preamble target for two reasons. A 2T preamble reads back
-larger than random data (mean |y| 1.81 against 1.11 when sampled at the bit
+larger than random data (mean \|y\| 1.81 against 1.11 when sampled at the bit
 centres), so acquiring with the data target would leave the gain at about 0.6
-of what data needs. And mean |v| on a 2T tone changes with the sampling phase
+of what data needs. And mean \|v\| on a 2T tone changes with the sampling phase
 by up to 1.41 times. The samples of a period-4 preamble with v[n + 2] = −v[n]
 form an exact sampled sinusoid, so any two neighbours p, q satisfy p² + q² =
 amplitude², and pair() estimates that root within −3.0 % and +0.8 % at every
