@@ -153,9 +153,11 @@ def test_top_decoder_at_bounds():
     """The decoder answers every sector 7,000 cycles after its last first-pass
     LLR, at 8 LLRs a cycle, and holds TREADY low for the whole allowance once a
     sector, late in its first pass with a beat waiting. Nothing overflows,
-    every pass completes and every beat is the model's. The written bits are
-    not checked here, because 4 KB two-track sectors do not yet decode
-    (test_top_twotrack_4k_noiseless)."""
+    every pass completes and every beat is the model's. Signs are checked
+    against the model's decisions, not the written bits, because the answers
+    carry random a-priori that the iteration need not overrule. The written
+    bits of a 4 KB two-track sector are checked in
+    test_top_twotrack_4k_noiseless."""
     hold_beat, pass_ = HOLD_PLACES["first_pass_end"]
     tags = [tag_of(i) for i in range(FULL_SECTORS)]
     s = setup(data_len=FULL_SECTOR, snr=99, seed=600)
