@@ -21,7 +21,12 @@ Unit tests
 
 The hardest units have their own testbenches in ``dv/units``. A harness reads
 a stimulus file, drives the unit every cycle and writes every output to a
-file, which the test compares with the model.
+file, which the test compares with the model. The register block, the AXI
+manager and the RAM wrappers have self-checking testbenches instead, which
+carry their own reference (the register map, a hashed memory image, a
+reference array) and pass with ``TB PASS``. The capture testbench records its
+stimulus and write channels, and the test builds the expected bytes from the
+stimulus.
 
 .. list-table::
    :header-rows: 1
@@ -64,6 +69,14 @@ file, which the test compares with the model.
        in the long tier and in ``make accuracy``.
    * - ``test_equalizer.py``, ``test_timing.py``
      - Equalizer and timing loop against the model, cycle by cycle.
+   * - ``test_timing_first_sector.py``
+     - The model's sample path in closed loop on a first sector after reset,
+       in the long tier. At -300 ppm with the 256-bit first-sector preamble,
+       every closed-loop seed must find its mark at the right step at 22 and
+       24 dB from either starting phase (a 224-bit preamble only prints its
+       count). A first sector of 8,192 bits read without K at ±50 to ±300
+       ppm must keep its phase error under 0.25 bit and end with a mean
+       frequency code within 8 codes of the offset.
    * - ``test_eq_timing_harness.py``
      - Both harnesses from random initial state with assertions on.
    * - ``test_frontend.py``, ``test_sync.py``, ``test_defect.py``
@@ -72,9 +85,39 @@ file, which the test compares with the model.
        its mean.
    * - ``test_frontend_unit.py``, ``test_sync_unit.py``, ``test_defect_unit.py``
      - The same units against independent implementations of their documents.
+   * - ``test_defect_corners.py``
+     - Defect monitor corners against the model: readers stuck far from zero
+       with the asperity detector off, which must drop out and fail a
+       reader, an asperity flagged just before a clear, and the ADC level
+       flag at thresholds 1, 46 and 63 on both signs and at both rails.
    * - ``test_sample_buffer.py``, ``test_scheduler.py``
      - Buffer data integrity, ordering, release, overflow and abort. Window
        tiling, issue rules, ordering, release, status and retry.
+   * - ``test_regs.py``
+     - Register block: reset values, masks, PSTRB and PSLVERR, zone words and
+       the snapshot the sequencer sees (also a zone write that meets a
+       command's take), commands through the preparer, status records,
+       counters and interrupts, retry, soft reset and a reset in
+       mid-transfer, on three seeds, and back-to-back transfers with PSEL
+       held high.
+   * - ``test_axi.py``
+     - AXI manager: fetch bursts (attributes, 4 KB boundaries, the
+       outstanding limit), error bits and written bounds, the lanes' buffer
+       reads and the stream, a soft reset in mid-fetch and the clear after
+       it, write channels idle without a capture. Seven knob sets vary the
+       sector length, outstanding limit, error rate, backpressure and bank
+       contention.
+   * - ``test_capture.py``
+     - Capture unit: each source on several lanes and tracks, from the
+       earliest window start on, the soft mark search, windows split at
+       4 KB, write backpressure the FIFO absorbs and one it does not
+       (overrun), a write error response, a soft reset with a burst open, a
+       sector that syncs while a capture waits, captures not armed and of
+       zero beats.
+   * - ``test_ram.py``
+     - One- and two-port RAM wrappers under random traffic, as plain arrays
+       and as tiles of the macro models, at the neighbor bank's 34 x 1152
+       and an odd 100 x 300.
 
 Top-level tests
 ---------------
