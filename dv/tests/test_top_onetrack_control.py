@@ -6,8 +6,8 @@ import pytest
 from test_top_onetrack import (check_sector, check_status, compare_with_model, finish_sectors,
                                lay_sector, long_run, nbr_addr, sector, setup, tb_run)
 from tb_run import Format
-from tb_regs import (BLOCK_STATUS, CTRL, ERR_COUNT, IRQ_CLEAR, IRQ_ENABLE, IRQ_SOFT_RESET_DONE,
-                     IRQ_STATUS, NBR_IN_TIME)
+from tb_regs import (BLOCK_STATUS, CTRL, CTRL_SOFT_RESET, ERR_COUNT, IRQ_CLEAR, IRQ_ENABLE,
+                     IRQ_SOFT_RESET_DONE, IRQ_STATUS, NBR_IN_TIME)
 
 IRQ_EVENT = [1 << (1 + e) for e in range(8)]
 READY_ALWAYS, READY_RANDOM, READY_PERIODIC, READY_HOLD = range(4)
@@ -171,6 +171,26 @@ def reset_cycles(records):
     return [c for c in low if c > first_high]
 
 
+def soft_reset_start(records):
+    """Cycle of the write that starts the soft reset. It takes effect at the
+    edge the write is recorded at."""
+    writes = [a.cycle for a in records.apb()
+              if a.write and a.addr == CTRL and a.data & CTRL_SOFT_RESET]
+    assert len(writes) == 1, f"soft reset writes in cycles {writes}"
+    return writes[0]
+
+
+def read_bursts(records):
+    """(AR cycle, last R cycle) of every read burst. The memory answers in
+    order, so the R beats are split among the bursts by their lengths."""
+    beats = [int(row[0]) for row in read_rows(records, "axi_r.txt")]
+    bursts, taken = [], 0
+    for row in read_rows(records, "axi_ar.txt"):
+        taken += int(row[3]) + 1
+        bursts.append((int(row[0]), beats[taken - 1]))
+    return bursts
+
+
 def test_top_onetrack_hw_reset_mid_traffic():
     s = setup(data_len=1008)
     s.add("llr_ready", READY_PERIODIC, 1, 3)
@@ -290,6 +310,16 @@ def test_top_onetrack_soft_reset_fetch_outstanding():
     r = read_rows(records, "axi_r.txt")
     assert len(r) == sum(int(row[3]) + 1 for row in ar)
     assert len(read_rows(records, "apr.txt")) == 1008 // 16
+
+    # K's burst had its address taken and its last beat still to come when
+    # the soft reset started, and the clear waited for that beat
+    start = soft_reset_start(records)
+    bursts = read_bursts(records)
+    open_bursts = [(address, last) for address, last in bursts if address <= start < last]
+    assert open_bursts, f"no fetch open at the soft reset in cycle {start}, bursts {bursts}"
+    clear = [int(row[0]) for row in read_rows(records, "clear.txt")]
+    assert len(clear) == 1
+    assert clear[0] > max(last for _, last in open_bursts)
 
     after = [b for b in records.llr() if b.tag == 0xC2]
     assert all(b.epoch == 1 for b in after)
