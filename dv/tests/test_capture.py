@@ -282,6 +282,21 @@ def test_capture_error_response(binary):
     assert run.status["errors"] == 1 and run.status["done"] == 1 and run.status["beats"] == 64
 
 
+def test_capture_error_count_saturates(binary):
+    """Every one of 260 bursts answers SLVERR. The error count stops at 255,
+    and the capture still writes and counts every beat."""
+    addr = 0x20_0000
+    beats = 260 * BURST
+    run = simulate(binary, "error_saturation", seed=13, source=FE, start=16, beats=beats,
+                   addr=addr, error_all=1)
+    stream, _, _ = expected_stream(run, FE, 0, 16, beats)
+    check_protocol(run, addr)
+    assert len(run.b) == 260 and all(b["resp"] == 2 for b in run.b)
+    assert len(check_data(run, addr, stream)) == beats
+    assert run.status["errors"] == 255
+    assert run.status["done"] == 1 and run.status["beats"] == beats
+
+
 def test_capture_soft_reset_mid_burst(binary):
     addr = 0x3000
     drain_at = 180

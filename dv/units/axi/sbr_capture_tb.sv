@@ -30,6 +30,7 @@ module sbr_capture_tb
   int stall_at = -1;
   int stall_len = 0;
   int error_burst = -1;
+  int error_all = 0;
   int drain_at = -1;
   int max_cycles = 20000;
   string outdir = ".";
@@ -176,7 +177,8 @@ module sbr_capture_tb
         if (beat_in_burst == bursts[0].len) begin
           response_t response;
           response.due  = cycle + longint'(b_delay);
-          response.resp = (bursts_done == error_burst) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          response.resp = (bursts_done == error_burst || error_all != 0) ?
+              AXI_RESP_SLVERR : AXI_RESP_OKAY;
           response.id   = bursts[0].id;
           responses.push_back(response);
           bursts_done++;
@@ -231,6 +233,7 @@ module sbr_capture_tb
     void'($value$plusargs("stall_at=%d", stall_at));
     void'($value$plusargs("stall_len=%d", stall_len));
     void'($value$plusargs("error_burst=%d", error_burst));
+    void'($value$plusargs("error_all=%d", error_all));
     void'($value$plusargs("drain_at=%d", drain_at));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("outdir=%s", outdir));

@@ -813,6 +813,16 @@ module sbr_regs_tb
     write(IRQ_CLEAR, 32'h3FF);
     write(ERR_COUNT0, 0);
 
+    // Counter saturation, a few cycles past the wrap
+    events[2] = 1'b1;
+    repeat (65536 + 4) step();
+    events[2] = 1'b0;
+    step();
+    expect_read(ERR_COUNT0 + 16'(4 * 2), 32'hFFFF);
+    write(IRQ_CLEAR, 32'h3FF);
+    write(ERR_COUNT0 + 16'(4 * 2), 0);
+    expect_read(ERR_COUNT0 + 16'(4 * 2), 0);
+
     // Reader failure readback and clear pulse
     reader_failed = 3'b101;
     expect_read(READER_FAIL, 5);
