@@ -988,15 +988,27 @@ simulation: that the engines and lanes finish every window they were given.
 Mutants
 -------
 
-The file ``dv/mutants/mutants.tsv`` holds 30 one-line faults spread over the
-units, half of them in control logic. Each row gives the file and line, the
-old and new text and the unit test that must catch it. They are deliberate
-test bugs and never enter the design. ``dv/mutants/draw.py`` drew the lines
-once with ``shuf`` from a fixed seed and took each line's fault from the first
-operator of its fixed list that applies. The table was committed before any
-run. A row leaves it only when its line no longer builds or is gone from the
-RTL, a later draw only adds rows, and ids are never reused. When edits move a
-row's line, its line number is updated and its text stays as drawn.
+The file ``dv/mutants/mutants.tsv`` holds 44 one-line faults spread over the
+units. Each row gives the file and line, the old and new text and the unit
+test that must catch it. They are deliberate test bugs and never enter the
+design.
+
+Rows M01 to M31 were drawn. ``dv/mutants/draw.py`` drew the lines once with
+``shuf`` from a fixed seed, half of them from control logic, and took each
+line's fault from the first operator of its fixed list that applies. That draw
+left the SOVA engine with one row, the front end with none and the AXI
+manager with capture, the timing loop, the sample buffer, the registers and
+the equalizer with one or two each. Rows M32 to M45 were therefore picked by
+hand in those units. Each is a bug a designer could plausibly make (a reversed
+tie rule, a wrong comparison, an off-by-one bound or index, a term dropped
+from an enable, a dropped saturation or sign extension) in a line whose
+behaviour the specification states, and each names one quick unit test that
+should fail on it.
+
+Every row was committed before its first run. A row leaves the table only
+when its line no longer builds or is gone from the RTL, later rows are only
+added, and ids are never reused. When edits move a row's line, its line
+number is updated and its text stays as it was written.
 
 ``make mutants`` runs ``dv/mutants/run.py``. It exports the committed tree of
 HEAD with ``git archive``, so edits in the working tree do not reach the
@@ -1033,18 +1045,107 @@ average of 36 to 54 took 1,253 s and 2,312 s of CPU time, at most 0.9 GB in
 one process. In the run of ``.ci/run`` on two cores (``taskset -c 0,1``),
 where the default is one job, it took 1,785 s beside the other checks.
 
+Those runs had the 30 drawn rows only. The 14 hand-picked rows were run alone
+with ``dv/mutants/run.py`` at its default of two jobs, on the shared 8-core
+machine at a load average of about 11, and took 182 s of wall time and 551 s
+of CPU time, the builds of their unmodified tests included, at most 0.35 GB
+in one process. At the four jobs of ``make mutants`` on 8 cores we expect
+them to add about 90 s, which has not been timed in CI yet.
+
 Verdicts
 ~~~~~~~~
 
-The verdicts below are from that run of ``make mutants`` on the current RTL,
-with the small configuration where a test has one. Every named test passed on
+The verdicts of M01 to M31 below are from the 8-core run of ``.ci/run`` on
+this release's RTL, with the small configuration where a test has one. Every named test passed on
 the unmodified RTL first. Seven rows (M03, M10, M12, M13, M17, M18 and M29)
 had moved, because lines were added above them in the sync unit, the
 equalizer and the timing loop, and their line numbers were updated before the
 run. Later the sequencer moved into ``rtl/sbr_sync_seq.sv`` (M03, M10, M13
 and M18) and lines moved in the LLR lane (M11, M15, M21 and M27) and the
 defect monitor (M05), so those rows name their new file and line, with their
-text unchanged. No row was redrawn.
+text unchanged. No row was redrawn. The verdicts of M32 to M45 are from
+``dv/mutants/run.py`` run on those rows alone, on the same RTL, after the two
+checks described under the survivors below were added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 10 10
+
+   * - Unit
+     - Rows
+     - Killed
+     - Equivalent
+     - Survived
+   * - scheduler
+     - 5
+     - 5
+     - 0
+     - 0
+   * - llr
+     - 5
+     - 4
+     - 1
+     - 0
+   * - bmu
+     - 4
+     - 4
+     - 0
+     - 0
+   * - sync
+     - 4
+     - 4
+     - 0
+     - 0
+   * - defect
+     - 3
+     - 3
+     - 0
+     - 0
+   * - sova
+     - 4
+     - 4
+     - 0
+     - 0
+   * - frontend
+     - 3
+     - 3
+     - 0
+     - 0
+   * - axi and capture
+     - 4
+     - 4
+     - 0
+     - 0
+   * - timing
+     - 3
+     - 2
+     - 1
+     - 0
+   * - regs
+     - 3
+     - 3
+     - 0
+     - 0
+   * - equalizer
+     - 3
+     - 3
+     - 0
+     - 0
+   * - sample_buffer
+     - 2
+     - 2
+     - 0
+     - 0
+   * - fifo
+     - 1
+     - 1
+     - 0
+     - 0
+   * - Total
+     - 44
+     - 42
+     - 2
+     - 0
 
 .. list-table::
    :header-rows: 1
@@ -1174,6 +1275,129 @@ text unchanged. No row was redrawn.
      - regs
      - killed
      - ``test_regs.py::test_regs[1]``
+   * - M32
+     - sova
+     - killed
+     - ``test_sova.py::test_extreme_metrics_with_stalls[small-11]``
+   * - M33
+     - sova
+     - killed
+     - ``test_sova.py::test_random_windows[small-2-two]``
+   * - M34
+     - sova
+     - killed
+     - ``test_sova.py::test_mode_change_within_window[small]``
+   * - M35
+     - frontend
+     - killed
+     - ``test_frontend.py::test_gates_holds_and_failed_reader``
+   * - M36
+     - frontend
+     - killed
+     - ``test_frontend.py::test_gates_holds_and_failed_reader``
+   * - M37
+     - frontend
+     - killed
+     - ``test_frontend.py::test_clear_and_extremes``
+   * - M38
+     - axi
+     - killed
+     - ``test_axi.py::test_axi[slow_pop_slow_memory]``
+   * - M39
+     - capture
+     - killed
+     - ``test_capture.py::test_capture_source[adc]``
+   * - M40
+     - capture
+     - killed
+     - ``test_capture.py::test_capture_error_count_saturates``
+   * - M41
+     - timing
+     - killed
+     - ``test_timing.py::test_loss_of_lock``
+   * - M42
+     - timing
+     - killed
+     - ``test_timing.py::test_preamble_frequency_estimate[300-1]``
+   * - M43
+     - sample_buffer
+     - killed
+     - ``test_sample_buffer.py::test_sample_buffer[small-stream-1]``
+   * - M44
+     - regs
+     - killed
+     - ``test_regs.py::test_regs[1]``
+   * - M45
+     - equalizer
+     - killed
+     - ``test_equalizer.py::test_modes_back_to_back``
+
+Hand-picked rows
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Id
+     - Module
+     - What the fault does
+   * - M32
+     - ``sbr_sova_best``
+     - Ties in the first two levels of the best-state tree go to the higher
+       state index, where the lower index must win.
+   * - M33
+     - ``sbr_sova_acs``
+     - Branches 0 and 1 of a two-track step add the metrics of their
+       one-track predecessors.
+   * - M34
+     - ``sbr_sova_engine``
+     - In one-track mode only ``rel[3]`` is replaced by ``REL_MAX`` and
+       ``rel[2]`` is passed on.
+   * - M35
+     - ``sbr_frontend``
+     - The DC and AGC loops of a failed reader keep updating.
+   * - M36
+     - ``sbr_frontend_lane``
+     - At a rise of the hold the DC loop goes back 10 cycles instead of 11.
+   * - M37
+     - ``sbr_frontend_lane``
+     - The negative saturation of the interpolator output is dropped, so a
+       sample below -512 wraps.
+   * - M38
+     - ``sbr_axi``
+     - One neighbor-read burst more than ``AXI_CFG.outstanding`` is let into
+       flight.
+   * - M39
+     - ``sbr_capture``
+     - ADC bytes are zero-extended instead of sign-extended.
+   * - M40
+     - ``sbr_capture``
+     - ``CAPTURE_STATUS.errors`` wraps past 255.
+   * - M41
+     - ``sbr_timing``
+     - Loss of lock needs one large filtered error more than ``lol_count``.
+   * - M42
+     - ``sbr_timing``
+     - The preamble frequency estimate is also loaded into a first sector read
+       with K.
+   * - M43
+     - ``sbr_sample_buffer_segments``
+     - The release walker also frees the segment that holds the release step.
+   * - M44
+     - ``sbr_regs``
+     - ``ERR_COUNTe`` and ``CMD_DROPPED`` wrap past 0xFFFF.
+   * - M45
+     - ``sbr_equalizer_track``
+     - LMS updates the coefficients on held words.
+
+M34 names the mode-change test because in a window that stays in one-track
+mode ``rel[2]`` is already ``REL_MAX`` in every emitted entry, so a one-track
+run cannot tell the fault from the design. The other small engine tests
+pass on M34. Three rows are caught by an assertion of the design, which stops
+the simulation before the testbench's own check: M33 by ``a_candidate_step``
+in the ACS, M38 by ``a_outstanding_limit`` in the AXI manager and M43 by
+``a_read_mapped`` in the sample buffer.
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
@@ -1206,9 +1430,10 @@ the residual.
 Tests added for survivors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rerun on the current RTL found no survivor, so no test was added. The
-first run found two rows that the existing tests missed (M05 and M26), and
-tests were added for them with expected values from the model.
+The rerun of the drawn rows on the current RTL found no survivor, so no test
+was added for them. The first run found two rows that the existing tests
+missed (M05 and M26), and tests were added for them with expected values from
+the model.
 ``test_defect_corners.py::test_clear_with_events_pending`` clears the monitor
 while asperity events still wait in the pre-margin look-ahead and checks that
 no span reaches the words after the clear (M05).
@@ -1218,6 +1443,25 @@ drop-out path is seen, and checks drop-outs and a failure (M26). Seed 11 of
 ``test_llr_lane.py::test_random_windows`` once drew no lower-track window and
 so checked no decision writes. Every seed now draws at least one, and the test
 asserts that decision writes are checked.
+
+Two of the hand-picked rows survived their first run, M40 against
+``test_capture_error_response`` and M44 against ``test_regs[1]``. The other
+tests of ``test_capture.py`` and the short test of ``test_top_capture.py`` did
+not kill M40, and the other tests of ``test_regs.py`` did not kill M44. Those
+unit tests give at most one error response and count at most five events on a
+counter. The long test ``test_top_stats_counter_saturation`` does drive a
+counter past its range, but it is outside the CI tier. Both limits are stated
+in :doc:`interface_registers` and :doc:`capture`, and the expected values below
+come from there.
+
+* ``test_capture.py::test_capture_error_count_saturates`` captures 260 bursts
+  of 16 front-end beats with every burst answered SLVERR (the capture
+  testbench's ``error_all`` knob). It checks the data of every beat against the
+  stimulus, that all 260 responses were errors, that ``beats`` counts all 4,160
+  beats and that ``errors`` reads 255. It kills M40, which reads 4.
+* ``test_regs.py`` now holds event 2 high for 65,540 cycles inside its event
+  checks and expects ``ERR_COUNT2`` to read 0xFFFF, then clears it. Every seed
+  runs this check. It kills M44, which reads 4.
 
 Not run against mutants: the full-size configurations, the SOVA full
 configuration and the top-level tests.
