@@ -15,8 +15,8 @@ def harness():
     return verilator_build("vmodel/equalizer", SOURCES, "sbr_equalizer_tb")
 
 
-def model_lines(cycles, zones, neighbors):
-    model = equalizer.Equalizer(FULL)
+def model_lines(cycles, zones, neighbors, model=None):
+    model = model or equalizer.Equalizer(FULL)
     lines = []
     pending = list(neighbors)
     for index, entry in enumerate(cycles):
@@ -51,9 +51,11 @@ def first_difference(expected, actual):
     return f"{len(expected)} lines expected, RTL gave {len(actual)}"
 
 
-def run(harness, tmp_path, sectors, seed, **options):
+def run(harness, tmp_path, sectors, seed, zone_edit=None, model=None, **options):
     rng = np.random.default_rng(seed)
     cycles, zones, neighbors = stimulus.equalizer_run(rng, sectors, **options)
+    if zone_edit is not None:
+        zones = [zone_edit(zone) for zone in zones]
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stimulus.write_equalizer_stimulus(stim, cycles, zones)
@@ -61,7 +63,7 @@ def run(harness, tmp_path, sectors, seed, **options):
                       f"+verilator+seed+{seed}"], timeout=120)
     actual = [tuple(int(value) for value in line.split())
               for line in out.read_text().splitlines() if line.strip()]
-    expected = model_lines(cycles, zones, neighbors)
+    expected = model_lines(cycles, zones, neighbors, model)
     return expected, actual
 
 
@@ -95,6 +97,17 @@ def test_clear_mid_sector(harness, tmp_path):
     """A datapath clear in the middle of the data, then a fresh sector."""
     sectors = [stimulus.EqSector(1, 384, True), stimulus.EqSector(1, 256, True, slot=1)]
     expected, actual = run(harness, tmp_path, sectors, seed=4, clear_at=120)
+    assert actual == expected, first_difference(expected, actual)
+
+
+def test_lms_into_both_rails(harness, tmp_path):
+    """At lms_shift 0 the LMS of an ordinary one-track sector diverges, and
+    the coefficient accumulators must clamp at both ends of their range."""
+    model = equalizer.Equalizer(FULL)
+    expected, actual = run(harness, tmp_path, [stimulus.EqSector(0, 512, True)], seed=6,
+                           zone_edit=lambda zone: dict(zone, lms_shift=0), model=model)
+    assert (model.acc == equalizer.ACC_MAX).any() and (model.acc == equalizer.ACC_MIN).any(), \
+        "the stimulus left both rails of the coefficients unreached"
     assert actual == expected, first_difference(expected, actual)
 
 

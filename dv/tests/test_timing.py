@@ -218,6 +218,20 @@ def test_preamble_frequency_estimate(harness, tmp_path, ppm, nbr_use):
         assert np.abs(codes[first + 1:] - codes[first + 1]).max() <= 2
 
 
+def test_frequency_rails(harness, tmp_path):
+    """A phase error that never closes, since the harness does not follow the
+    codes, walks FA into its rail in each direction. The frequency code must
+    then stay at 511 or -512 instead of wrapping."""
+    sectors = [{"data_cycles": 300, "preamble_cycles": 40}]
+    for bias, rail in ((-0.3, 511), (0.3, -512)):
+        folder = tmp_path / f"rail{rail}"
+        folder.mkdir()
+        expected, actual = run(harness, folder, 9, sectors, gains=(4, 1, 600, 0), bias=bias)
+        held = [line[2] for line in expected].count(rail)
+        assert held > 50, f"the stimulus held the code at {rail} for only {held} cycles"
+        assert actual == expected, first_difference(expected, actual)
+
+
 # Closed loop on the model. The sample path drives a head model through its own
 # AFE codes, as the top-level testbench does, so a loop that walks off shows up
 # here in a minute of Python instead of a full-size run.
