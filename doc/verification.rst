@@ -988,7 +988,7 @@ simulation: that the engines and lanes finish every window they were given.
 Mutants
 -------
 
-The file ``dv/mutants/mutants.tsv`` holds 44 one-line faults spread over the
+The file ``dv/mutants/mutants.tsv`` holds 46 one-line faults spread over the
 units. Each row gives the file and line, the old and new text and the unit
 test that must catch it. They are deliberate test bugs and never enter the
 design.
@@ -998,14 +998,17 @@ Rows M01 to M31 were drawn. ``dv/mutants/draw.py`` drew the lines once with
 line's fault from the first operator of its fixed list that applies. That draw
 left the SOVA engine with one row, the front end with none and the AXI
 manager with capture, the timing loop, the sample buffer, the registers and
-the equalizer with one or two each. Rows M32 to M45 were therefore picked by
+the equalizer with one or two each. Rows M32 to M47 were therefore picked by
 hand in those units. Each is a bug a designer could plausibly make (a reversed
 tie rule, a wrong comparison, an off-by-one bound or index, a term dropped
 from an enable, a dropped saturation or sign extension) in a line whose
 behaviour the specification states, and each names one quick unit test that
 should fail on it.
 
-Every row was committed before its first run. A row leaves the table only
+Every row except M46 and M47 was committed before its first run. Those two
+were first tried on a copy of ``rtl/`` against every quick test of their
+units, and were committed with the tests that kill them (see the survivors
+below). A row leaves the table only
 when its line no longer builds or is gone from the RTL, later rows are only
 added, and ids are never reused. When edits move a row's line, its line
 number is updated and its text stays as it was written.
@@ -1063,8 +1066,8 @@ equalizer and the timing loop, and their line numbers were updated before the
 run. Later the sequencer moved into ``rtl/sbr_sync_seq.sv`` (M03, M10, M13
 and M18) and lines moved in the LLR lane (M11, M15, M21 and M27) and the
 defect monitor (M05), so those rows name their new file and line, with their
-text unchanged. No row was redrawn. The verdicts of M32 to M45 are from
-``dv/mutants/run.py`` run on those rows alone, on the same RTL, after the two
+text unchanged. No row was redrawn. The verdicts of M32 to M47 are from
+``dv/mutants/run.py`` run on those rows alone, on the same RTL, after the
 checks described under the survivors below were added.
 
 .. list-table::
@@ -1117,8 +1120,8 @@ checks described under the survivors below were added.
      - 0
      - 0
    * - timing
+     - 4
      - 3
-     - 2
      - 1
      - 0
    * - regs
@@ -1127,8 +1130,8 @@ checks described under the survivors below were added.
      - 0
      - 0
    * - equalizer
-     - 3
-     - 3
+     - 4
+     - 4
      - 0
      - 0
    * - sample_buffer
@@ -1142,8 +1145,8 @@ checks described under the survivors below were added.
      - 0
      - 0
    * - Total
+     - 46
      - 44
-     - 42
      - 2
      - 0
 
@@ -1331,6 +1334,14 @@ checks described under the survivors below were added.
      - equalizer
      - killed
      - ``test_equalizer.py::test_modes_back_to_back``
+   * - M46
+     - timing
+     - killed
+     - ``test_timing.py::test_frequency_rails``
+   * - M47
+     - equalizer
+     - killed
+     - ``test_equalizer.py::test_lms_into_both_rails``
 
 Hand-picked rows
 ~~~~~~~~~~~~~~~~
@@ -1390,6 +1401,14 @@ Hand-picked rows
    * - M45
      - ``sbr_equalizer_track``
      - LMS updates the coefficients on held words.
+   * - M46
+     - ``sbr_timing``
+     - The frequency accumulator wraps past its positive rail instead of
+       holding at it.
+   * - M47
+     - ``sbr_equalizer_track``
+     - A coefficient accumulator wraps past its positive rail instead of
+       holding at it.
 
 M34 names the mode-change test because in a window that stays in one-track
 mode ``rel[2]`` is already ``REL_MAX`` in every emitted entry, so a one-track
@@ -1462,6 +1481,24 @@ come from there.
 * ``test_regs.py`` now holds event 2 high for 65,540 cycles inside its event
   checks and expects ``ERR_COUNT2`` to read 0xFFFF, then clears it. Every seed
   runs this check. It kills M44, which reads 4.
+
+M46 and M47 were tried on a copy before they became rows, because the two
+rails looked untested. Every quick test of ``test_timing.py`` and
+``test_equalizer.py`` passed on them, and both rails are stated in
+:doc:`timing` and :doc:`equalizer`, so two tests were added, with expected
+values from the model.
+
+* ``test_timing.py::test_frequency_rails`` runs a sector with a constant phase
+  bias of each sign at the zone gains 4 and 1. The harness does not follow the
+  codes, so the phase error never closes and FA walks into its rail. The test
+  checks that the model holds the frequency code at 511 (and at -512) for more
+  than 50 cycles and that the RTL matches the model in every cycle. M46 gives
+  -512 where the model holds 511.
+* ``test_equalizer.py::test_lms_into_both_rails`` runs an ordinary one-track
+  sector at ``lms_shift`` 0, where the LMS diverges within about 100 cycles.
+  It checks that the model ends with coefficient accumulators at both
+  ``-2^21`` and ``2^21 - 1`` and that the RTL matches the model in every
+  cycle. M47 first differs in T0's MSE.
 
 Not run against mutants: the full-size configurations, the SOVA full
 configuration and the top-level tests.
