@@ -1048,9 +1048,9 @@ average of 36 to 54 took 1,253 s and 2,312 s of CPU time, at most 0.9 GB in
 one process. In the run of ``.ci/run`` on two cores (``taskset -c 0,1``),
 where the default is one job, it took 1,785 s beside the other checks.
 
-Those runs had the 30 drawn rows only. The 14 hand-picked rows were run alone
+Those runs had the 30 drawn rows only. The 16 hand-picked rows were run alone
 with ``dv/mutants/run.py`` at its default of two jobs, on the shared 8-core
-machine at a load average of about 11, and took 182 s of wall time and 551 s
+machine at a load average of about 11, and took 180 s of wall time and 517 s
 of CPU time, the builds of their unmodified tests included, at most 0.35 GB
 in one process. At the four jobs of ``make mutants`` on 8 cores we expect
 them to add about 90 s, which has not been timed in CI yet.
@@ -1489,8 +1489,9 @@ rails looked untested. Every quick test of ``test_timing.py`` and
 values from the model.
 
 * ``test_timing.py::test_frequency_rails`` runs a sector with a constant phase
-  bias of each sign at the zone gains 4 and 1. The harness does not follow the
-  codes, so the phase error never closes and FA walks into its rail. The test
+  bias of each sign, with ``timing_kp_shift`` 4 and ``timing_ki_shift`` 1. The
+  harness does not follow the codes, so the phase error never closes and FA
+  walks into its rail. The test
   checks that the model holds the frequency code at 511 (and at -512) for more
   than 50 cycles and that the RTL matches the model in every cycle. M46 gives
   -512 where the model holds 511.

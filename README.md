@@ -273,7 +273,7 @@ before its lanes' side queues moved into register-file macros
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass on this release's RTL |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
-| Mutants, 44 rows, 30 drawn and 14 picked by hand in the units the draw left with two rows or fewer | `make mutants` | 42 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors. The 30 drawn rows took 212 s in the 8-core CI run. The 14 hand-picked rows alone took 182 s of wall time and 551 s of CPU with `dv/mutants/run.py` at two jobs on the shared machine, which we expect to add about 90 s at CI's four jobs (not yet timed in CI) |
+| Mutants, 46 rows, 30 drawn and 16 picked by hand in the units the draw left with two rows or fewer | `make mutants` | 44 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors. The 30 drawn rows took 212 s in the 8-core CI run. The 16 hand-picked rows alone took 180 s of wall time and 517 s of CPU with `dv/mutants/run.py` at two jobs on the shared machine, which we expect to add about 90 s at CI's four jobs (not yet timed in CI) |
 | Coverage of `rtl/` over the test tier | `make coverage` | line points 97.3 % (980 of 1,007), branch points 99.0 % (1,400 of 1,414), target 90 % each; 37 of 37 cover points hit |
 | Unit and top-level tests | `make coverage` (the `make test` tier) | 297 passed, no known failure, long runs deselected |
 
@@ -288,7 +288,7 @@ HOME on all 8 cores, took 667 s for its checks and ended with 301 passed and
 0 failed: `make formal` 167 s alone, then side by side `make coverage` 422 s
 (297 tests passed), lint 500 s, elaboration 325 s and mutants 212 s. A layout
 of two threads shared the machine. That run had the 30 drawn mutant rows and
-not the 14 picked by hand since, nor the two checks added with them. This
+not the 16 picked by hand since, nor the four checks added with them. This
 release was not timed on two cores. The previous release took 1,640 s for
 its checks under `taskset -c 0,1` (limit 100 minutes), and this one adds
 about two minutes of CPU in `make formal` for the metric-spread proofs.
