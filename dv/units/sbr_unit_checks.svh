@@ -1,9 +1,10 @@
-// Clock, reset, error count and verdict of the self-checking unit benches.
-// The including module sets ERROR_LIMIT.
+// Clock, reset, error count, watchdog and verdict of the self-checking unit benches.
+// The including module sets ERROR_LIMIT and CYCLE_LIMIT.
 
-logic clk = 1'b0;
-logic rst_n = 1'b0;
-int   errors = 0;
+logic   clk = 1'b0;
+logic   rst_n = 1'b0;
+int     errors = 0;
+longint clock_cycles = 0;
 
 always #5 clk = !clk;
 
@@ -13,6 +14,14 @@ task automatic fail(input string text);
   if (errors > ERROR_LIMIT) $fatal(1, "TB FAIL too many errors");
 endtask
 
+// Cycle watchdog
+always @(posedge clk) begin
+  clock_cycles <= clock_cycles + 1;
+  if (clock_cycles == CYCLE_LIMIT) begin
+    $fatal(1, "TB FAIL watchdog: no verdict after %0d cycles", clock_cycles);
+  end
+end
+
 // Drive and sample one time unit after a rising edge, so the design and the
 // clocked processes of the bench see stable values at every edge
 task automatic step();
@@ -21,7 +30,7 @@ task automatic step();
 endtask
 
 task automatic finish_run();
-  if (errors == 0) $display("TB PASS");
-  else $display("TB FAIL %0d errors", errors);
+  if (errors == 0) $display("TB PASS after %0d cycles", clock_cycles);
+  else $display("TB FAIL %0d errors after %0d cycles", errors, clock_cycles);
   $finish;
 endtask

@@ -8,6 +8,7 @@ module sbr_axi_tb
   localparam int STREAM_LATENCY = 6;
   localparam int FIRST_KNOWN = STEP_BIAS - NBR_EDGE_PRE;
   localparam int ERROR_LIMIT = 20;
+  localparam longint CYCLE_LIMIT = 200_000;
 
   `include "dv/units/sbr_unit_checks.svh"
 

@@ -115,6 +115,13 @@ module sbr_capture_tb
     $display("TB ERROR at cycle %0d: %s", cycle, text);
   endfunction
 
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle == longint'(max_cycles)) begin
+      $fatal(1, "TB FAIL watchdog: no verdict after %0d cycles", cycle);
+    end
+  end
+
   // Records of what the DUT sampled in each cycle
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -263,7 +270,7 @@ module sbr_capture_tb
 
     // Cycle numbers count rising edges after reset, and the values set
     // after edge n are sampled at edge n + 1.
-    while (cycle < longint'(max_cycles)) begin
+    forever begin
       longint next;
       @(posedge clk);
       #1;

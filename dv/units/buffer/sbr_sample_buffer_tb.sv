@@ -8,6 +8,9 @@ module sbr_sample_buffer_tb;
   localparam int LATENCY_MAX = 28;
   localparam int CLOSE_WAIT = NUM_SEGMENTS + 4;
   localparam int ERROR_LIMIT = 10;
+  // The main loop gives up on its own after 400,000 cycles, so the watchdog
+  // sits above that and only catches a wait outside the loop
+  localparam longint CYCLE_LIMIT = 1_000_000;
 
   `include "dv/units/sbr_unit_checks.svh"
 

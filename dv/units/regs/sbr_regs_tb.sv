@@ -6,6 +6,7 @@ module sbr_regs_tb
 
   localparam int ZONE_USED = 160;
   localparam int ERROR_LIMIT = 20;
+  localparam longint CYCLE_LIMIT = 200_000;
 
   // Register map of the interface document
   localparam logic [15:0] CTRL = 16'h0000;

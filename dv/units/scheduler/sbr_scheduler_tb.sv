@@ -9,6 +9,9 @@ module sbr_scheduler_tb;
   localparam int TIMEOUT = 2000000;
   localparam int DRAIN_LIMIT = 20000;
   localparam int ERROR_LIMIT = 10;
+  // The main loop stops at TIMEOUT and lists the unfinished sectors, so the
+  // watchdog sits above it and only catches a wait outside the loop
+  localparam longint CYCLE_LIMIT = 3_000_000;
 
   `include "dv/units/sbr_unit_checks.svh"
 
