@@ -28,10 +28,61 @@ sync take their clock and their stimulus and output files from
 ``dv/units/sbr_unit_stimulus.svh``. The self-checking benches of the AXI
 manager, the register block, the sample buffer and the scheduler draw their
 own stimulus instead and end with ``TB PASS`` or ``TB FAIL``. They share the
-clock, the error count and the verdict through ``dv/units/sbr_unit_checks.svh``,
-and each sets the error limit at which its run stops. Both files are included
-with their path from the repository root, so Verilator must run there, as
-``dv/tests/conftest.py`` does.
+clock, the error count, a cycle watchdog and the verdict through
+``dv/units/sbr_unit_checks.svh``, and each sets the error limit and the cycle
+limit at which its run stops. Both files are included with their path from the
+repository root, so Verilator must run there, as ``dv/tests/conftest.py`` does.
+
+A self-checking bench must fail on its own when the unit hangs. Without a
+limit, a bench that waits for a handshake is only stopped by the test's
+wall-clock time-out, which says nothing about where it stuck. The watchdog ends
+the run with ``TB FAIL watchdog`` and a non-zero exit once the bench reaches
+its cycle limit without a verdict, and the verdict line gives the cycle count
+(``TB PASS after 11260 cycles``). The capture bench
+(``dv/units/axi/sbr_capture_tb.sv``) has the same watchdog of its own, set
+with ``+max_cycles``. A run that stops without a verdict fails the test too,
+because the tests require ``TB PASS`` in the output. Each limit sits well above
+the longest run among the bench's tests, full and reduced builds alike:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Bench
+     - Longest passing run (cycles)
+     - Watchdog (cycles)
+     - Own loop limit (cycles)
+   * - AXI manager
+     - 13,695
+     - 200,000
+     -
+   * - Capture
+     - 686
+     - 20,000
+     -
+   * - Register block
+     - 11,260
+     - 200,000
+     -
+   * - Sample buffer
+     - 93,962
+     - 1,000,000
+     - 400,000
+   * - Scheduler
+     - 148,003
+     - 3,000,000
+     - 2,000,000
+
+The sample buffer and scheduler benches also end their main loop at a limit of
+their own and report what did not finish (the scheduler lists its unfinished
+sectors). Their watchdog sits above that limit and only catches a wait outside
+the loop.
+
+None of the harnesses can hang, those of the BMU lane, the LLR lane and unit
+and the SOVA engine included. They drive every cycle from the stimulus file
+and never wait for the unit. A unit that stalls shows up as missing or wrong
+records in the comparison with the model. The one wait among them, ``await``
+in the LLR unit harness, stops the run after 100,000 cycles.
 
 .. list-table::
    :header-rows: 1
