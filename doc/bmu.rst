@@ -213,14 +213,17 @@ The floor at 2048 (a standard deviation of 0.18 of a level) is there for the
 first pass of clean sectors. Its ``var_sync`` comes from the words before the
 mark, and on a clean preamble the equalizer's error is far smaller than on
 data, where the FIR's misfit to the target remains. The first sector after a
-reset has nothing else in its ``V``. In a noiseless one-track sector of the
-top-level testbench, for example, ``var_sync`` was 215 while the data words
-gave about 4,600. With the former floor of 512 the scale sat at 1020, the
-channel terms of the right path reached ``C_MAX_1T`` at the largest
-residuals of the misfit, and three bits of 8,192 were wrong, while the same
-samples with the data's variance gave none. The floor lies below the variance
-of every point of the accuracy sweep near BER 1e-3 (at least 4,816), so it
-changes the metric scale only of sectors cleaner than those.
+reset has nothing else in its ``V``. We saw this on an earlier RTL, whose
+floor was 512, in the noiseless 8,192-bit sector of
+``test_top_onetrack_frequency_offset`` at +300 ppm. Its ``var_sync`` was 215
+while the data words gave about 4,600. The scale sat at 1020, the channel
+terms of the right path reached ``C_MAX_1T`` at the largest residuals of the
+misfit, and three bits were wrong in block and model alike. The model
+detected the recorded samples without error once the floor was 2048. The
+floor lies below the variance of every point of the accuracy sweep near
+BER 1e-3 (at least 4,816 in the ``make accuracy`` run made with that change,
+on an earlier model), so it changes the metric scale only of sectors cleaner
+than those.
 
 One floor does not fit every track, because the misfit that a clean preamble
 hides differs from track to track. It is largest on the top track of a
@@ -236,13 +239,14 @@ optical-storage paper on reduced-complexity Viterbi detection, which counts
 the residual interference of the equalizer with the noise (section III-B).
 The zones of the top-level testbench, designed at 20 dB, get floors of 69, 84
 and 147 (variances 4,416, 5,376 and 9,408) for T0, T1 and T2 of a three-track
-zone. Before the floors, the noiseless 528-bit sector of
-``test_top_threetrack_back_to_back`` latched 7,305 for T2, against 11,528 on
-its data, and the upper pair lost T1 bits 257 and 258 in a joint error event
-with T2. On a recording of the same sector with the floors, the model takes
-the same event when every track is weighed by 7,305, and none with the
-floors, which give 5,515 and 9,408 for T1 and T2 (6,737 and 10,839 on the
-data).
+zone. The figures that follow are from ``test_top_threetrack_back_to_back``
+on earlier RTL, just before and just after the floors were added. Without
+the floors, its noiseless 528-bit sector latched 7,305 for T2, against
+11,528 on its data, and the upper pair lost T1 bits 257 and 258 in a joint
+error event with T2. On a recording of the same sector with the floors, the
+model takes the same event when every track is weighed by 7,305, and none
+with the floors, which give 5,515 and 9,408 for T1 and T2 (6,737 and 10,839
+on the data).
 
 Scaled tables
 ^^^^^^^^^^^^^
@@ -444,7 +448,10 @@ Synthesis
 One full-size lane was synthesized alone with
 ``make synth-unit UNIT=sbr_bmu_lane FILELIST=rtl/sbr_bmu.f`` (OpenROAD flow,
 ASAP7, 533 MHz) and timed before placement, so the figures hold gate delays
-and ABC's buffering but no wires.
+and ABC's buffering but no wires. Every figure of this section is of an
+earlier RTL, before the variance floors, and was not measured again. The
+lane of the previous release's RTL is in the ``make synth`` table of
+:doc:`implementation`.
 
 =================  ========  ===========  ================  ===============
 Run                Cells     Area (um2)   Setup WNS, slow   Hold WNS, fast

@@ -417,7 +417,10 @@ Synthesis
 The engine is synthesized alone with ``make synth-unit UNIT=sbr_sova_engine
 FILELIST=rtl/sbr_sova_engine.f`` (OpenROAD flow, ASAP7, 533 MHz) and timed
 before placement, so the figures hold gate delays and ABC's buffering but no
-wires. The area includes the register-file macros.
+wires. The area includes the register-file macros. The three full-size runs
+below are of earlier RTL, one for each step in the table, and the full-size
+engine has not been synthesized alone on this release's RTL. The previous
+release's engine is in the ``make synth`` table of :doc:`implementation`.
 
 =======================================  =======  ==========  ===============  ==============
 RTL                                      Cells    Area (um2)  Setup WNS, slow  Hold WNS, fast
@@ -446,10 +449,14 @@ so the figure can only come down much further with a narrower or coarser
 reliability, which changes the LLRs, or with a shorter update. ``SBR_SMALL``
 has not been synthesized with the current RTL.
 
-At the layout size (``SMALL=1 LAYOUT=1``) the registered ring write port takes
-the engine from 41,890 to 41,912 cells (3,287 to 3,660 flip-flops) and the
-setup WNS at the slow corner from +451.2 ps, at a data pin of the ring, to
-+485.4 ps, at the new data register. The 368 data pins of the ring now fail
-hold at the fast corner by up to 2.3 ps with ideal clocks. Each is driven by
+At the layout size, ``make synth-unit`` with ``SMALL=1 LAYOUT=1`` shows what
+the registered ring write port costs. On the RTL before that change, whose
+engine files are those of the previous release, the engine has 41,890 cells
+(3,287 flip-flops) and a setup WNS at the slow corner of +451.2 ps, at a data
+pin of the ring. On this release's RTL, before the ACS got its trellis
+parameters (Yosys finds the default build equivalent to the ACS before them),
+it has 41,912 cells (3,660 flip-flops) and +485.4 ps, at the new data
+register. The 368 data pins of the ring now fail hold at the
+fast corner by up to 2.3 ps with ideal clocks. Each is driven by
 its own register against the macro's 50 ps hold time, and the layout flow's
 hold repair has to pad these paths.
