@@ -234,9 +234,9 @@ The last first-pass window of a full sector (core 384 steps, 448 steps with
 warm-up) is issued about 108 cycles before cycle 0 and runs 896 cycles, so T
 is about 790 cycles plus its retirement latency. We first put T + P near
 1,000, which gave a margin of about 550 cycles at G = 0. The margin test
-(``test_top_decoder_apriori_margin``) shows less. With G of 46 cycles and T
-of 1,019 it overflows the third sector once the first answer is 434 cycles
-late, so P is about 191 cycles, T + P about 1,210, and the margin at G = 0
+(``test_top_decoder_apriori_margin``) shows less. In ``make test-long`` on
+this release's RTL, with G of 46 cycles and T of 1,019, it overflows the
+third sector once the first answer is 434 cycles late, so P is about 191 cycles, T + P about 1,210, and the margin at G = 0
 about 340 cycles. After segment 0,
 sector n frees a segment every 512 cycles, as fast as sector n + 2 takes them,
 because the a-priori data arrives at the media rate. Note that the bound does
@@ -248,6 +248,10 @@ latency of the front end and equalizer. P is internal and is not measured.
 Synthesis
 ---------
 
+The figures of this section are of earlier RTL and were not measured again.
+The buffer of the previous release's RTL is in the ``make synth`` table of
+:doc:`implementation`.
+
 ``make synth`` gave 194,110 cells outside the macros with a worst setup slack
 of +734.5 ps at 533 MHz, on the RTL before the response pick. A generic-gate
 count with the hierarchy kept (Yosys ``synth -noabc``, macros as black boxes)
@@ -255,8 +259,9 @@ put 41,287 of 112,767 gates in the bank module. 37,720 of them were two-input
 multiplexers, nearly all in the response network that routes four 448-bit bank
 outputs to 20 requesters. With the bank decoded a cycle ahead the bank module
 has 32,407 gates and the buffer 103,887.
-``make synth-unit UNIT=sbr_sample_buffer FILELIST=rtl/sbr_top.f`` on the new
-RTL gave 205,000 cells outside 280 macros and +598.6 ps. There is no run of
+``make synth-unit UNIT=sbr_sample_buffer FILELIST=rtl/sbr_top.f`` on the
+first RTL with the response pick gave 205,000 cells outside 280 macros and
++598.6 ps. There is no run of
 that target on the old RTL, so this figure can't be set against the 194,110
 of ``make synth``, which uses its own set-up.
 
@@ -292,7 +297,9 @@ read, so segments are reused many times. The tests are:
 
 Segment ownership, the free-list count, reads of written and mapped words
 only, and the handshakes are checked by assertions in the RTL during every
-run. The highest latency seen was 23 cycles.
+run. On this release's RTL the highest latency in ``test_sample_buffer.py``
+was 24 cycles, in the full-size ``reset`` run with seed 1 (23 in both
+``stream`` runs, 10 at ``SBR_SMALL``).
 
 ``dv/formal/sbr_sample_buffer_segments.sby`` proves the segment bookkeeping
 at ``SBR_SMALL`` by k-induction: a segment is never allocated while on a map,
