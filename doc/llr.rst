@@ -238,14 +238,17 @@ The skid does not slow a requester down. A request granted in the cycle it
 is presented never enters the skid, and after a grant from the skid, ready
 rises in the next cycle and the following request can be granted in that
 cycle. Grants thus come in the same cycles as when ready followed the grant.
-``test_apriori_ring``, ``test_apriori_retry_pass`` and both cases of
-``test_apriori_release_three_tracks`` (``dv/tests/test_llr_unit.py``) gave
-the same output, cycle for cycle, on the RTL with and without the skid. What a BMU context can see is
-that its request is taken earlier, so it presents the next word earlier. If
-its sector is aborted meanwhile, it may fetch one word past ``end_step`` that
-it would otherwise have skipped. The word is in the ring, because the window
-was issued with its whole range available, and the lane pops it without
-using it (see :doc:`bmu`, aborted sectors). During reset and in the first
+We ran ``test_apriori_ring``, ``test_apriori_retry_pass`` and both cases of
+``test_apriori_release_three_tracks`` (``dv/tests/test_llr_unit.py``) on this
+release's RTL and on the RTL just before the skid, and compared the output
+files of the testbench. Every line but the request takes was the same, cycle
+for cycle. Of the 1,124 takes, 27 came 2 cycles earlier with the skid and 98
+(all in the full-size release case) 1 cycle earlier. What a BMU context can
+see is that its request is taken earlier, so it presents the next word
+earlier. If its sector is aborted meanwhile, it may fetch one word past
+``end_step`` that it would otherwise have skipped. The word is in the ring,
+because the window was issued with its whole range available, and the lane
+pops it without using it (see :doc:`bmu`, aborted sectors). During reset and in the first
 cycle after ``i_rst_n`` rises or ``i_clear`` is released, every
 ``o_apr_rd_ready`` is low.
 
@@ -289,6 +292,9 @@ Synthesis
 
 Figures are from ``make synth-unit UNIT=sbr_llr FILELIST=rtl/sbr_llr.f`` at
 full size, ASAP7 slow corner, before placement. Cells exclude the macros.
+The first two runs are of earlier RTL, and the third, with the skid, is of
+the previous release's RTL. This release registers the macro inputs, and the
+whole unit has not been synthesized alone on it.
 
 .. list-table::
    :header-rows: 1
@@ -322,12 +328,13 @@ register. Hold at the fast corner is -50.0 ps before and after the skid.
 
 The layout's constraints (``syn/pnr.sdc``) give a port a quarter period and
 add 20 ps of uncertainty. Timed against them with OpenSTA, before placement,
-the full-size netlist before the skid had +6.9 ps on the port-to-port path
-into ``o_apr_rd_ready``, and every request, slot and valid bit of the 20
-requesters and ``i_sector_cfg`` reached ready without a register. With the
-skid the only paths from an input port to an output port are those from
-``i_rst_n`` to ``o_apr_tready`` and ``o_llr_tvalid``, which hold the stream
-handshakes low in reset, and the worst slack of the unit is +133.9 ps, from
+the full-size netlist of the earlier RTL before the skid had +6.9 ps on the
+port-to-port path into ``o_apr_rd_ready``, and every request, slot and valid
+bit of the 20 requesters and ``i_sector_cfg`` reached ready without a
+register. With the skid (the previous release's RTL) the only paths from an
+input port to an output port are those from ``i_rst_n`` to ``o_apr_tready``
+and ``o_llr_tvalid``, which hold the stream handshakes low in reset, and the
+worst slack of the unit is +133.9 ps, from
 ``i_apr_rd_word`` into ``grant_addr_r``. The request ports reached the grant
 registers with +131.3 ps before the skid, so the skid leaves the request side
 of the grant as it was.
@@ -335,9 +342,9 @@ of the grant as it was.
 Registering the macro inputs adds the even bank's row to the grant registers.
 The ring alone (``make synth-unit UNIT=sbr_llr_apr FILELIST=rtl/sbr_llr.f``),
 timed with OpenSTA against ``syn/pnr.sdc`` before placement, has +168.3 ps
-from ``i_apr_rd_word`` into the grant registers, against +136.6 ps for the
-ring alone before the change. The generic-gate split below is of the RTL
-before the skid.
+from ``i_apr_rd_word`` into the grant registers on this release's RTL,
+against +136.6 ps on the previous release's. The generic-gate split below is
+of earlier RTL, before the skid, and was not measured again.
 
 A generic-gate count with the hierarchy kept (Yosys ``synth -noabc``, macros as
 black boxes) shows where the cells go. The side queues were the largest single
