@@ -100,10 +100,11 @@ synthesized once however many instances it has.
   own. The top boxes the ten ``sbr_bmu_lane`` instances directly and
   flattens the wiring. We dropped the separate BMU level because writing a
   timing model of it through ten lane models took 16 minutes, far longer
-  than its synthesis.
+  than its synthesis, in a ``make synth`` run on earlier RTL.
 * ``sbr_frontend`` is synthesized with its three ``sbr_frontend_lane``
-  instances as boxes. The lane takes 217 s and the front end around it 44 s,
-  where the whole front end took about 700 s.
+  instances as boxes. In a ``make synth`` run on earlier RTL the lane took
+  217 s and the front end around it 44 s, where the whole front end had
+  taken about 700 s.
 
 A unit with boxes is flattened, because the keep pass of the flow needs a
 size for every box. Its netlist gives each box instance the box's local
@@ -118,19 +119,20 @@ gives every instance its own module, so a kept submodule is still mapped once
 per instance. The engine is the exception and is mapped flat, as ``make
 synth-unit`` maps it. Its 240 copies of ``sbr_sova_rel_update`` are over the
 keep threshold, and an update mapped on its own cannot be merged with the
-context select in front of it. We tried the update as a box: the engine then
-failed setup by 335.8 ps on the loop from the context register through the
-update into the path memory, where the flat netlist of the same RTL met
-timing with +347.2 ps. Boxing the LLR lanes was tried as well and dropped,
-because it saved no time and the flattened a-priori ring around them lost
-68 ps.
+context select in front of it. We tried the update as a box in ``make synth``
+on earlier RTL. The engine then failed setup by 335.8 ps on the loop from the
+context register through the update into the path memory, where the flat
+netlist of the same RTL met timing with +347.2 ps. Boxing the LLR lanes was tried as well, on the same
+earlier RTL, and dropped, because it saved no time and the flattened
+a-priori ring around them lost 68 ps.
 
 ABC maps a kept submodule alone and takes every input of it as arriving at
 the clock edge. A signal that arrives late from another submodule can
 therefore end up at the start of a long chain. The scheduler's window
 generator did this with the issue pick, which it folded into the start of its
-count's carry chain, and the scheduler failed by 2.7 ps until the count's
-successor was taken from the count every cycle instead of under the issue.
+count's carry chain, and in ``make synth`` on earlier RTL the scheduler
+failed by 2.7 ps until the count's successor was taken from the count every
+cycle instead of under the issue.
 Where a late signal enters a kept submodule, we keep it out of arithmetic in
 the RTL and let it select only.
 
