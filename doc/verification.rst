@@ -70,6 +70,14 @@ with their path from the repository root, so Verilator must run there, as
        sectors of every mode decoded without error, two-track packet order,
        global iterations (extrinsic signs with agreeing and with saturated
        wrong-sign a-priori), aborted sectors and the a-priori order rule.
+   * - ``test_model_sample_path.py``
+     - The sample-path model alone: the soft mark search against the
+       correlation examples of :doc:`sync` and against the hard search on
+       clean samples, a threshold above the peak, preamble re-acquisition
+       within the retry limit and not below it, the firmware's clear of a
+       failed reader, the variance of a newly detected track taken from T0's,
+       and timing, equalizer and front-end states that must not grow over a
+       long run, because the replay copies them at every checkpoint.
    * - ``test_model_speed.py``
      - Run time of the model's detection side on a 4 KB two-track sector
        with one iteration, under 60 s.
