@@ -147,10 +147,12 @@ sector of 8,192 bits (seed 2) with the loop open and the samples at a fixed
 offset from the bit centres, on the open-loop set-up of
 ``test_detector_without_k_at_offset`` (``dv/tests/test_timing.py``, run by
 ``make test-long``). The last column is with the residual limit described
-below. The test itself runs the two rows at 0.2 bit of that column. We ran the
-other offsets and the slicer column without the limit by hand on the same
-set-up and the current model. The column of right decisions is from an
-earlier run of the set-up and was not repeated.
+below. The test itself runs the two rows at 0.2 bit of that column, and on
+this release's model it gave +5.45 and −5.39. We ran the other offsets and
+the two columns without the limit by hand on the same set-up and this
+release's model, with the limit set out of reach. For the column of right
+decisions the detector was given T0's written bits in place of the slicer's
+decisions.
 
 .. list-table::
    :header-rows: 1
@@ -161,40 +163,41 @@ earlier run of the set-up and was not repeated.
      - Slicer decisions, no limit
      - Slicer decisions, with limit
    * - −0.3 (early)
-     - +64.7
+     - +63.7
      - +2.0
      - +4.3
    * - −0.2
-     - +44.5
+     - +43.8
      - −1.0
      - +5.5
    * - −0.1
-     - +23.8
+     - +23.4
      - −0.8
      - +3.6
    * - 0
-     - +3.0
+     - +2.9
      - +1.3
      - −1.3
    * - +0.1
-     - −18.0
+     - −17.8
      - −5.7
      - −3.6
    * - +0.2
-     - −38.8
+     - −38.3
      - −15.3
      - −5.4
    * - +0.3 (late)
-     - −59.0
+     - −58.1
      - −19.8
      - −5.7
 
 With the slicer's decisions the detector is dead from 0.2 bit early to the
 right phase and negative on average, so the loop drifts early until it slips
 a bit, and the integral path takes up the average with every slip. That is the steady walk of the frequency code to −50 and −39 codes that
-these sectors showed. Taking K's ITI out of the sample but keeping the
-slicer's decisions still left the early side weak (+11.3 at 0.3 bit early
-against +64.7), so the decisions are the cause rather than the ITI in the
+these sectors showed. In a further hand run on the same set-up we took K's
+ITI, formed from K's written bits, out of T0's sample and kept the slicer's
+decisions, without the limit. The early side stayed weak (+10.6 at 0.3 bit early against +63.7 with
+right decisions), so the decisions are the cause rather than the ITI in the
 sample.
 
 We therefore leave untrusted lanes out of pe. On a data word read without K
