@@ -673,10 +673,12 @@ induction yet and are collected in ``make formal-open``, outside CI. CI runs
 ``make formal`` first and alone, because beside the builds the proofs were
 starved past their limits.
 
-The times below are the user CPU time of each make target, run one after the
-other on the shared 8-core machine. The CPU time hardly depends on the load,
-but the wall time does (the segment proof took 175 s of wall time at a load
-of 23), which is why the time limits are several times the CPU figures.
+The results and times below are from each make target on this release's
+RTL, run one after the other on the shared 8-core machine at a load of about
+12. The times are user CPU time. The CPU time hardly depends on the load, but
+the wall time does (on earlier RTL the segment proof once took 175 s of wall
+time at a load of 23), which is why the time limits are several times the CPU
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -689,23 +691,23 @@ of 23), which is why the time limits are several times the CPU figures.
    * - Window order and issue progress
      - ``make formal-window-order``
      - 3
-     - unbounded, passes (21 s of CPU)
+     - unbounded, passes (11 s of CPU)
    * - LLR retirement order
      - ``make formal-retire-order``
      - 1
-     - unbounded, passes (99 s of CPU)
+     - unbounded, passes (50 s of CPU)
    * - LLR retirement progress under backpressure
      - ``make formal-retire-progress``
      - 1
-     - unbounded, passes (81 s of CPU)
+     - unbounded, passes (47 s of CPU)
    * - Buffer segment ownership
      - ``make formal-segment-ownership``
      - 1
-     - unbounded, passes (59 s of CPU)
+     - unbounded, passes (33 s of CPU)
    * - Metric spread, two tracks, 8 states
      - ``make formal-metric-spread-two-track``
      - 2
-     - unbounded, passes (115 s of CPU)
+     - unbounded, passes (155 s of CPU)
    * - Metric spread, one track, 4 states
      - ``make formal-metric-spread-one-track``
      - 2
@@ -999,10 +1001,10 @@ end by the beats ahead of it and the start-up of the read stage.
 
 Both runs use Bitwuzla and map the FIFO memories to flops before the proof.
 With Yices the order run's induction step did not finish within the
-10-minute limit. Each run needs about 100 s of CPU. On a machine loaded about
-four times over by builds, both ran into their 10-minute limit in
-``make -j 2 formal``, which is one more reason for CI to run the proofs
-alone. Bounded runs of the same properties slow down sharply once beats can
+10-minute limit. Each run needs about 50 s of CPU (see the table above). On
+earlier RTL, on a machine loaded about four times over by builds, both ran
+into their 10-minute limit in ``make -j 2 formal``, which is one more reason
+for CI to run the proofs alone. Bounded runs of the same properties slow down sharply once beats can
 appear (about step 8) with Yices, ABC and btormc alike, so there is no
 bounded companion run.
 
