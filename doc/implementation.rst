@@ -384,9 +384,10 @@ Engine cells
 ------------
 
 Most of the engine is its reliability update. One ``sbr_sova_rel_update``
-mapped alone (``make -f syn/synth.mk synth-netlist-sbr_sova_rel_update``) is
-1,209 cells, so the 240 copies in the full-size engine account for about
-290,000 of its 331,881 cells (``make synth``). The other 42,000 or so
+mapped alone (``make -f syn/synth.mk synth-netlist-sbr_sova_rel_update``, on
+earlier RTL) is 1,209 cells, so the 240 copies in the full-size engine
+account for about 290,000 of its 331,881 cells (``make synth``, previous
+release's RTL). The other 42,000 or so
 are the register-exchange path memory and pipeline flip-flops, the two-stage
 ACS, the context selects and the best-state search, while the frozen columns
 are held in eight ``fakeregfile_32x46`` macros.
