@@ -221,9 +221,9 @@ terms of the right path reached ``C_MAX_1T`` at the largest residuals of the
 misfit, and three bits were wrong in block and model alike. The model
 detected the recorded samples without error once the floor was 2048. The
 floor lies below the variance of every point of the accuracy sweep near
-BER 1e-3 (at least 4,816 in the ``make accuracy`` run made with that change,
-on an earlier model), so it changes the metric scale only of sectors cleaner
-than those.
+BER 1e-3 (at least 4,816 in the sweep of ``dv/model/accuracy_run.py`` on the
+model of that earlier RTL), so it changes the metric scale only of sectors
+cleaner than those.
 
 One floor does not fit every track, because the misfit that a clean preamble
 hides differs from track to track. It is largest on the top track of a
