@@ -122,9 +122,9 @@ keep threshold, and an update mapped on its own cannot be merged with the
 context select in front of it. We tried the update as a box in ``make synth``
 on earlier RTL. The engine then failed setup by 335.8 ps on the loop from the
 context register through the update into the path memory, where the flat
-netlist of the same RTL met timing with +347.2 ps. Boxing the LLR lanes was tried as well, on the same
-earlier RTL, and dropped, because it saved no time and the flattened
-a-priori ring around them lost 68 ps.
+netlist of the same RTL met timing with +347.2 ps. Boxing the LLR lanes was
+tried as well, on the same earlier RTL, and dropped, because it saved no time
+and the flattened a-priori ring around them lost 68 ps.
 
 ABC maps a kept submodule alone and takes every input of it as arriving at
 the clock edge. A signal that arrives late from another submodule can
@@ -387,10 +387,10 @@ Most of the engine is its reliability update. One ``sbr_sova_rel_update``
 mapped alone (``make -f syn/synth.mk synth-netlist-sbr_sova_rel_update``, on
 earlier RTL) is 1,209 cells, so the 240 copies in the full-size engine
 account for about 290,000 of its 331,881 cells (``make synth``, previous
-release's RTL). The other 42,000 or so
-are the register-exchange path memory and pipeline flip-flops, the two-stage
-ACS, the context selects and the best-state search, while the frozen columns
-are held in eight ``fakeregfile_32x46`` macros.
+release's RTL). The other 42,000 or so are the register-exchange path memory
+and pipeline flip-flops, the two-stage ACS, the context selects and the
+best-state search, while the frozen columns are held in eight
+``fakeregfile_32x46`` macros.
 
 Reruns
 ------

@@ -236,10 +236,10 @@ is about 790 cycles plus its retirement latency. We first put T + P near
 1,000, which gave a margin of about 550 cycles at G = 0. The margin test
 (``test_top_decoder_apriori_margin``) shows less. In ``make test-long`` on
 this release's RTL, with G of 46 cycles and T of 1,019, it overflows the
-third sector once the first answer is 434 cycles late, so P is about 191 cycles, T + P about 1,210, and the margin at G = 0
-about 340 cycles. After segment 0,
-sector n frees a segment every 512 cycles, as fast as sector n + 2 takes them,
-because the a-priori data arrives at the media rate. Note that the bound does
+third sector once the first answer is 434 cycles late, so P is about 191
+cycles, T + P about 1,210, and the margin at G = 0 about 340 cycles. After
+segment 0, sector n frees a segment every 512 cycles, as fast as sector n + 2
+takes them, because the a-priori data arrives at the media rate. Note that the bound does
 not hold if sector n uses the whole 2,000-cycle latency allowance and G is
 below about 320 cycles. The throughput test prints T, counted from the ADC
 word that carries the sector's last data bit, so it errs long by the
@@ -261,9 +261,9 @@ outputs to 20 requesters. With the bank decoded a cycle ahead the bank module
 has 32,407 gates and the buffer 103,887.
 ``make synth-unit UNIT=sbr_sample_buffer FILELIST=rtl/sbr_top.f`` on the
 first RTL with the response pick gave 205,000 cells outside 280 macros and
-+598.6 ps. There is no run of
-that target on the old RTL, so this figure can't be set against the 194,110
-of ``make synth``, which uses its own set-up.
++598.6 ps. There is no run of that target on the old RTL, so this figure
+can't be set against the 194,110 of ``make synth``, which uses its own
+set-up.
 
 Verification
 ------------

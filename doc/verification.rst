@@ -1004,9 +1004,9 @@ With Yices the order run's induction step did not finish within the
 10-minute limit. Each run needs about 50 s of CPU (see the table above). On
 earlier RTL, on a machine loaded about four times over by builds, both ran
 into their 10-minute limit in ``make -j 2 formal``, which is one more reason
-for CI to run the proofs alone. Bounded runs of the same properties slow down sharply once beats can
-appear (about step 8) with Yices, ABC and btormc alike, so there is no
-bounded companion run.
+for CI to run the proofs alone. Bounded runs of the same properties slow
+down sharply once beats can appear (about step 8) with Yices, ABC and btormc
+alike, so there is no bounded companion run.
 
 Not proved yet
 ~~~~~~~~~~~~~~
