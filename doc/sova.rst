@@ -456,7 +456,7 @@ engine files are those of the previous release, the engine has 41,890 cells
 pin of the ring. On this release's RTL, before the ACS got its trellis
 parameters (Yosys finds the default build equivalent to the ACS before them),
 it has 41,912 cells (3,660 flip-flops) and +485.4 ps, at the new data
-register. The 368 data pins of the ring now fail hold at the
-fast corner by up to 2.3 ps with ideal clocks. Each is driven by
-its own register against the macro's 50 ps hold time, and the layout flow's
-hold repair has to pad these paths.
+register. The 368 data pins of the ring now fail hold at the fast corner by
+up to 2.3 ps with ideal clocks. Each is driven by its own register against
+the macro's 50 ps hold time, and the layout flow's hold repair has to pad
+these paths.
