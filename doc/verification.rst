@@ -715,11 +715,11 @@ figures.
    * - Metric spread, two tracks, 16 states
      - ``make formal-metric-spread-two-track-full``
      - 2
-     - not closed, time limit
+     - not closed, base case passes and induction reaches the 10-minute limit
    * - Metric spread, one track, 16 states
      - ``make formal-metric-spread-one-track-full``
      - 2
-     - not closed, time limit
+     - not closed, base case passes and induction reaches the 10-minute limit
 
 Window order
 ~~~~~~~~~~~~
@@ -1013,10 +1013,11 @@ Not proved yet
 
 The metric spread has no unbounded proof at the full 16 states with 11-bit
 metrics. The runs of ``make formal-open`` are the small set-up at the
-default parameters. Both base cases pass, and with Bitwuzla neither
-induction step finished at depth 2 within the 10-minute limit on the loaded
-machine. Without the window above, the one-track induction step failed
-within 2 minutes on a state of the kind described there.
+default parameters. On this release's RTL both base cases pass, and with
+Bitwuzla neither induction step finished at depth 2 within the 10-minute
+limit on the loaded machine. In an earlier trial without the window above,
+the one-track induction step failed within 2 minutes on a state of the kind
+described there.
 
 Before the small trellises, we tried the following at full size with the
 earlier set-up, each on a scratch copy that is not committed. That set-up
