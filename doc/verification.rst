@@ -121,6 +121,14 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        sectors of every mode decoded without error, two-track packet order,
        global iterations (extrinsic signs with agreeing and with saturated
        wrong-sign a-priori), aborted sectors and the a-priori order rule.
+   * - ``test_model_sample_path.py``
+     - The sample-path model alone: the soft mark search against the
+       correlation examples of :doc:`sync` and against the hard search on
+       clean samples, a threshold above the peak, preamble re-acquisition
+       within the retry limit and not below it, the firmware's clear of a
+       failed reader, the variance of a newly detected track taken from T0's,
+       and timing, equalizer and front-end states that must not grow over a
+       long run, because the replay copies them at every checkpoint.
    * - ``test_model_speed.py``
      - Run time of the model's detection side on a 4 KB two-track sector
        with one iteration, under 60 s.
@@ -716,10 +724,12 @@ induction yet and are collected in ``make formal-open``, outside CI. CI runs
 ``make formal`` first and alone, because beside the builds the proofs were
 starved past their limits.
 
-The times below are the user CPU time of each make target, run one after the
-other on the shared 8-core machine. The CPU time hardly depends on the load,
-but the wall time does (the segment proof took 175 s of wall time at a load
-of 23), which is why the time limits are several times the CPU figures.
+The results and times below are from each make target on this release's
+RTL, run one after the other on the shared 8-core machine at a load of about
+12. The times are user CPU time. The CPU time hardly depends on the load, but
+the wall time does (on earlier RTL the segment proof once took 175 s of wall
+time at a load of 23), which is why the time limits are several times the CPU
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -732,23 +742,23 @@ of 23), which is why the time limits are several times the CPU figures.
    * - Window order and issue progress
      - ``make formal-window-order``
      - 3
-     - unbounded, passes (21 s of CPU)
+     - unbounded, passes (11 s of CPU)
    * - LLR retirement order
      - ``make formal-retire-order``
      - 1
-     - unbounded, passes (99 s of CPU)
+     - unbounded, passes (50 s of CPU)
    * - LLR retirement progress under backpressure
      - ``make formal-retire-progress``
      - 1
-     - unbounded, passes (81 s of CPU)
+     - unbounded, passes (47 s of CPU)
    * - Buffer segment ownership
      - ``make formal-segment-ownership``
      - 1
-     - unbounded, passes (59 s of CPU)
+     - unbounded, passes (33 s of CPU)
    * - Metric spread, two tracks, 8 states
      - ``make formal-metric-spread-two-track``
      - 2
-     - unbounded, passes (115 s of CPU)
+     - unbounded, passes (155 s of CPU)
    * - Metric spread, one track, 4 states
      - ``make formal-metric-spread-one-track``
      - 2
@@ -756,11 +766,11 @@ of 23), which is why the time limits are several times the CPU figures.
    * - Metric spread, two tracks, 16 states
      - ``make formal-metric-spread-two-track-full``
      - 2
-     - not closed, time limit
+     - not closed, base case passes and induction reaches the 10-minute limit
    * - Metric spread, one track, 16 states
      - ``make formal-metric-spread-one-track-full``
      - 2
-     - not closed, time limit
+     - not closed, base case passes and induction reaches the 10-minute limit
 
 Window order
 ~~~~~~~~~~~~
@@ -1042,22 +1052,23 @@ end by the beats ahead of it and the start-up of the read stage.
 
 Both runs use Bitwuzla and map the FIFO memories to flops before the proof.
 With Yices the order run's induction step did not finish within the
-10-minute limit. Each run needs about 100 s of CPU. On a machine loaded about
-four times over by builds, both ran into their 10-minute limit in
-``make -j 2 formal``, which is one more reason for CI to run the proofs
-alone. Bounded runs of the same properties slow down sharply once beats can
-appear (about step 8) with Yices, ABC and btormc alike, so there is no
-bounded companion run.
+10-minute limit. Each run needs about 50 s of CPU (see the table above). On
+earlier RTL, on a machine loaded about four times over by builds, both ran
+into their 10-minute limit in ``make -j 2 formal``, which is one more reason
+for CI to run the proofs alone. Bounded runs of the same properties slow
+down sharply once beats can appear (about step 8) with Yices, ABC and btormc
+alike, so there is no bounded companion run.
 
 Not proved yet
 ~~~~~~~~~~~~~~
 
 The metric spread has no unbounded proof at the full 16 states with 11-bit
 metrics. The runs of ``make formal-open`` are the small set-up at the
-default parameters. Both base cases pass, and with Bitwuzla neither
-induction step finished at depth 2 within the 10-minute limit on the loaded
-machine. Without the window above, the one-track induction step failed
-within 2 minutes on a state of the kind described there.
+default parameters. On this release's RTL both base cases pass, and with
+Bitwuzla neither induction step finished at depth 2 within the 10-minute
+limit on the loaded machine. In an earlier trial without the window above,
+the one-track induction step failed within 2 minutes on a state of the kind
+described there.
 
 Before the small trellises, we tried the following at full size with the
 earlier set-up, each on a scratch copy that is not committed. That set-up
