@@ -178,10 +178,15 @@ elab-small:
 # in its sby file, and a failed, undecided or timed-out run fails its target.
 # Run with make -j to prove side by side. The metric spread is proved on small
 # trellises. formal-open holds its runs at the full 16 states, whose induction
-# step does not close within its limit yet.
+# step does not close within its limit yet. It also holds the bus-protocol
+# runs whose induction step fails, and the APB reset run, which fails.
 FORMAL_PROOFS := window-order segment-ownership retire-order retire-progress \
-                 metric-spread-two-track metric-spread-one-track
-FORMAL_OPEN   := metric-spread-two-track-full metric-spread-one-track-full
+                 metric-spread-two-track metric-spread-one-track \
+                 axi-reset axi-hold axi-attributes apb-wait-states apb-slverr
+FORMAL_OPEN   := metric-spread-two-track-full metric-spread-one-track-full \
+                 axi-valid-hold axi-write-cache axi-boundary axi-read-rate \
+                 axi-write-data axi-read-limit axi-write-limit \
+                 apb-reset apb-zone-wait apb-read-defined
 
 .PHONY: formal-open $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
 
@@ -218,6 +223,51 @@ formal-metric-spread-two-track-full:
 
 formal-metric-spread-one-track-full:
 	$(call formal_run,metric-spread-one-track-full,sbr_sova_acs_spread.sby one_track_full)
+
+formal-axi-reset:
+	$(call formal_run,axi-reset,sbr_axi_bus.sby reset)
+
+formal-axi-hold:
+	$(call formal_run,axi-hold,sbr_axi_bus.sby hold)
+
+formal-axi-attributes:
+	$(call formal_run,axi-attributes,sbr_axi_bus.sby attributes)
+
+formal-axi-valid-hold:
+	$(call formal_run,axi-valid-hold,sbr_axi_bus.sby valid_hold)
+
+formal-axi-write-cache:
+	$(call formal_run,axi-write-cache,sbr_axi_bus.sby write_cache)
+
+formal-axi-boundary:
+	$(call formal_run,axi-boundary,sbr_axi_bus.sby boundary)
+
+formal-axi-read-rate:
+	$(call formal_run,axi-read-rate,sbr_axi_bus.sby read_rate)
+
+formal-axi-write-data:
+	$(call formal_run,axi-write-data,sbr_axi_bus.sby write_data)
+
+formal-axi-read-limit:
+	$(call formal_run,axi-read-limit,sbr_axi_bus.sby read_limit)
+
+formal-axi-write-limit:
+	$(call formal_run,axi-write-limit,sbr_axi_bus.sby write_limit)
+
+formal-apb-wait-states:
+	$(call formal_run,apb-wait-states,sbr_regs_apb.sby wait_states)
+
+formal-apb-slverr:
+	$(call formal_run,apb-slverr,sbr_regs_apb.sby slverr)
+
+formal-apb-reset:
+	$(call formal_run,apb-reset,sbr_regs_apb.sby reset)
+
+formal-apb-zone-wait:
+	$(call formal_run,apb-zone-wait,sbr_regs_apb.sby zone_wait)
+
+formal-apb-read-defined:
+	$(call formal_run,apb-read-defined,sbr_regs_apb.sby read_defined)
 
 # Mutants of dv/mutants/mutants.tsv, each on a copy of the committed rtl/.
 # Every job runs one pytest with a Verilator build of SBR_BUILD_JOBS (2)
