@@ -661,7 +661,8 @@ cycle). The helpers are proved along with the property. Every sby file sets a
 time limit, and ``make formal`` fails on a failed, undecided or timed-out
 run. ``make -j formal`` runs the proofs side by side. The metric spread is
 proved on small trellises. Its runs at the full 16 states do not close by
-induction yet and are collected in ``make formal-open``, outside CI. CI runs
+induction yet and are collected in ``make formal-open``, outside CI, along
+with the bus-protocol runs that do not close. CI runs
 ``make formal`` first and alone, because beside the builds the proofs were
 starved past their limits.
 
@@ -710,6 +711,66 @@ of 23), which is why the time limits are several times the CPU figures.
      - ``make formal-metric-spread-one-track-full``
      - 2
      - not closed, time limit
+   * - AXI reset and ready outputs
+     - ``make formal-axi-reset``
+     - 2
+     - unbounded, passes (1.4 s of CPU)
+   * - AXI valid and payload held
+     - ``make formal-axi-hold``
+     - 2
+     - unbounded, passes (1.6 s of CPU)
+   * - AXI burst attributes
+     - ``make formal-axi-attributes``
+     - 2
+     - unbounded, passes (1.2 s of CPU)
+   * - APB wait states
+     - ``make formal-apb-wait-states``
+     - 4
+     - unbounded, passes (1.0 s of CPU)
+   * - APB PSLVERR
+     - ``make formal-apb-slverr``
+     - 4
+     - unbounded, passes (1.8 s of CPU)
+   * - AXI AWVALID and WVALID held
+     - ``make formal-axi-valid-hold``
+     - 16
+     - not closed, induction step fails (21 s of CPU)
+   * - AXI write cache and protection
+     - ``make formal-axi-write-cache``
+     - 16
+     - not closed, induction step fails (21 s of CPU)
+   * - AXI 4 KB boundary and write length
+     - ``make formal-axi-boundary``
+     - 16
+     - not closed, induction step fails (26 s of CPU)
+   * - AXI read address rate
+     - ``make formal-axi-read-rate``
+     - 16
+     - not closed, induction step fails (16 s of CPU)
+   * - AXI write data against its address
+     - ``make formal-axi-write-data``
+     - 16
+     - not closed, induction step fails (23 s of CPU)
+   * - AXI read bursts in flight
+     - ``make formal-axi-read-limit``
+     - 16
+     - not closed, induction step fails (25 s of CPU)
+   * - AXI write bursts in flight
+     - ``make formal-axi-write-limit``
+     - 16
+     - not closed, induction step fails (23 s of CPU)
+   * - APB PREADY in reset
+     - ``make formal-apb-reset``
+     - 4
+     - fails at solver step 0 (0.9 s of CPU)
+   * - APB zone-table wait
+     - ``make formal-apb-zone-wait``
+     - 16
+     - not closed, induction step fails (10 s of CPU)
+   * - APB read data defined
+     - ``make formal-apb-read-defined``
+     - 16
+     - not closed, induction step fails (144 s of CPU)
 
 Window order
 ~~~~~~~~~~~~
@@ -997,6 +1058,189 @@ four times over by builds, both ran into their 10-minute limit in
 alone. Bounded runs of the same properties slow down sharply once beats can
 appear (about step 8) with Yices, ABC and btormc alike, so there is no
 bounded companion run.
+
+Bus protocol
+~~~~~~~~~~~~
+
+The two bus ports are checked against the AMBA rules and :doc:`interface`
+alone, with checkers that see only the unit's ports and were written without
+the RTL body. ``sbr_axi_bus_formal`` holds ``sbr_axi`` at ``SBR_SMALL`` with
+``sbr_axi_bus_check``, and ``sbr_regs_apb_formal`` holds ``sbr_regs`` with
+``sbr_regs_apb_check``. Unlike the other proofs, these rules are not also
+concurrent assertions in the RTL, so the simulations do not check them. The
+neighbor buffer, the capture FIFO and the zone table are replaced by models
+whose read data is a free value every cycle (``sbr_formal_ram_1r1w.sv`` and
+``sbr_formal_ram_sp.sv``), because no property reads their contents. Yosys
+then removes the sample and neighbor data paths, which lead only into those
+stores.
+
+The AXI subordinate is free within the AXI4 rules. R and B hold their valid
+and payload until the handshake and are low in reset. R beats come only for
+a burst whose AR handshake is done, oldest burst first (every AR has the same
+ID), with that burst's ID and with RLAST on its ARLEN + 1st beat. A B comes
+only for a burst whose AW and last W handshakes are both done, with its AWID.
+The register side keeps its own rules: fetch lengths are multiples of 16 up
+to 36,864 bits at 16-byte addresses, the drain holds until the clear, the
+clear lasts one cycle and comes only after ``o_drained`` was high, and
+``AXI_CFG`` stays constant for the whole run. So the proofs do not cover a
+change of the outstanding limit while bursts are in flight. The capture
+set-up, the sequencer, the samples and the lane reads are free.
+
+The APB requester follows APB4. ``PSEL`` is low in reset, a setup cycle is
+followed by the access phase, the request holds until ``PREADY``,
+``PENABLE`` rises only after a setup or a waiting access cycle, and
+``PSTRB`` is 0 on reads. The datapath inputs of the register block are free.
+
+Each group of rules is one task of ``sbr_axi_bus.sby`` or
+``sbr_regs_apb.sby``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Task
+     - Rules
+   * - ``axi-reset``
+     - ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY`` and ``BREADY`` are low
+       while ``i_rst_n`` is low. ``RREADY`` and ``BREADY`` are high from the
+       second cycle after reset, so R and B are accepted in the cycle they
+       are offered.
+   * - ``axi-hold``
+     - ``ARVALID`` holds until ``ARREADY``, and the payload of AR, AW and W
+       holds while its valid waits.
+   * - ``axi-attributes``
+     - ``ARID`` 0, ``AWID`` 1, INCR bursts of 16-byte beats, no lock, and
+       ``ARCACHE`` and ``ARPROT`` from ``AXI_CFG``.
+   * - ``axi-valid-hold``
+     - ``AWVALID`` and ``WVALID`` hold until their ready.
+   * - ``axi-write-cache``
+     - ``AWCACHE`` and ``AWPROT`` from ``AXI_CFG``.
+   * - ``axi-boundary``
+     - No read or write burst crosses a 4 KB boundary, and a write burst has
+       at most 16 beats.
+   * - ``axi-read-rate``
+     - No AR handshake in two cycles in a row.
+   * - ``axi-write-data``
+     - W beats of a burst go out only once its AW is presented, and
+       ``WLAST`` marks exactly its AWLEN + 1st beat.
+   * - ``axi-read-limit``
+     - A new AR is presented only while fewer read bursts than
+       ``AXI_CFG.outstanding`` (0 counts as 1) are in flight, and while
+       ``o_drained`` is high in a drain no AR is presented or in flight.
+   * - ``axi-write-limit``
+     - At most 4 write bursts from ``AWVALID`` to the B handshake, and while
+       ``o_drained`` is high in a drain no AW or W is presented and no
+       response is owed.
+   * - ``apb-wait-states``
+     - ``PREADY`` is low in the first access cycle and high in the second,
+       outside the zone table.
+   * - ``apb-slverr``
+     - ``PSLVERR`` only in the access phase. An unmapped address fails and
+       reads 0, a write to a read-only register fails, and every other read
+       and every other write except ``CMD_PUSH``, ``RETRY`` and
+       ``STATUS_POP`` completes without error.
+   * - ``apb-reset``
+     - ``PREADY`` is low while ``i_rst_n`` is low.
+   * - ``apb-zone-wait``
+     - An access has at most 161 wait states.
+   * - ``apb-read-defined``
+     - Read data does not depend on state that reset leaves unset. Two
+       copies of the block run on the same inputs from independent initial
+       states, and after a reset they must agree on ``PREADY`` and
+       ``PSLVERR`` and on the read data of every read outside the zone
+       table, whose RAM is not reset. The copies get their own input ports,
+       held equal by assumption, because Yosys would otherwise merge them.
+
+The rules whose state is only the previous cycle close by k-induction at
+depth 2 or 4 in under 2 s of CPU each and run in ``make formal``. The
+others keep counts in the checker (bursts in flight, beats, wait cycles) or
+compare two copies, and with only the ports to go by, nothing ties those
+counts to the unit's own registers. Their induction step fails at depth 16
+(and at 24 in an earlier grouping of the same rules), in traces that end in
+a violation no run from reset reaches within the 16 cycles of the base case.
+Because the subordinate may hold its ready low for any number of cycles,
+such a state can last through any depth, so we do not expect a deeper
+induction alone to close these runs. Helper invariants on the RTL's
+registers would be needed. These runs are in ``make formal-open``. Their base cases pass, which
+is a bounded check of 16 cycles from reset. A bounded run of
+``axi-boundary`` to 40 cycles also passes (60 s of CPU).
+
+``apb-reset`` fails on this release's RTL at solver step 0, the first
+cycle of reset after power-up. The stimulus is ``i_rst_n`` low with no
+transfer. The interface says ``PREADY`` is low while ``i_rst_n`` is low, but
+the trace has ``PREADY`` high in that cycle, which is the value the output's
+register held before the reset (X in simulation). A bounded run of 8 cycles
+in which reset is asserted again after running found no such cycle, so the
+output follows reset from the second reset cycle on. AXI outputs have no
+such cycle.
+
+To check that each rule can fail, we ran the proofs on scratch copies of the
+unit's file that wrap the unit and change one output or input at the port.
+No copy was committed. Where the committed depth is too short for the base
+case to reach the fault, the induction step fails instead, which fails the
+target as well, and a base case of 12 or 16 cycles finds the trace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 38
+
+   * - Fault
+     - Run
+     - Result
+   * - ``RREADY`` high in reset
+     - ``axi-reset``
+     - base case fails at step 0
+   * - ``ARVALID`` dropped after one cycle without ``ARREADY``
+     - ``axi-hold``
+     - induction step fails, base case of 12 fails
+   * - ``AWADDR`` bit 4 flipped while AW waits
+     - ``axi-hold``
+     - induction step fails, base case of 16 fails
+   * - ``WDATA`` bit 0 flipped while W waits
+     - ``axi-hold``
+     - induction step fails, base case of 16 fails
+   * - ``ARSIZE`` 3 when ``ARADDR`` bit 4 is set
+     - ``axi-attributes``
+     - induction step fails, base case of 16 fails
+   * - ``AWVALID`` dropped after one cycle without ``AWREADY``
+     - ``axi-valid-hold``
+     - base case fails
+   * - ``WVALID`` dropped after one cycle without ``WREADY``
+     - ``axi-valid-hold``
+     - base case fails
+   * - ``AWPROT`` bit 0 flipped when ``AWADDR`` bit 4 is set
+     - ``axi-write-cache``
+     - base case fails
+   * - ``ARLEN`` one more unless 255
+     - ``axi-boundary``
+     - base case fails
+   * - ``ARVALID`` raised again in the cycle after an AR handshake
+     - ``axi-read-rate``
+     - base case fails
+   * - ``WLAST`` on every beat
+     - ``axi-write-data``
+     - base case fails
+   * - The unit sees ``AXI_CFG.outstanding`` one higher
+     - ``axi-read-limit``
+     - base case fails
+   * - The unit sees a B response at every AW handshake
+     - ``axi-write-limit``
+     - base case fails
+   * - ``PREADY`` high in the first access cycle
+     - ``apb-wait-states``
+     - base case fails
+   * - ``PSLVERR`` high in the setup cycle
+     - ``apb-slverr``
+     - base case fails
+   * - No ``PSLVERR`` at the unmapped address 0x001C
+     - ``apb-slverr``
+     - base case fails
+   * - ``PREADY`` held low for zone-table accesses
+     - ``apb-zone-wait``
+     - a bounded run fails at step 164
+   * - ``PRDATA`` bit 31 from a register without reset
+     - ``apb-read-defined``
+     - base case fails
 
 Not proved yet
 ~~~~~~~~~~~~~~

@@ -9,7 +9,7 @@ read_defined
 
 [options]
 mode prove
-depth 2
+depth 4
 zone_wait: depth 16
 read_defined: depth 16
 timeout 600
