@@ -652,19 +652,19 @@ ACS's own concurrent assertions, which are written as one expression each.
 
 We prove by k-induction with the smtbmc engine, using Yices for the window
 order and Bitwuzla for the buffer segments, the LLR retirement and the metric
-spread, where Yices did not finish the induction step. Induction only closes
-on an inductive property, so each harness also asserts helper invariants that
-tie its reference state to the unit's own registers (for example, the
-scheduler harness's mirror of busy contexts equals the issue unit's
-``ctx_busy_r`` except for the window reported on ``issue_valid`` in that
-cycle). The helpers are proved along with the property. Every sby file sets a
-time limit, and ``make formal`` fails on a failed, undecided or timed-out
-run. ``make -j formal`` runs the proofs side by side. The metric spread is
-proved on small trellises. Its runs at the full 16 states do not close by
-induction yet and are collected in ``make formal-open``, outside CI, along
-with the bus-protocol runs that do not close. CI runs
-``make formal`` first and alone, because beside the builds the proofs were
-starved past their limits.
+spread, where Yices did not finish the induction step, and for the bus
+protocol. Induction only closes on an inductive property, so each harness
+also asserts helper invariants that tie its reference state to the unit's own
+registers (for example, the scheduler harness's mirror of busy contexts
+equals the issue unit's ``ctx_busy_r`` except for the window reported on
+``issue_valid`` in that cycle). The helpers are proved along with the
+property. Every sby file sets a time limit, and ``make formal`` fails on a
+failed, undecided or timed-out run. ``make -j formal`` runs the proofs side
+by side. The metric spread is proved on small trellises. Its runs at the full
+16 states do not close by induction yet and are collected in ``make
+formal-open``, outside CI, along with the bus-protocol runs that do not
+close. CI runs ``make formal`` first and alone, because beside the builds the
+proofs were starved past their limits.
 
 The times below are the user CPU time of each make target, run one after the
 other on the shared 8-core machine. The CPU time hardly depends on the load,
@@ -714,27 +714,27 @@ of 23), which is why the time limits are several times the CPU figures.
    * - AXI reset and ready outputs
      - ``make formal-axi-reset``
      - 2
-     - unbounded, passes (1.4 s of CPU)
+     - unbounded, passes (1.6 s of CPU)
    * - AXI valid and payload held
      - ``make formal-axi-hold``
      - 2
-     - unbounded, passes (1.6 s of CPU)
+     - unbounded, passes (1.7 s of CPU)
    * - AXI burst attributes
      - ``make formal-axi-attributes``
      - 2
-     - unbounded, passes (1.2 s of CPU)
+     - unbounded, passes (1.4 s of CPU)
    * - APB wait states
      - ``make formal-apb-wait-states``
      - 4
-     - unbounded, passes (1.0 s of CPU)
+     - unbounded, passes (1.3 s of CPU)
    * - APB PSLVERR
      - ``make formal-apb-slverr``
      - 4
-     - unbounded, passes (1.8 s of CPU)
+     - unbounded, passes (2.1 s of CPU)
    * - AXI AWVALID and WVALID held
      - ``make formal-axi-valid-hold``
      - 16
-     - not closed, induction step fails (21 s of CPU)
+     - not closed, induction step fails (22 s of CPU)
    * - AXI write cache and protection
      - ``make formal-axi-write-cache``
      - 16
@@ -746,23 +746,23 @@ of 23), which is why the time limits are several times the CPU figures.
    * - AXI read address rate
      - ``make formal-axi-read-rate``
      - 16
-     - not closed, induction step fails (16 s of CPU)
+     - not closed, induction step fails (19 s of CPU)
    * - AXI write data against its address
      - ``make formal-axi-write-data``
      - 16
-     - not closed, induction step fails (23 s of CPU)
+     - not closed, induction step fails (22 s of CPU)
    * - AXI read bursts in flight
      - ``make formal-axi-read-limit``
      - 16
-     - not closed, induction step fails (25 s of CPU)
+     - not closed, induction step fails (21 s of CPU)
    * - AXI write bursts in flight
      - ``make formal-axi-write-limit``
      - 16
-     - not closed, induction step fails (23 s of CPU)
+     - not closed, induction step fails (21 s of CPU)
    * - APB PREADY in reset
      - ``make formal-apb-reset``
      - 4
-     - fails at solver step 0 (0.9 s of CPU)
+     - fails at solver step 0 (1.2 s of CPU)
    * - APB zone-table wait
      - ``make formal-apb-zone-wait``
      - 16
@@ -1149,21 +1149,25 @@ Each group of rules is one task of ``sbr_axi_bus.sby`` or
        states, and after a reset they must agree on ``PREADY`` and
        ``PSLVERR`` and on the read data of every read outside the zone
        table, whose RAM is not reset. The copies get their own input ports,
-       held equal by assumption, because Yosys would otherwise merge them.
+       held equal by assumption, because with shared inputs Yosys merged the
+       two copies and the planted fault below went unseen.
 
-The rules whose state is only the previous cycle close by k-induction at
-depth 2 or 4 in under 2 s of CPU each and run in ``make formal``. The
-others keep counts in the checker (bursts in flight, beats, wait cycles) or
-compare two copies, and with only the ports to go by, nothing ties those
-counts to the unit's own registers. Their induction step fails at depth 16
-(and at 24 in an earlier grouping of the same rules), in traces that end in
-a violation no run from reset reaches within the 16 cycles of the base case.
-Because the subordinate may hold its ready low for any number of cycles,
-such a state can last through any depth, so we do not expect a deeper
-induction alone to close these runs. Helper invariants on the RTL's
-registers would be needed. These runs are in ``make formal-open``. Their base cases pass, which
-is a bounded check of 16 cycles from reset. A bounded run of
-``axi-boundary`` to 40 cycles also passes (60 s of CPU).
+Five runs close by k-induction at depth 2 or 4, in about 2 s of CPU each, and
+run in ``make formal``. The other runs do not close. Their induction step
+fails at depth 16 (and at 24 in an earlier grouping of the same rules), in
+traces that end in a violation no run from reset reaches within the 16 cycles
+of the base case. Some of them keep counts in the checker (bursts in flight,
+beats, wait cycles) or compare two copies, and with only the ports to go by,
+nothing ties those counts to the unit's own registers. The rest (``AWVALID``
+and ``WVALID`` held, ``AWCACHE`` and ``AWPROT``, the 4 KB and burst-length
+rules and the AR rate) follow from unit state that the ports do not show
+either. Because the subordinate may hold its ready low for any number of
+cycles, such a state can last through any depth, so we do not expect a deeper
+induction alone to close these runs. Helper invariants on the RTL's registers
+would be needed. These runs are in ``make formal-open``. Their base cases
+pass, which is a bounded check of 16 cycles from reset. Bounded runs of
+``axi-boundary`` to 40 cycles and of ``apb-zone-wait`` to 170 cycles also
+pass (60 s and 180 s of CPU).
 
 ``apb-reset`` fails on this release's RTL at solver step 0, the first
 cycle of reset after power-up. The stimulus is ``i_rst_n`` low with no
@@ -1178,7 +1182,7 @@ To check that each rule can fail, we ran the proofs on scratch copies of the
 unit's file that wrap the unit and change one output or input at the port.
 No copy was committed. Where the committed depth is too short for the base
 case to reach the fault, the induction step fails instead, which fails the
-target as well, and a base case of 12 or 16 cycles finds the trace.
+target as well, and a base case of 16 cycles finds the trace.
 
 .. list-table::
    :header-rows: 1
@@ -1192,7 +1196,7 @@ target as well, and a base case of 12 or 16 cycles finds the trace.
      - base case fails at step 0
    * - ``ARVALID`` dropped after one cycle without ``ARREADY``
      - ``axi-hold``
-     - induction step fails, base case of 12 fails
+     - induction step fails, base case of 16 fails
    * - ``AWADDR`` bit 4 flipped while AW waits
      - ``axi-hold``
      - induction step fails, base case of 16 fails

@@ -192,11 +192,11 @@ module sbr_axi_bus_formal
       .i_rready     (rready)
   );
 
-  // Fetch requests as the register block makes them from a command: a length
-  // of whole 16-bit words up to the longest sector, at a 16-byte address
+  // Fetch lengths as the register block takes them from a command, whole
+  // 16-bit words up to the longest sector. Address bits 3:0 stay free,
+  // because the unit ignores them.
   always_comb begin
     assume (i_fetch_len[3:0] == '0 && 32'(i_fetch_len) <= MAX_DATA_STEPS);
-    assume (i_fetch_addr[3:0] == '0);
   end
 
   // Soft-reset sequence of the register block

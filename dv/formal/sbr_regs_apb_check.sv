@@ -75,23 +75,21 @@ module sbr_regs_apb_check
     if (!i_pwrite) assume (i_pstrb == '0);
   end
 
-  // Register map, on word addresses
-  logic [APB_ADDR_W-3:0] word;
+  // Register map
+  logic [APB_ADDR_W-1:0] offset;
   logic                  zone;
   logic                  mapped;
   logic                  read_only;
   logic                  conditional;
 
-  assign word = i_paddr[APB_ADDR_W-1:2];
-  assign zone = i_paddr >= 16'h2000 && i_paddr <= 16'h3FFF;
+  assign offset = {i_paddr[APB_ADDR_W-1:2], 2'b00};
+  assign zone   = i_paddr >= 16'h2000 && i_paddr <= 16'h3FFF;
 
   always_comb begin
     mapped      = zone;
     read_only   = 1'b0;
     conditional = 1'b0;
-    case ({
-      word, 2'b00
-    })
+    case (offset)
       16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0010, 16'h0014: mapped = 1'b1;
       16'h0024, 16'h0028, 16'h0030, 16'h0054:                     mapped = 1'b1;
       16'h0040, 16'h0044, 16'h0048, 16'h004C:                     mapped = 1'b1;

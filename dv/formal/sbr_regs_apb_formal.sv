@@ -127,8 +127,8 @@ module sbr_regs_apb_formal
   // Second copy on the same inputs
   // Its registers start from their own free values, so after a reset the two
   // copies can only disagree on a value that depends on state left unset. The
-  // copy's inputs are separate ports held equal by assumption, because Yosys
-  // would otherwise merge the two copies into one.
+  // copy's inputs are separate ports held equal by assumption, because with
+  // shared inputs Yosys merges the two copies into one.
 
   always_comb begin
     assume (i_copy_rst_n == i_rst_n);

@@ -264,10 +264,10 @@ before its lanes' side queues moved into register-file macros
 | LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | this release's RTL: unbounded (k-induction, depth 1, Bitwuzla), passes |
 | ACS metric spread: states whose paths can meet j steps back stay within j branch-metric limits, and the survivor is the modulo minimum, on a 4-state one-track and an 8-state two-track trellis with 6-bit metrics and 3-bit branch metrics | `make formal` | this release's RTL: unbounded (k-induction, depth 2, Bitwuzla), passes |
 | ACS metric spread at the full 16 states and 11-bit metrics | `make formal-open` | this release's RTL: not closed, both induction steps reach the 10-minute limit (Bitwuzla, depth 2) |
-| AXI manager: valid outputs and `RREADY`, `BREADY` low in reset and both ready outputs high from the second cycle after; `ARVALID` and the AR, AW and W payloads held until the handshake; burst ID, INCR, 16-byte beats, no lock, read cache and protection from `AXI_CFG` (`SBR_SMALL`) | `make formal` (`formal-axi-reset`, `-hold`, `-attributes`) | this release's RTL: unbounded (k-induction, depth 2, Bitwuzla), passes, 1.4, 1.6 and 1.2 s of CPU |
-| APB port: one wait state outside the zone table, `PSLVERR` only in the access phase and as the register map gives it | `make formal` (`formal-apb-wait-states`, `-slverr`) | this release's RTL: unbounded (k-induction, depth 4, Bitwuzla), passes, 1.0 and 1.8 s of CPU |
-| AXI manager: `AWVALID` and `WVALID` held, write cache and protection, no burst across 4 KB and write bursts of at most 16 beats, one AR every two cycles, `WLAST` against its AW, read and write bursts in flight, nothing owed once drained | `make formal-open` (seven runs) | this release's RTL: not closed, each induction step fails at depth 16 (16 to 26 s of CPU each); the base cases pass 16 cycles from reset, and the 4 KB rule a bounded run of 40 |
-| APB port: at most 161 wait states, and read data that does not depend on state left unset by reset (two copies, zone table left out) | `make formal-open` (`formal-apb-zone-wait`, `-read-defined`) | this release's RTL: not closed, the induction steps fail at depth 16 (10 and 144 s of CPU); the base cases pass 16 cycles |
+| AXI manager: valid outputs and `RREADY`, `BREADY` low in reset and both ready outputs high from the second cycle after; `ARVALID` and the AR, AW and W payloads held until the handshake; burst ID, INCR, 16-byte beats, no lock, read cache and protection from `AXI_CFG` (`SBR_SMALL`) | `make formal` (`formal-axi-reset`, `-hold`, `-attributes`) | this release's RTL: unbounded (k-induction, depth 2, Bitwuzla), passes, 1.6, 1.7 and 1.4 s of CPU |
+| APB port: one wait state outside the zone table, `PSLVERR` only in the access phase and as the register map gives it | `make formal` (`formal-apb-wait-states`, `-slverr`) | this release's RTL: unbounded (k-induction, depth 4, Bitwuzla), passes, 1.3 and 2.1 s of CPU |
+| AXI manager: `AWVALID` and `WVALID` held, write cache and protection, no burst across 4 KB and write bursts of at most 16 beats, one AR every two cycles, `WLAST` against its AW, read and write bursts in flight, nothing owed once drained | `make formal-open` (seven runs) | this release's RTL: not closed, each induction step fails at depth 16 (19 to 26 s of CPU each); the base cases pass 16 cycles from reset, and the 4 KB rule a bounded run of 40 |
+| APB port: at most 161 wait states, and read data that does not depend on state left unset by reset (two copies, zone table left out) | `make formal-open` (`formal-apb-zone-wait`, `-read-defined`) | this release's RTL: not closed, the induction steps fail at depth 16 (10 and 144 s of CPU); the base cases pass 16 cycles, and the wait bound a bounded run of 170 |
 | APB port: `PREADY` low while `i_rst_n` is low | `make formal-apb-reset` | this release's RTL: fails in the first reset cycle after power-up, where `PREADY` is its register's unknown initial value; in a bounded run of 8 cycles a later reset held it low from its first cycle |
 | Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
