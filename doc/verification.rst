@@ -1075,16 +1075,17 @@ then removes the sample and neighbor data paths, which lead only into those
 stores.
 
 The AXI subordinate is free within the AXI4 rules. R and B hold their valid
-and payload until the handshake and are low in reset. R beats come only for
-a burst whose AR handshake is done, oldest burst first (every AR has the same
+and payload until the handshake and are low in reset. R beats come only for a
+burst whose AR handshake is done, oldest burst first (every AR has the same
 ID), with that burst's ID and with RLAST on its ARLEN + 1st beat. A B comes
 only for a burst whose AW and last W handshakes are both done, with its AWID.
 The register side keeps its own rules: fetch lengths are multiples of 16 up
-to 36,864 bits at 16-byte addresses, the drain holds until the clear, the
-clear lasts one cycle and comes only after ``o_drained`` was high, and
-``AXI_CFG`` stays constant for the whole run. So the proofs do not cover a
-change of the outstanding limit while bursts are in flight. The capture
-set-up, the sequencer, the samples and the lane reads are free.
+to 36,864 bits (address bits 3:0 stay free, because the unit ignores them),
+the drain holds until the clear, the clear lasts one cycle and comes only
+after ``o_drained`` was high, and ``AXI_CFG`` stays constant for the whole
+run. So the proofs do not cover a change of the outstanding limit while
+bursts are in flight. The capture set-up, the sequencer, the samples and the
+lane reads are free.
 
 The APB requester follows APB4. ``PSEL`` is low in reset, a setup cycle is
 followed by the access phase, the request holds until ``PREADY``,
@@ -1092,13 +1093,13 @@ followed by the access phase, the request holds until ``PREADY``,
 ``PSTRB`` is 0 on reads. The datapath inputs of the register block are free.
 
 Each group of rules is one task of ``sbr_axi_bus.sby`` or
-``sbr_regs_apb.sby``.
+``sbr_regs_apb.sby``, run by ``make formal-<run>`` with the run named below.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
-   * - Task
+   * - Run
      - Rules
    * - ``axi-reset``
      - ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY`` and ``BREADY`` are low
