@@ -112,9 +112,12 @@ is in :doc:`sample_buffer`.
 Reset
 -----
 
-While ``i_rst_n`` is low no port accepts a transfer: ``o_apb_pready``,
-``o_apr_tready`` and every AXI ready output are low, and ``o_llr_tvalid`` and
-every AXI valid output are low. The first APB access may start in the first
+The reset is synchronous, so it takes hold at the first rising clock edge
+with ``i_rst_n`` low. From that edge until ``i_rst_n`` rises no port accepts
+a transfer: ``o_apb_pready``, ``o_apr_tready`` and every AXI ready output are
+low, and ``o_llr_tvalid`` and every AXI valid output are low. In the cycle
+before that first edge after power-up the registered outputs have no defined
+value. The first APB access may start in the first
 cycle after ``i_rst_n`` rises and completes normally. Every register returns
 to its reset value, the queues are empty and the epoch is 0.
 

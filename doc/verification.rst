@@ -823,7 +823,7 @@ figures.
    * - APB PREADY in reset
      - ``make formal-apb-reset``
      - 4
-     - fails at solver step 0 (1.2 s of CPU)
+     - unbounded, passes
    * - APB zone-table wait
      - ``make formal-apb-zone-wait``
      - 16
@@ -1202,7 +1202,8 @@ Each group of rules is one task of ``sbr_axi_bus.sby`` or
        and every other write except ``CMD_PUSH``, ``RETRY`` and
        ``STATUS_POP`` completes without error.
    * - ``apb-reset``
-     - ``PREADY`` is low while ``i_rst_n`` is low.
+     - ``PREADY`` is low from the first clock edge with ``i_rst_n`` low
+       through the cycle after the last such edge.
    * - ``apb-zone-wait``
      - An access has at most 161 wait states.
    * - ``apb-read-defined``
@@ -1214,7 +1215,7 @@ Each group of rules is one task of ``sbr_axi_bus.sby`` or
        held equal by assumption, because with shared inputs Yosys merged the
        two copies and the planted fault below went unseen.
 
-Five runs close by k-induction at depth 2 or 4, in about 2 s of CPU each, and
+Six runs close by k-induction at depth 2 or 4, in about 2 s of CPU each, and
 run in ``make formal``. The other runs do not close. Their induction step
 fails at depth 16 (and at 24 in an earlier grouping of the same rules), in
 traces that end in a violation no run from reset reaches within the 16 cycles
@@ -1231,14 +1232,13 @@ pass, which is a bounded check of 16 cycles from reset. Bounded runs of
 ``axi-boundary`` to 40 cycles and of ``apb-zone-wait`` to 170 cycles also
 pass (60 s and 180 s of CPU).
 
-``apb-reset`` fails on this release's RTL at solver step 0, the first
-cycle of reset after power-up. The stimulus is ``i_rst_n`` low with no
-transfer. The interface says ``PREADY`` is low while ``i_rst_n`` is low, but
-the trace has ``PREADY`` high in that cycle, which is the value the output's
-register held before the reset (X in simulation). A bounded run of 8 cycles
-in which reset is asserted again after running found no such cycle, so the
-output follows reset from the second reset cycle on. AXI outputs have no
-such cycle.
+The first form of ``apb-reset`` asked for ``PREADY`` low in every cycle with
+``i_rst_n`` low, and it failed at solver step 0, the power-up cycle before the
+first clock edge, where ``PREADY`` is the value its register held before the
+reset (X in simulation). The reset is synchronous, so no registered output
+has a defined value before that edge. The interface now says that the ports
+refuse transfers from the first edge with ``i_rst_n`` low, and the rule
+checks that. AXI outputs are low even in the power-up cycle.
 
 To check that each rule can fail, we ran the proofs on scratch copies of the
 unit's file that wrap the unit and change one output or input at the port.
@@ -1307,6 +1307,9 @@ target as well, and a base case of 16 cycles finds the trace.
    * - ``PRDATA`` bit 31 from a register without reset
      - ``apb-read-defined``
      - base case fails
+   * - ``PREADY`` high in the cycle after each clock edge with ``i_rst_n`` low
+     - ``apb-reset``
+     - base case fails at step 1
 
 Not proved yet
 ~~~~~~~~~~~~~~

@@ -120,8 +120,10 @@ module sbr_regs_apb_check
   end
 
 `ifdef SBR_APB_RESET
+  // The reset is synchronous, so PREADY is low from the first clock edge
+  // with i_rst_n low and in the cycle after its last such edge
   always_comb begin
-    if (!i_rst_n) assert (!i_pready);
+    if (!init_r && !past_rst_n_r) assert (!i_pready);
   end
 `endif
 

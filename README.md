@@ -268,7 +268,7 @@ before its lanes' side queues moved into register-file macros
 | APB port: one wait state outside the zone table, `PSLVERR` only in the access phase and as the register map gives it | `make formal` (`formal-apb-wait-states`, `-slverr`) | this release's RTL: unbounded (k-induction, depth 4, Bitwuzla), passes, 1.3 and 2.1 s of CPU |
 | AXI manager: `AWVALID` and `WVALID` held, write cache and protection, no burst across 4 KB and write bursts of at most 16 beats, one AR every two cycles, `WLAST` against its AW, read and write bursts in flight, nothing owed once drained | `make formal-open` (seven runs) | this release's RTL: not closed, each induction step fails at depth 16 (19 to 26 s of CPU each); the base cases pass 16 cycles from reset, and the 4 KB rule a bounded run of 40 |
 | APB port: at most 161 wait states, and read data that does not depend on state left unset by reset (two copies, zone table left out) | `make formal-open` (`formal-apb-zone-wait`, `-read-defined`) | this release's RTL: not closed, the induction steps fail at depth 16 (10 and 144 s of CPU); the base cases pass 16 cycles, and the wait bound a bounded run of 170 |
-| APB port: `PREADY` low while `i_rst_n` is low | `make formal-apb-reset` | this release's RTL: fails in the first reset cycle after power-up, where `PREADY` is its register's unknown initial value; in a bounded run of 8 cycles a later reset held it low from its first cycle |
+| APB port: `PREADY` low from the first clock edge with `i_rst_n` low through the cycle after the last one | `make formal` (`formal-apb-reset`) | this release's RTL: unbounded (k-induction, depth 4, Bitwuzla), passes; the first form of the rule, `PREADY` low in every cycle with `i_rst_n` low, failed in the power-up cycle before the first clock edge, which the interface now leaves undefined for the synchronous reset |
 | Latency, 4 KB one-track sector | `make latency` | this release's RTL: 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's RTL: latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
 | Decoder at every contract bound, three 4 KB two-track sectors with an iteration, TREADY low for the whole allowance (45 cycles) after the 60th beat before the end of each first pass | `make test-long` | this release's RTL: no overflow, a beat waiting through all 45 cycles of every hold, every beat and status record equal to the model |
