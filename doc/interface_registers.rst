@@ -428,7 +428,7 @@ queue holds 8 commands. The command that has taken a slot has left the queue.
    * - ``CMD_WORD1``
      - 15:0
      - data_len
-     - Data bits a track
+     - Data bits a track, a multiple of 16 from 16 to 36,864
    * - ``CMD_WORD2``
      - 31:0
      - nbr_addr[31:0]
@@ -438,7 +438,11 @@ queue holds 8 commands. The command that has taken a slot has left the queue.
      - nbr_addr[39:32]
      -
 
-The fields are passed on as written. The register block checks none of them.
+The fields are passed on as written. The register block checks none of them,
+so a field outside its range gives undefined results. For example, in a
+formal run of the AXI manager a fetch of 65,409 bits (``data_len`` 0xFF81)
+at byte address 0x10 went out as a first burst of 256 beats, which crosses
+a 4 KB boundary.
 
 A command is prepared when it is at the head of the queue, ``CTRL.enable`` is
 set, no soft reset is in progress, no other command is being prepared or

@@ -361,6 +361,12 @@ accuracy`, which use the model alone, were not rerun.
   (41,542), so it is laid out with one lane, and the equalizer track is
   43,397 cells at two taps a reader, so it is laid out with one, where the
   LMS error and step size reach 3 gradient products against 21 at full size.
+* The register block passes command fields on unchecked, as the register
+  map says, so a command outside the documented ranges gives undefined
+  results. A fetch of 65,409 bits (`data_len` 0xFF81, above the 36,864 of
+  the largest sector) at byte address 0x10 went out as a first burst of 256
+  beats across a 4 KB boundary in a formal run of the AXI manager, which
+  breaks the AXI rule. The bus proofs constrain the length to its range.
 * Two paths in the LLR unit still run from an input port to an output port
   without a register. Both start at `i_rst_n`, which holds `o_apr_tready` and
   `o_llr_tvalid` low during reset, and each passes one AND gate behind the
