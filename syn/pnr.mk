@@ -32,6 +32,12 @@ PNR_PARAMS_sbr_fifo := WIDTH 365 DEPTH 8
 PNR_UTILIZATION_sbr_defect := 20
 PNR_UTILIZATION_sbr_timing := 25
 
+# The register unit's 1,200-bit command snapshot leaves on output ports whose
+# hold the repair times against the slow corner's port clock latency (see
+# syn/pnr_cts_post.tcl). At 45 % the 4,822 hold buffers that took did not fit
+# near the pins and detailed placement failed after the repair.
+PNR_UTILIZATION_sbr_regs := 30
+
 PNR_FILELIST_sbr_bmu_lane        := rtl/sbr_bmu.f
 PNR_FILELIST_sbr_frontend_lane   := rtl/sbr_frontend.f
 PNR_FILELIST_sbr_sample_buffer   := rtl/sbr_top.f

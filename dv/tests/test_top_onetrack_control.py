@@ -331,6 +331,12 @@ def test_top_onetrack_soft_reset_fetch_outstanding():
     assert len(clear) == 1
     assert clear[0] > max(last for _, last in open_bursts)
 
+    # The a-priori packet was taken during the drain, between the reset's
+    # start and the clear
+    apr_cycles = [int(row[0]) for row in read_rows(records, "apr.txt")]
+    assert start < min(apr_cycles) and max(apr_cycles) < clear[0], \
+        f"a-priori beats in cycles {min(apr_cycles)} to {max(apr_cycles)}, drain {start} to {clear[0]}"
+
     after = [b for b in records.llr() if b.tag == 0xC2]
     assert all(b.epoch == 1 for b in after)
     tb_run.check_packets(after, 0xC2, 1, 0, 1008)
