@@ -12,14 +12,16 @@ decisions of the lower one. LLRs leave on one AXI4-Stream and a-priori LLRs
 come back on another, so the LDPC decoder can run global iterations against
 the buffered samples.
 
-The trellis, the causal target and the FDTS/DF cascade follow the
-optical-storage paper on reduced-complexity Viterbi detection for 2-D optical
-recording (the causal-ITI target with upper-triangular target matrices and a
-unit diagonal, and the cascade of sub-detectors fed by the final decisions of
-the track below). The joint target and equalizer design, the nonbinary SOVA
-update and the extraction of bit LLRs from symbol reliabilities follow the
-shingled-recording study on multitrack joint 2-D detection (section II,
-equations 6 to 8 and 11 to 13).
+The trellis, the causal target and the FDTS/DF cascade follow the paper
+"Reduced-complexity Viterbi detection for two-dimensional optical recording"
+(the causal-ITI target with upper-triangular target matrices and a unit
+diagonal, and the cascade of sub-detectors fed by the final decisions of the
+track below). The joint target and equalizer design, the nonbinary SOVA
+update and the extraction of bit LLRs from symbol reliabilities follow "A
+Study of Multitrack Joint 2-D Signal Detection Performance and Implementation
+Cost for Shingled Magnetic Recording" (section II, equations 6 to 8 and 11 to
+13). The other chapters call these two the optical-storage paper and the
+shingled-recording study.
 
 Units
 -----
