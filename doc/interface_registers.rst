@@ -18,7 +18,8 @@ Addresses are byte addresses of 32-bit words, and ``PADDR[1:0]`` is ignored.
 low in the first cycle of the access phase and high in the second. The only
 exception is an access to the zone table while a zone is being loaded for a
 command (see below), which waits until the load is finished, with at most 161
-wait states. While ``i_rst_n`` is low ``PREADY`` is low.
+wait states. ``PREADY`` is low from the first clock edge with ``i_rst_n``
+low until ``i_rst_n`` rises (see the reset section below).
 
 A write takes effect at the end of the cycle in which ``PREADY`` is high. The
 read data, and any decision that depends on the state of the block (a full
