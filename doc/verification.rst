@@ -1128,7 +1128,14 @@ alone, with checkers that see only the unit's ports and were written without
 the RTL body. ``sbr_axi_bus_formal`` holds ``sbr_axi`` at ``SBR_SMALL`` with
 ``sbr_axi_bus_check``, and ``sbr_regs_apb_formal`` holds ``sbr_regs`` with
 ``sbr_regs_apb_check``. Unlike the other proofs, these rules are not also
-concurrent assertions in the RTL, so the simulations do not check them. The
+concurrent assertions in the RTL. The port checker of the top-level
+testbench (``dv/tb/tb_checks.sv``) asserts some of them in every top-level
+simulation: valids and readies low in reset, AR, AW and W held with their
+payload until the handshake, INCR bursts of 16-byte beats, no burst across
+4 KB and ``PREADY`` only in the access phase. The register bench checks
+``PSLVERR`` on each of its own accesses. The IDs, cache, protection and lock,
+the write burst length, the AR rate, ``WLAST``, the outstanding limits and the
+APB wait states are checked as rules only in these proofs. The
 neighbor buffer, the capture FIFO and the zone table are replaced by models
 whose read data is a free value every cycle (``sbr_formal_ram_1r1w.sv`` and
 ``sbr_formal_ram_sp.sv``), because no property reads their contents. Yosys
