@@ -1133,9 +1133,9 @@ testbench (``dv/tb/tb_checks.sv``) asserts some of them in every top-level
 simulation: valids and readies low in reset, AR, AW and W held with their
 payload until the handshake, INCR bursts of 16-byte beats, no burst across
 4 KB and ``PREADY`` only in the access phase. The register bench checks
-``PSLVERR`` on each of its own accesses. The IDs, cache, protection and lock,
-the write burst length, the AR rate, ``WLAST``, the outstanding limits and the
-APB wait states are checked as rules only in these proofs. The
+``PSLVERR`` and the wait states of each of its own accesses. The IDs, cache,
+protection and lock, the write burst length, the AR rate, ``WLAST`` and the
+outstanding limits are checked as rules only in these proofs. The
 neighbor buffer, the capture FIFO and the zone table are replaced by models
 whose read data is a free value every cycle (``sbr_formal_ram_1r1w.sv`` and
 ``sbr_formal_ram_sp.sv``), because no property reads their contents. Yosys
