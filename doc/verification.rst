@@ -1127,15 +1127,17 @@ The two bus ports are checked against the AMBA rules and :doc:`interface`
 alone, with checkers that see only the unit's ports and were written without
 the RTL body. ``sbr_axi_bus_formal`` holds ``sbr_axi`` at ``SBR_SMALL`` with
 ``sbr_axi_bus_check``, and ``sbr_regs_apb_formal`` holds ``sbr_regs`` with
-``sbr_regs_apb_check``. Unlike the other proofs, these rules are not also
-concurrent assertions in the RTL. The port checker of the top-level
-testbench (``dv/tb/tb_checks.sv``) asserts some of them in every top-level
-simulation: valids and readies low in reset, AR, AW and W held with their
-payload until the handshake, INCR bursts of 16-byte beats, no burst across
-4 KB and ``PREADY`` only in the access phase. The register bench checks
-``PSLVERR`` and the wait states of each of its own accesses. The IDs, cache,
-protection and lock, the write burst length, the AR rate, ``WLAST`` and the
-outstanding limits are checked as rules only in these proofs. The
+``sbr_regs_apb_check``. Unlike the other proofs, the checkers are not run
+in simulation, but part of their rules are. The RTL's own assertions hold
+AR, AW and W until the handshake, keep bursts inside 4 KB and bound the
+bursts in flight (``sbr_axi``, ``sbr_capture_write``), and keep ``PREADY`` low
+in reset and outside the access phase (``sbr_regs``). The port checker of the
+top-level testbench (``dv/tb/tb_checks.sv``) asserts the reset values of
+every port, the holds, INCR bursts of 16-byte beats and the 4 KB rule in every
+top-level simulation, and the register bench checks ``PSLVERR`` and the wait
+states of each of its own accesses. The IDs, cache, protection and lock, the
+write burst length, the AR rate and ``WLAST`` are checked as rules only in
+these proofs. The
 neighbor buffer, the capture FIFO and the zone table are replaced by models
 whose read data is a free value every cycle (``sbr_formal_ram_1r1w.sv`` and
 ``sbr_formal_ram_sp.sv``), because no property reads their contents. Yosys
