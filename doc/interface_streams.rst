@@ -14,7 +14,10 @@ LLR stream
 The block sends one packet per window and output track. A packet covers the
 window's core steps in step order, 30 beats for a 480-step core, and ends with
 TLAST. Packets of one track and pass leave in step order, and the scheduler
-puts first passes first. Packets follow each other with no idle cycle when
+puts first passes first. Between packets of different tracks, passes or
+sectors the order is otherwise free, because it follows the order in which
+windows complete, so the decoder must sort them by ``tag``, ``epoch``,
+``track`` and ``pass``. Packets follow each other with no idle cycle when
 their data is ready. LLRs are in -127 to 127 and are zero on erased steps.
 
 .. list-table:: ``o_llr_tuser`` (``llr_user_t``, 35 bits)
