@@ -591,3 +591,10 @@ accuracy`, which use the model alone, were not rerun.
   assignment (push index mod 4) and the zone snapshot (taken at the command
   push) are simplified in the model, and slots are left out of the
   comparison.
+* The stated targets are measured outside CI. The CI test tier checks the
+  2,000-cycle latency on three back-to-back 4,032-bit three-track sectors
+  and the fixed-point detector against the floating-point one on one sector
+  a mode. The 200-sector throughput run, the robustness run, the 4 KB
+  latency run and the accuracy sweep are in the long tier and in their own
+  make targets (`make throughput`, `make robustness`, `make latency`,
+  `make accuracy`), which `.ci/run` does not call.
