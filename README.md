@@ -598,3 +598,7 @@ accuracy`, which use the model alone, were not rerun.
   latency run and the accuracy sweep are in the long tier and in their own
   make targets (`make throughput`, `make robustness`, `make latency`,
   `make accuracy`), which `.ci/run` does not call.
+* The full-size `make synth` was last run on the previous release's RTL.
+  The units that changed since were synthesized alone with `make
+  synth-unit`, the engine only at its layout set, so the whole block has no
+  synthesis or timing figures of this release's RTL.
