@@ -602,3 +602,13 @@ accuracy`, which use the model alone, were not rerun.
   The units that changed since were synthesized alone with `make
   synth-unit`, the engine only at its layout set, so the whole block has no
   synthesis or timing figures of this release's RTL.
+* Nine bus-protocol runs do not close by k-induction and stay in `make
+  formal-open`: seven of the AXI manager (`AWVALID` and `WVALID` held, write
+  cache and protection, the 4 KB and write-burst-length rule, the AR rate,
+  `WLAST`, and the read and write bursts in flight) and two of the APB port
+  (at most 161 wait states, and read data that does not depend on state left
+  unset by reset). Their induction steps fail at depth 16, so these rules
+  are shown only by their base cases (16 cycles from reset), by bounded runs
+  of the 4 KB rule (40 cycles) and the wait bound (170 cycles), and where
+  simulation asserts them. Closing them needs helper invariants on the
+  units' registers.
