@@ -582,7 +582,9 @@ accuracy`, which use the model alone, were not rerun.
   combinational loop that closes through the ports of two modules is found only
   in the reduced build, which is checked flat.
 * The front-end DC and AGC loops are blind (not decision-directed), and LMS
-  updates from one lane in four.
+  updates from one lane in four. The plan had the DC and AGC loops work on
+  the slicer's decisions, and no design review of this change is recorded
+  in `doc/design_review.rst`, which keeps only the reviews of the plan.
 * The BMU's table set-up takes 17 or 18 cycles after issue, about 1% of a
   window's context time, which the scheduler's budget does not count.
 * The reference model's sample path replays a recorded run about three times;
