@@ -300,7 +300,7 @@ before its lanes' side queues moved into register-file macros
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
 | Mutants, 46 rows, 30 drawn and 16 picked by hand in the units the draw left with two rows or fewer | `make mutants` | 44 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors. The 30 drawn rows took 212 s in the 8-core CI run. The 16 hand-picked rows alone took 180 s of wall time and 517 s of CPU with `dv/mutants/run.py` at two jobs on the shared machine, which we expect to add about 90 s at CI's four jobs (not yet timed in CI) |
 | Coverage of `rtl/` over the test tier | `make coverage` | line points 97.3 % (980 of 1,007), branch points 99.0 % (1,400 of 1,414), target 90 % each; 37 of 37 cover points hit |
-| Unit and top-level tests | `make coverage` (the `make test` tier) | 297 passed in the CI run below, no known failure, long runs deselected; the tier now holds 300 tests, and the three tests and the unit benches' watchdogs and shared files added since were not in that run |
+| Unit and top-level tests | `make coverage` (the `make test` tier) | 297 passed in the CI run below, no known failure, long runs deselected. The tier now holds 300 tests. The three tests added since, and the unit benches' watchdogs and shared files, were not in that run |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out. They
