@@ -1132,9 +1132,9 @@ in simulation, but part of their rules are. The RTL's own assertions hold
 AR, AW and W until the handshake, keep bursts inside 4 KB and bound the
 bursts in flight (``sbr_axi``, ``sbr_capture_write``), and keep ``PREADY`` low
 in reset and outside the access phase (``sbr_regs``). The port checker of the
-top-level testbench (``dv/tb/tb_checks.sv``) asserts the reset values of
-every port, the holds, INCR bursts of 16-byte beats and the 4 KB rule in every
-top-level simulation, and the register bench checks ``PSLVERR`` and the wait
+top-level testbench (``dv/tb/tb_checks.sv``) asserts every valid and ready
+low in reset, the holds, INCR bursts of 16-byte beats and the 4 KB rule in
+every top-level simulation, and the register bench checks ``PSLVERR`` and the wait
 states of each of its own accesses. The IDs, cache, protection and lock, the
 write burst length, the AR rate and ``WLAST`` are checked as rules only in
 these proofs. The
