@@ -300,7 +300,7 @@ before its lanes' side queues moved into register-file macros
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
 | Mutants, 46 rows, 30 drawn and 16 picked by hand in the units the draw left with two rows or fewer | `make mutants` | 44 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors. The 30 drawn rows took 212 s in the 8-core CI run. The 16 hand-picked rows alone took 180 s of wall time and 517 s of CPU with `dv/mutants/run.py` at two jobs on the shared machine, which we expect to add about 90 s at CI's four jobs (not yet timed in CI) |
 | Coverage of `rtl/` over the test tier | `make coverage` | line points 97.3 % (980 of 1,007), branch points 99.0 % (1,400 of 1,414), target 90 % each; 37 of 37 cover points hit |
-| Unit and top-level tests | `make coverage` (the `make test` tier) | 297 passed, no known failure, long runs deselected |
+| Unit and top-level tests | `make coverage` (the `make test` tier) | 297 passed in the CI run below, no known failure, long runs deselected. The tier now holds 300 tests. The three tests added since, and the unit benches' watchdogs and shared files, were not in that run |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out. They
@@ -582,7 +582,9 @@ accuracy`, which use the model alone, were not rerun.
   combinational loop that closes through the ports of two modules is found only
   in the reduced build, which is checked flat.
 * The front-end DC and AGC loops are blind (not decision-directed), and LMS
-  updates from one lane in four.
+  updates from one lane in four. The plan had the DC and AGC loops work on
+  the slicer's decisions, and no design review of this change is recorded
+  in `doc/design_review.rst`, which keeps only the reviews of the plan.
 * The BMU's table set-up takes 17 or 18 cycles after issue, about 1% of a
   window's context time, which the scheduler's budget does not count.
 * The reference model's sample path replays a recorded run about three times;
@@ -591,3 +593,32 @@ accuracy`, which use the model alone, were not rerun.
   assignment (push index mod 4) and the zone snapshot (taken at the command
   push) are simplified in the model, and slots are left out of the
   comparison.
+* The stated targets are measured outside CI. The CI test tier checks the
+  2,000-cycle latency on three back-to-back 4,032-bit three-track sectors
+  and the fixed-point detector against the floating-point one on one sector
+  a mode. The 200-sector throughput run, the robustness run, the 4 KB
+  latency run and the accuracy sweep are in the long tier and in their own
+  make targets (`make throughput`, `make robustness`, `make latency`,
+  `make accuracy`), which `.ci/run` does not call.
+* The full-size `make synth` was last run on the previous release's RTL.
+  The units that changed since were synthesized alone with `make
+  synth-unit`, the engine only at its layout set, so the whole block has no
+  synthesis or timing figures of this release's RTL.
+* Nine bus-protocol runs do not close by k-induction and stay in `make
+  formal-open`: seven of the AXI manager (`AWVALID` and `WVALID` held, write
+  cache and protection, the 4 KB and write-burst-length rule, the AR rate,
+  `WLAST`, and the read and write bursts in flight) and two of the APB port
+  (at most 161 wait states, and read data that does not depend on state left
+  unset by reset). Their induction steps fail at depth 16, so these rules
+  are shown only by their base cases (16 cycles from reset), by bounded runs
+  of the 4 KB rule (40 cycles) and the wait bound (170 cycles), and where
+  simulation asserts them. Closing them needs helper invariants on the
+  units' registers.
+* Most simulations start from zeroed state rather than a random one.
+  Verilator sets every flop without a reset to 0 unless the run passes
+  `+verilator+rand+reset+2`, and only the stimulus-file harnesses of the
+  front end, defect monitor, equalizer, timing loop, sync unit and SOVA
+  engine and `test_top_onetrack_random_initial_state` (long tier) pass it.
+  The self-checking unit benches, the BMU and LLR harnesses and the other
+  top-level tests start from zeros. The gate-level reset check (`make
+  gate-reset`) starts the reduced top's netlist from X.
