@@ -439,7 +439,7 @@ order). The 10-sector runs (``test_top_throughput_short`` at the bounds and
 ``test_top_throughput_short_random``) make the same checks on a shorter run,
 without the occupancy target.
 
-The model needs 4.8 GB and 25 to 30 minutes on the cut after
+The model needs 4.8 GB and 20 to 30 minutes on the cut after
 sector 100. So we start each comparison as soon as the recording has passed
 its cut, while the simulation goes on. The testbench flushes its record files
 every 16,384 cycles, which tells the test how far a file being written is

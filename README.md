@@ -301,8 +301,10 @@ random, decoder (15) and noiseless sweep (24) files and the two 10-sector
 throughput runs in 28.5 minutes, and printed the latency, three-track,
 context budget, decoder margin and 10-sector throughput figures of the table.
 The long random seeds and the iteration backpressure test then got holds
-that must meet a waiting beat, and they pass on the final RTL. The 200-sector
-throughput runs were not run on this release's RTL (see Known issues). The
+that must meet a waiting beat, and they pass on the final RTL. With the new
+hold placement the 200-sector throughput run at the contract's bounds passes
+on this release's RTL, and the one with a random decoder has not completed
+its checks (see Known issues). The
 reference model did not change in this release, so its long runs
 (`test_timing.py`, `test_timing_first_sector.py`, `test_sync.py`) and `make
 accuracy`, which use the model alone, were not rerun.
@@ -416,14 +418,18 @@ accuracy`, which use the model alone, were not rerun.
   loaded with K as well), and its spread has not been measured. A first
   sector read without K in noise may therefore start its data further off
   than at reset.
-* The 200-sector runs of `make throughput` need the model for about 30
+* The 200-sector runs of `make throughput` need the model for 20 to 30
   minutes and 4.8 GB on the cut after sector 100 (about 958,000 cycles), and
   the early comparisons of a running test add to the simulation's memory. On
-  this release's RTL they were therefore simulated with the test's script
-  alone and then checked by the test on the finished recordings
-  (`SBR_TB_RECORDED=1`), both side by side. While layouts shared the machine
-  the out-of-memory killer stopped earlier attempts at the sector-100
-  comparison four times.
+  this release's RTL the two runs were therefore simulated side by side with
+  the test's script alone (1.87 million cycles in 12 minutes and 0.3 GB
+  each, after a 7-minute build of the top). The test then checked the
+  finished recordings one after the other (`SBR_TB_RECORDED=1`), and the
+  check of the run at the bounds took 24 minutes and 4.8 GB. While layouts
+  shared the machine the out-of-memory killer stopped earlier attempts at the
+  sector-100 comparison four times. On this release's RTL it stopped the
+  random decoder's check twice, once at 2.6 GB and once at 4.2 GB after 24
+  minutes in that comparison.
 * The model's memory used to grow faster than the cycle count. The timing
   model kept a flag for every cycle since reset, and the sample path's replay
   copied it into every checkpoint, which made the memory grow with the square
@@ -448,13 +454,18 @@ accuracy`, which use the model alone, were not rerun.
   beat of its window behind it. Except in the margin searches, the run fails
   unless a beat waited in the hold (`llr_wait.txt`). The throughput runs place theirs after the 60th
   beat before the end of each first pass, or, for the random decoder, in up
-  to four stretches after random first-pass beats. The 200-sector figures
-  above were measured with the earlier placement (at the start of each first
-  pass, and at random times within a sector's first 8,000 cycles) and have
-  not been run again. The 10-sector runs with the new placement
-  (`test_top_throughput_short` and `test_top_throughput_short_random`) pass,
-  and in both a beat waited through every cycle of every hold (ten holds of
-  36 cycles, and 27 random holds of 193 cycles in all).
+  to four stretches after random first-pass beats. With this placement the
+  200-sector run at the bounds and the 10-sector runs
+  (`test_top_throughput_short` and `test_top_throughput_short_random`) pass
+  on this release's RTL, and in each a beat waited through every cycle of
+  every hold (200 holds of 36 cycles, ten holds of 36 cycles, and 27 random
+  holds of 193 cycles in all). In the 200-sector run with the random decoder
+  every check but the model comparison of sector 100 passed on this
+  release's RTL, and a beat waited through every cycle of its 572 holds (1 to
+  33 cycles, 3,978 in all). That comparison was stopped by the out-of-memory
+  killer, so the run has not passed, and the table still gives its figures
+  from the previous release's RTL with the earlier placement (at random
+  times within a sector's first 8,000 cycles).
   `test_top_decoder_llr_backpressure_in_iteration` holds for 67 cycles after
   the middle beat of its iteration, and the random tests (`test_top_random.py`)
   give each sector up to four holds, 45 cycles at most in all, after random
