@@ -37,13 +37,11 @@ module tb_decoder
   } beat_hold_t;
 
   // TREADY pattern: random keeps ready_percent high, periodic is ready_on
-  // cycles high then ready_off low, hold is low for the given cycles from the
-  // cycle it is set
+  // cycles high then ready_off low
   ready_mode_e ready_mode = READY_ALWAYS;
   int ready_percent = 100;
   int ready_on = 1;
   int ready_off = 0;
-  longint hold_until = 0;
 
   // Holds tied to a tag's beat count: TREADY goes low for the given cycles from
   // the cycle after that beat is taken, on top of whatever the pattern gives
@@ -88,7 +86,6 @@ module tb_decoder
         ready_on  = first;
         ready_off = second;
       end
-      READY_HOLD:   hold_until = cycle + longint'(first);
       default:      ;
     endcase
   endfunction
@@ -138,7 +135,6 @@ module tb_decoder
     case (ready_mode)
       READY_RANDOM:   return draw(100) < ready_percent;
       READY_PERIODIC: return (cycle % longint'(ready_on + ready_off)) < longint'(ready_on);
-      READY_HOLD:     return cycle >= hold_until;
       default:        return 1'b1;
     endcase
   endfunction

@@ -19,8 +19,7 @@ package tb_pkg;
   typedef enum int {
     READY_ALWAYS,
     READY_RANDOM,
-    READY_PERIODIC,
-    READY_HOLD
+    READY_PERIODIC
   } ready_mode_e;
 
   // xorshift64* so that a seed gives the same media on every simulator
