@@ -42,6 +42,8 @@ def run(harness, tmp_path, seed, plans):
         got[kind].append(tuple(int(value) for value in values))
     want = sync_model.run_sync(cycles, copy.deepcopy(commands))
 
+    assert len(got["seq"]) == len(want["seq"]), \
+        f"{len(want['seq'])} seq lines expected, RTL gave {len(got['seq'])}"
     for cycle, (expected, actual) in enumerate(zip(want["seq"], got["seq"])):
         expected_values = tuple(expected[name] for name in SEQ_FIELDS)
         if actual[1:] != expected_values:
@@ -100,20 +102,27 @@ OWN = (59, 11, 0, 0)
 ITI = (24, 0, 0)
 
 
-@pytest.mark.parametrize("seed, fields", [
-    (11, dict(threshold=830, own=OWN, iti=ITI)),
-    (12, dict(threshold=830, own=OWN, iti=ITI, noise=12.0)),
-    (13, dict(threshold=830, own=OWN, iti=ITI, noise=25.0, mode=2)),
-    (14, dict(threshold=830, retry_limit=3, own=OWN, iti=ITI, written_preamble=320)),
-    (15, dict(threshold=0, retry_limit=3, own=OWN, iti=ITI, written_preamble=320)),
-    (16, dict(threshold=0, retry_limit=0, own=OWN, iti=ITI, written_preamble=320)),
-    (17, dict(threshold=1700, own=OWN, iti=ITI)),
+# The clean soft-search peak of MARK behind the 2T preamble is 2,004 to 2,126 for
+# these taps, depending on the first data bits, so 2,500 lies above it
+ABOVE_PEAK = 2500
+
+
+@pytest.mark.parametrize("seed, fields, outcome", [
+    (11, dict(threshold=830, own=OWN, iti=ITI), (0, 0)),
+    (12, dict(threshold=830, own=OWN, iti=ITI, noise=12.0), (0, 0)),
+    (13, dict(threshold=830, own=OWN, iti=ITI, noise=25.0, mode=2), (0, 0)),
+    (14, dict(threshold=830, retry_limit=3, own=OWN, iti=ITI, written_preamble=320), (0, 1)),
+    (15, dict(threshold=0, retry_limit=3, own=OWN, iti=ITI, written_preamble=320), (0, 1)),
+    (16, dict(threshold=0, retry_limit=0, own=OWN, iti=ITI, written_preamble=320), (1, 0)),
+    (17, dict(threshold=ABOVE_PEAK, own=OWN, iti=ITI), (1, 0)),
 ])
-def test_soft_search_and_reacquisition(harness, tmp_path, seed, fields):
+def test_soft_search_and_reacquisition(harness, tmp_path, seed, fields, outcome):
     """Soft search clean and noisy, re-acquisition on a longer written preamble with and
-    without retries left, and a threshold above the peak, two sectors each."""
+    without retries left, and a threshold above the peak, two sectors each. The model's
+    end records must show the case named, as (sync_fail, sync_retries) of both sectors."""
     plans = [plan(slot=0, tag=1, **fields), plan(slot=1, tag=2, **fields)]
-    run(harness, tmp_path, seed, plans)
+    want = run(harness, tmp_path, seed, plans)
+    assert [(end[3], end[19]) for end in want["end"]] == [outcome] * 2
 
 
 # Closed-loop mark finding
