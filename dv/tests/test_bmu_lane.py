@@ -302,6 +302,7 @@ def test_full_rate(lane_binary, tmp_path, seed):
     steps, sides, rates = run(lane_binary, tmp_path, [sector], windows, extra, 1900, seed)
     check(windows, steps, sides)
     for ctx in (0, 1):
-        assert len(rates[ctx]) == 2
+        lengths = [window.last - window.first + 1 for window in windows if window.ctx == ctx]
+        assert [count for count, _ in rates[ctx]] == lengths, f"context {ctx}: window steps"
         for count, cycles in rates[ctx]:
             assert cycles == 2 * (count - 1), f"context {ctx}: {count} steps took {cycles} cycles"

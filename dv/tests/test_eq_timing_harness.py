@@ -221,6 +221,7 @@ def test_timing_idle_holds_codes(timing_binary, tmp_path):
         eq = [rng.randint(-256, 255) for _ in range(LANES)]
         lines.append(tm_cycle(fe, eq, rng.randint(0, 15), rst_n=int(cycle >= 2)))
     rows = run(timing_binary, lines, tmp_path, "idle", 5)
+    assert len(rows) == 300
     assert all(row[1:] == [0, 0, 0] for row in rows[3:])
 
 

@@ -56,15 +56,17 @@ def test_loops_and_delays(harness, tmp_path):
 def test_gates_holds_and_failed_reader(harness, tmp_path):
     other = dict(BASE_ZONE, delay_int=[15, 0, 4], delay_frac=[15, 8, 1], dc_shift=3,
                  agc_shift=2, agc_target=180)
-    run(harness, tmp_path, 2, {0: BASE_ZONE, 300: other}, servo=set(range(120, 140)),
-        holds=((200, 260),), failed_from=400)
+    compared = run(harness, tmp_path, 2, {0: BASE_ZONE, 300: other}, servo=set(range(120, 140)),
+                   holds=((200, 260),), failed_from=400)
+    assert compared > 500
 
 
 def test_clear_and_extremes(harness, tmp_path):
     extreme = dict(BASE_ZONE, dc_shift=0, agc_shift=0, agc_target=1023, agc_pre_target=1023,
                    preamble_len=4095)
-    run(harness, tmp_path, 3, {0: extreme}, clear_at=250, amplitude=40,
-        dc_offset=(30, -40, 0))
+    compared = run(harness, tmp_path, 3, {0: extreme}, clear_at=250, amplitude=40,
+                   dc_offset=(30, -40, 0))
+    assert compared > 500
 
 
 # Noiseless random data for the AGC tracking check, after the gain has settled

@@ -182,6 +182,7 @@ def test_model_retry_pass(clean_pair):
                                lambda iteration, done: np.zeros_like(clean_pair.store["apr"]),
                                iterations=1)
     assert retry.kind == top.PASS_RETRY
+    assert len(retry.packets) == len(passes[0].packets) == len(passes[1].packets)
     assert any(not np.array_equal(a.llrs, b.llrs)
                for a, b in zip(retry.packets, passes[0].packets))
     for a, b in zip(retry.packets, passes[1].packets):

@@ -393,6 +393,9 @@ def check(scn, out_path, low=RESET_CYCLES + READ_GATE_DELAY + 4, high=None):
     for got, exp in zip(got_writes, exp_writes):
         assert got == exp, f"write differs: got {got[:4]}, expected {exp[:4]}"
     assert len(got_writes) == len(exp_writes)
+    cycles = [row[0] for row in seq_rows if low <= row[0] < high]
+    assert cycles == list(range(low, high)), \
+        f"seq lines for {len(cycles)} of the {high - low} cycles {low} to {high - 1}"
     for row in seq_rows:
         cycle = row[0]
         if cycle < low or cycle >= high:
