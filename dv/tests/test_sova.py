@@ -52,13 +52,15 @@ def describe(expected, actual):
     return f"{len(expected)} lines expected, RTL gave {len(actual)}"
 
 
-def make_queues(rng, package, kinds, per_context, pair_choice):
+def make_queues(rng, package, kinds, per_context, pair_choice, in_turn=False):
+    """Windows of random kinds, or with in_turn of kinds[0], kinds[1] and so on."""
     steps = window_steps(package)
     queues = [[], []]
     for ctx in range(2):
-        for _ in range(per_context):
+        for number in range(per_context):
             pair = bool(pair_choice(rng))
-            kind = kinds[rng.integers(len(kinds))]
+            drawn = int(rng.integers(len(kinds)))
+            kind = kinds[(ctx * per_context + number) % len(kinds) if in_turn else drawn]
             if kind == "channel":
                 bm, truth = stimulus.channel_bm(rng, steps, pair, sigma=0.3, package=package)
             else:
@@ -84,11 +86,12 @@ def test_random_windows(engine, tmp_path, seed, pair_mode):
 
 @pytest.mark.parametrize("seed", [11, 12])
 def test_extreme_metrics_with_stalls(engine, tmp_path, seed):
-    """All-tie, all-BM_MAX and 0/BM_MAX metrics, with idle cycles in between."""
+    """All-tie, all-BM_MAX and 0/BM_MAX metrics, with idle cycles in between. The
+    kinds are given to the windows in turn, so every seed and size has all three."""
     binary, package = engine
     rng = np.random.default_rng(seed)
     queues = make_queues(rng, package, ["zero", "max", "extreme", "extreme"], 2,
-                         lambda r: r.random() < 0.5)
+                         lambda r: r.random() < 0.5, in_turn=True)
     expected, actual, _ = run_engine(binary, package, tmp_path, queues, seed, idle_rate=0.3)
     assert actual == expected, describe(expected, actual)
 
