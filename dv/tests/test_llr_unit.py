@@ -334,23 +334,27 @@ def test_drain_closes_packet(unit_binary, tmp_path):
     timeline = Timeline()
     timeline.add(0, sector.command())
     end = timeline.run_window(rng, window, 5)
-    timeline.add(end + 12, "drain")
+    # At 30 % TREADY the window's beats leave until a few cycles after its last
+    # engine step, so a drain 25 cycles before that step lands in the T1 packet
+    timeline.add(end - 25, "drain")
     events = simulate(unit_binary, tmp_path, timeline.text(["tick 50"]), 61, 30)
 
     got = llr_beats(events)
     expected = window.beats()
     assert "drained" in [kind for kind, _ in events]
-    assert 0 < len(got) <= len(expected) + 1
-    sent = [beat for beat in got if beat in expected]
-    assert got[:len(sent)] == expected[:len(sent)]
-    if not got[len(sent) - 1][9]:
-        close = got[len(sent)]
-        previous = got[len(sent) - 1]
-        assert close[10] == [0] * WORD and close[9] == 1 and close[7] == 1 and close[8] == 1
-        assert close[5] == previous[5] + WORD and close[2] == previous[2]
-        assert len(got) == len(sent) + 1
-    else:
-        assert len(got) == len(sent)
+
+    # The drain must land inside a packet, so that its closing beat follows
+    # the prefix of the window's beats that got out
+    sent = next(count for count in range(len(got) + 1)
+                if count == len(got) or got[count] != expected[count])
+    assert 0 < sent < len(expected), f"{sent} of {len(expected)} beats before the drain"
+    previous = got[sent - 1]
+    assert not previous[9], f"the drain came after beat {sent}, which closed its packet"
+    assert len(got) == sent + 1, f"{len(got) - sent} beats after the last data beat"
+    close = got[sent]
+    # Zero LLRs, first clear, abort, final and TLAST set, the step 16 on, the rest copied
+    assert close == (*previous[:5], previous[5] + WORD, 0, 1, 1, 1, [0] * WORD), \
+        f"closing beat {close[:10]} after {previous[:10]}"
 
 
 def test_reset_mid_traffic(unit_binary, tmp_path):
