@@ -601,6 +601,7 @@ def check_packets(beats, tag, epoch, track, data_len, pass_=0, iteration=0, wind
 def bit_errors(llrs, bits):
     """Positions where the LLR's sign disagrees with the written bit. A zero
     LLR counts as an error because the sign rule makes every LLR nonzero."""
+    assert len(llrs) == len(bits), f"{len(llrs)} LLRs for {len(bits)} written bits"
     return [i for i, (llr, bit) in enumerate(zip(llrs, bits))
             if llr == 0 or (llr < 0) != (bit == 1)]
 

@@ -233,7 +233,9 @@ def test_top_onetrack_back_to_back_short():
     records = tb_run.run(s, "onetrack_back_to_back")
     for index, length in enumerate(lengths):
         check_sector(records, index, 0x80 + index, length)
-    for record, (index, length) in zip(tb_run.status_records(records), enumerate(lengths)):
+    status = tb_run.status_records(records)
+    assert len(status) == len(lengths)
+    for record, (index, length) in zip(status, enumerate(lengths)):
         check_status(record, 0x80 + index, length)
     compare_with_model(records)
 

@@ -223,8 +223,10 @@ def test_top_onetrack_hw_reset_mid_traffic():
     first = next(a for a in records.apb() if a.cycle > reset[-1])
     assert (first.addr, first.cycle) == (BLOCK_STATUS, reset[-1] + APB_RECORD_DELAY)
 
-    # Nothing of the first sector leaves after the reset
-    assert all(b.cycle < reset[0] for b in records.llr() if b.tag == 0x91)
+    # The reset lands inside the first sector, of which nothing leaves after it
+    before = [b for b in records.llr() if b.tag == 0x91]
+    assert 8 <= len(before) < 1008 // 16, f"{len(before)} beats of the first sector"
+    assert all(b.cycle < reset[0] for b in before)
     after = [b for b in records.llr() if b.tag == 0x92]
     tb_run.check_packets(after, 0x92, 0, 0, 1008)
     status = tb_run.status_records(records)
@@ -256,15 +258,22 @@ def test_top_onetrack_soft_reset_mid_traffic():
     first = next(a for a in records.apb() if a.cycle > clear[0])
     assert (first.addr, first.cycle) == (BLOCK_STATUS, clear[0] + APB_RECORD_DELAY)
 
-    # An extra beat closes the packet only if the last one sent left it open
+    # An extra beat closes the packet only if the last one sent left it open.
+    # It carries zero LLRs and the step after the last beat, with first clear.
     beats = records.llr()
     before = [b for b in beats if b.tag == 0xA1]
-    assert len(before) >= 8 and all(b.epoch == 0 for b in before)
+    data_beats = [b for b in before if not b.abort]
+    assert 8 <= len(data_beats) < 1008 // 16, f"{len(data_beats)} beats before the soft reset"
+    assert all(b.epoch == 0 for b in before)
     closing = before[-1]
     assert closing.last == 1, "the interrupted packet was not closed"
     if closing.abort:
+        assert len(before) == len(data_beats) + 1
         assert closing.final == 1 and not any(closing.llrs)
         assert before[-2].last == 0, "closing beat after a complete packet"
+        assert (closing.first, closing.step, closing.track, closing.pass_) == \
+            (0, before[-2].step + 16, before[-2].track, before[-2].pass_), \
+            f"closing beat {closing} after {before[-2]}"
     after = [b for b in beats if b.tag == 0xA2]
     assert all(b.epoch == 1 for b in after)
     tb_run.check_packets(after, 0xA2, 1, 0, 1008)

@@ -218,8 +218,7 @@ def test_top_twotrack_noisy_bitexact(snr):
     sector(s, 0x40 + snr, 512)
     finish(s, 2 * beats(512), 2)
     records = tb_run.run(s, f"twotrack_snr{snr}", timeout=RUN_TIMEOUT)
-    for record, tag in zip(tb_run.status_records(records), (0x20 + snr, 0x40 + snr)):
-        assert record[0] & 0xFF == tag
+    assert [r[0] & 0xFF for r in tb_run.status_records(records)] == [0x20 + snr, 0x40 + snr]
     check_with_model(records)
 
 
