@@ -98,7 +98,8 @@ in the LLR unit harness, stops the run after 100,000 cycles.
    * - ``test_sova.py``
      - SOVA engine against the model: random and extreme branch metrics, both
        trellises, both contexts interleaved, stalls, clear mid-window,
-       noiseless decisions and the sign invariant.
+       noiseless decisions and the sign invariant. Each extreme run has an
+       all-tie, an all-BM_MAX and two 0/BM_MAX windows at both sizes.
    * - ``test_sova_harness.py``
      - The engine harness runs and stops on a broken interleave rule.
    * - ``test_bmu.py``, ``test_bmu_lane.py``
@@ -111,7 +112,8 @@ in the LLR unit harness, stops the run after 100,000 cycles.
    * - ``test_llr_unit.py``
      - Retirement order, packets and TUSER, the a-priori ring and its discard
        rule, the read port's skid and registered ready, the ring's release
-       with interleaved three-track windows, drain
+       with interleaved three-track windows, a drain inside a packet and the
+       closing beat it adds (every field checked against :doc:`llr`), drain
        and clear, reset in mid-traffic, with the retirement checker of the
        formal proofs bound in.
    * - ``test_llr_model.py``
@@ -149,9 +151,13 @@ in the LLR unit harness, stops the run after 100,000 cycles.
    * - ``test_eq_timing_harness.py``
      - Both harnesses from random initial state with assertions on.
    * - ``test_frontend.py``, ``test_sync.py``, ``test_defect.py``
-     - Front end, sequencer and defect monitor against the model. The model's
-       AGC tracks noiseless random data in the testbench's zone within 12 % of
-       its mean.
+     - Front end, sequencer and defect monitor against the model, with every
+       output line of the harness compared. The model's AGC tracks noiseless
+       random data in the testbench's zone within 12 % of its mean. Each soft
+       search case of ``test_sync.py`` must also show the outcome it is named
+       for in the model's end records (sync_fail and sync_retries of both
+       sectors). Its clean peak for the harness's 16-bit mark is 2,004 to
+       2,126, so the case above the peak uses a threshold of 2,500.
    * - ``test_frontend_unit.py``, ``test_sync_unit.py``, ``test_defect_unit.py``
      - The same units against independent implementations of their documents.
    * - ``test_defect_corners.py``
@@ -231,7 +237,9 @@ watch every port. A cycle watchdog fails a run that hangs.
        random and periodic TREADY, early and late neighbor data, a neighbor
        error response, sync failure, an empty command queue, both resets in
        mid-traffic with an access in the first cycle after, a soft reset with
-       a fetch outstanding, random initial state.
+       a fetch outstanding, random initial state. A reset in mid-traffic must
+       land after at least 8 and before all 63 beats of the sector, and the
+       soft reset's closing beat must follow the rule of :doc:`llr`.
    * - ``test_top_twotrack.py``
      - Two-track sectors: noiseless (512 bits and 4 KB), noisy and bit-exact,
        back to back, a one-, two-, one-track mode change.
