@@ -294,7 +294,8 @@ watch every port. A cycle watchdog fails a run that hangs.
        policy (three-track pass, other LLR scale, a-priori from the decoder,
        release by the policy), a retry for a sector not held, held sectors
        filling the buffer until the next sector overflows, a soft reset with a
-       sector held.
+       sector held. Two held 4 KB sectors leave two segments, so the next
+       sector must end with its overflow at exactly step 4,096.
    * - ``test_top_random.py``
      - Constrained-random runs, one plan a seed: groups of up to four
        back-to-back noiseless sectors of 64 bits to 4 KB in mixed modes, with
@@ -318,7 +319,9 @@ watch every port. A cycle watchdog fails a run that hangs.
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the
        FIFO absorbs and one it does not (overrun), a write error response, a
-       soft reset in mid-burst.
+       soft reset in mid-burst. The front-end and equalizer words are traced
+       from the block's wiring, so a capture of those sources first needs
+       every unit boundary of the run to agree with the model.
    * - ``test_top_stats.py``
      - Every statistics field of the status record against the model or the
        testbench's own count, on sectors with defects, sync misses, neighbor

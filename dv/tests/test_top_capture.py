@@ -279,6 +279,11 @@ def test_top_capture_source(name):
     finish(s, (mode + 1) * DATA_LEN // 16)
     records = tb_run.run(s, f"capture_{name}")
 
+    # The front-end and equalizer words come from the block's own wiring, so
+    # that recording must first agree with the model unit by unit
+    if source != SOURCE_ADC:
+        differences = tb_run.unit_differences(records)
+        assert not differences, tb_run.describe_differences(records)
     bursts = write_bursts(records)
     check_bursts(bursts, address, beats)
     expected = expected_bytes(records, source, track, start, beats * BEAT_BYTES)

@@ -14,7 +14,7 @@ COMMANDED, THREE, SCALE, APRIORI = range(4)
 PASS_FIRST, PASS_RETRY = 0, 2
 ONE_TRACK, TWO_TRACKS, THREE_TRACKS = range(3)
 FULL_SECTOR = 36864
-FIRST_WRITTEN_STEP = 32
+SEGMENT_STEPS = 2048
 RUN_TIMEOUT = 1800
 
 
@@ -215,10 +215,12 @@ def test_top_retry_overflow():
     read_counters(s)
     records = tb_run.run(s, "retry_overflow", timeout=3600)
 
+    # Two segments are left, so the word of step 4,096 is the first to find
+    # none, and the end step stops at that segment boundary
     status = {r[0] & 0xFF: r for r in tb_run.status_records(records)}
     overflowed = status[third]
     assert overflowed[0] & ABORT_OVERFLOW, f"status {overflowed[0]:08x}"
-    assert FIRST_WRITTEN_STEP <= overflowed[1] & 0xFFFF <= 4096, f"end_step {overflowed[1]:08x}"
+    assert overflowed[1] & 0xFFFF == 2 * SEGMENT_STEPS, f"end_step {overflowed[1]:08x}"
     assert counters(records)[3] == 1
     assert passes(records, first) == [(PASS_FIRST, 0), (PASS_RETRY, 1)]
     assert passes(records, second) == [(PASS_FIRST, 0)]
