@@ -100,6 +100,7 @@ def test_sova_harness_runs(harness, tmp_path):
 
     rows = read_outputs(output)
     expected = expected_emitters(issued)
+    assert len(expected) == sum(step["core"] for _, step in issued), "every core step emits once"
     assert len(rows) == len(expected)
     for row, (cycle, ctx, pair, run_end) in zip(rows, expected):
         out_cycle, out_ctx, last, symbol, *rel = row

@@ -158,6 +158,7 @@ def test_top_regs_back_to_back():
     s.expect(CAPTURE_BEATS, 0x1111)
     records = tb_run.run(s, "regs_back_to_back")
     cycles = [r.cycle for r in records.apb()]
+    assert len(cycles) == 7, cycles
     assert all(b - a == 3 for a, b in zip(cycles, cycles[1:])), cycles
 
 
