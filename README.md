@@ -369,6 +369,18 @@ accuracy`, which use the model alone, were not rerun.
   the largest sector) at byte address 0x10 went out as a first burst of 256
   beats across a 4 KB boundary in a formal run of the AXI manager, which
   breaks the AXI rule. The bus proofs constrain the length to its range.
+* Some tests print a figure without a bound or check a block output only
+  against another of the block's own traces. `test_first_sector_preamble`
+  (224-bit preamble) and `test_soft_search_closed_loop` (hard search, 14 dB)
+  print their counts, `test_top_threetrack_soft_sync` its synced count, and
+  `test_top_threetrack_accuracy_snr` and `test_top_rtl_at_accuracy_snr` their
+  bit errors (both compare every beat with the model, and the accuracy limits
+  are checked by `make accuracy` on the model). `check_llrs_zero_on_span` and
+  `check_status_counts` in `test_top_defect` and the erased count of
+  `test_top_stats_defects` compare the block with its own traces, backed only
+  by the model comparison of the same tests. `test_top_throughput`'s
+  a-priori check summarises late beats without failing on them, and
+  `test_top_onetrack_hw_reset_mid_traffic` has no model comparison.
 * Two paths in the LLR unit still run from an input port to an output port
   without a register. Both start at `i_rst_n`, which holds `o_apr_tready` and
   `o_llr_tvalid` low during reset, and each passes one AND gate behind the
