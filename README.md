@@ -642,6 +642,19 @@ accuracy`, which use the model alone, were not rerun.
   `+verilator+rand+reset+2`, and only the stimulus-file harnesses of the
   front end, defect monitor, equalizer, timing loop, sync unit and SOVA
   engine and `test_top_onetrack_random_initial_state` (long tier) pass it.
-  The self-checking unit benches, the BMU and LLR harnesses and the other
-  top-level tests start from zeros. The gate-level reset check (`make
-  gate-reset`) starts the reduced top's netlist from X.
+  The gate-level reset check (`make gate-reset`) starts the reduced top's
+  netlist from X. With every run of the test tier started from a random state
+  (seeded from each test's seed), 47 tests failed, 14 unit and 33 top-level,
+  and each passed again from zeros. All of them stop at the first clock edge
+  in reset, where the address-range assertions of the RAM wrappers
+  (`sbr_ram_sp`, `sbr_ram_1r1w`) see the random enable and address
+  registers before reset has acted (AXI buffer banks, sample buffer banks at
+  full size, LLR retirement store, a scheduler decision bank). With those
+  assertions let through, all but four top-level tests passed: the AXI
+  bench counts a pop during reset as an answer, and four top-level tests
+  read the recorded cycle 0 (`test_top_occupancy_threetrack[4032]`,
+  `test_top_capture_source[eq0]`, `test_top_defect_asperity` and
+  `test_top_defect_asperity_shortest_hold`). No check failed after the first
+  edge. The assertions, the bench and the tests are not changed yet, and
+  `test_axi_random_initial_state` stands for the finding as an expected
+  failure.
