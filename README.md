@@ -649,12 +649,12 @@ accuracy`, which use the model alone, were not rerun.
   in reset, where the address-range assertions of the RAM wrappers
   (`sbr_ram_sp`, `sbr_ram_1r1w`) see the random enable and address
   registers before reset has acted (AXI buffer banks, sample buffer banks at
-  full size, LLR retirement store, a scheduler decision bank). With those
-  assertions let through, all but four top-level tests passed: the AXI
-  bench counts a pop during reset as an answer, and four top-level tests
-  read the recorded cycle 0 (`test_top_occupancy_threetrack[4032]`,
+  full size, LLR retirement store, a scheduler decision bank). Two AXI
+  bench cases also count a pop during reset as an answer. With the
+  assertions let through, 29 of the 33 top-level tests passed, and the other
+  four read the recorded cycle 0 (`test_top_occupancy_threetrack[4032]`,
   `test_top_capture_source[eq0]`, `test_top_defect_asperity` and
-  `test_top_defect_asperity_shortest_hold`). No check failed after the first
-  edge. The assertions, the bench and the tests are not changed yet, and
+  `test_top_defect_asperity_shortest_hold`). The unit tests were not rerun
+  that way. The assertions, the bench and the tests are not changed yet, and
   `test_axi_random_initial_state` stands for the finding as an expected
   failure.
