@@ -38,6 +38,14 @@ PNR_UTILIZATION_sbr_timing := 25
 # near the pins and detailed placement failed after the repair.
 PNR_UTILIZATION_sbr_regs := 30
 
+# The scheduler's hold repair put 15.9 % more area near the decision store's
+# inputs, and at 45 % detailed placement could not place 9 of the buffers.
+PNR_UTILIZATION_sbr_scheduler := 35
+
+# The sequencer has 8,210 port bits for a small core, which need a die edge
+# of about 790 um at the pin pitch.
+PNR_UTILIZATION_sbr_sync_seq := 8
+
 PNR_FILELIST_sbr_bmu_lane        := rtl/sbr_bmu.f
 PNR_FILELIST_sbr_frontend_lane   := rtl/sbr_frontend.f
 PNR_FILELIST_sbr_sample_buffer   := rtl/sbr_top.f
