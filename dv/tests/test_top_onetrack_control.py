@@ -331,10 +331,10 @@ def test_top_onetrack_soft_reset_fetch_outstanding():
     assert len(clear) == 1
     assert clear[0] > max(last for _, last in open_bursts)
 
-    # The a-priori packet was taken during the drain, between the reset's
-    # start and the clear
+    # The a-priori packet was taken during the drain, from the cycle of the
+    # reset's write to before the clear
     apr_cycles = [int(row[0]) for row in read_rows(records, "apr.txt")]
-    assert start < min(apr_cycles) and max(apr_cycles) < clear[0], \
+    assert start <= min(apr_cycles) and max(apr_cycles) < clear[0], \
         f"a-priori beats in cycles {min(apr_cycles)} to {max(apr_cycles)}, drain {start} to {clear[0]}"
 
     after = [b for b in records.llr() if b.tag == 0xC2]

@@ -60,7 +60,7 @@ formats and the decoder contract are in `doc/interface.rst`.
 | `make test-long` | the long top-level runs and the full accuracy sweep (outside CI) |
 | `make elab` | Yosys elaboration of the full-size design unit by unit with the hierarchy kept, and of the reduced build flat, failing on latches, loops, undriven and multiply driven nets |
 | `make formal` | k-induction proofs of the scheduler's window order and issue progress, the buffer segment ownership, the LLR retirement's window order and progress under decoder backpressure, the ACS metric spread on a 4-state one-track and an 8-state two-track trellis, and the AXI and APB protocol rules that close, at reduced size, each with a time limit; an undecided or timed-out run fails |
-| `make formal-open` | the k-induction proofs of the ACS metric spread at the full 16 states and the bus-protocol rules that do not close yet, and the APB reset rule, which fails (outside CI) |
+| `make formal-open` | the k-induction proofs of the ACS metric spread at the full 16 states and the bus-protocol rules that do not close yet (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the committed `rtl/` and runs its test, proves the rows of `dv/mutants/equivalent.tsv` equivalent with eqy, and fails unless every row is killed or proved equivalent (`MUTANT_JOBS` runs side by side, half the cores by default) |
 | `make latency` | latency of a 4 KB one-track sector, prints the measured figure |
 | `make throughput` | engine occupancy of 200 back-to-back 4 KB two-track sectors with one global iteration, with the decoder at the contract's bounds and with a random decoder, prints the measured figures (about 45 minutes of simulation a run at full size on a shared machine, and the model comparisons, outside CI) |
