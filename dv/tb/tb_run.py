@@ -151,7 +151,9 @@ class Records:
         return sectors
 
 
-def run(script, name, timeout=600, plusargs=(), defines=(), trace=True):
+def run(script, name, timeout=600, plusargs=(), defines=(), trace=True, seed=None):
+    """Run a script from random initial state. Without a seed of its own the
+    run takes one hashed from its name, which names the test's case."""
     binary = build(defines)
     folder = RUNS / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -161,8 +163,10 @@ def run(script, name, timeout=600, plusargs=(), defines=(), trace=True):
     if trace:
         plusargs = (*plusargs, "trace_units")
     result = conftest.run_sim(binary, [f"script={folder / 'script.txt'}", f"outdir={folder}",
-                                       *plusargs], timeout=timeout)
-    assert "TB PASS" in result.stdout, result.stdout[-3000:]
+                                       *plusargs], timeout=timeout,
+                              seed=name if seed is None else seed)
+    assert "TB PASS" in result.stdout, \
+        f"{name} +verilator+seed+{result.seed}\n{result.stdout[-3000:]}"
     return Records(folder, result.stdout)
 
 

@@ -2,6 +2,7 @@
 
 import fcntl
 import hashlib
+import numbers
 import os
 import shutil
 import subprocess
@@ -9,6 +10,7 @@ import sys
 import tempfile
 import time
 import uuid
+import zlib
 from pathlib import Path
 
 import pytest
@@ -196,30 +198,52 @@ def _changed_since(depfile, moment):
                for n in names)
 
 
-def run_sim(binary, plusargs=(), timeout=300, cwd=None):
-    """Run a simulation binary; returns CompletedProcess, raising on a non-zero exit."""
-    cmd = [str(binary)] + [f"+{p}" if not str(p).startswith("+") else str(p) for p in plusargs]
+# Verilator reads its seed with atoi, and a seed of 0 makes it draw one of its own
+SEED_LIMIT = 2**31 - 1
+
+
+def sim_seed(value=None):
+    """Verilator seed of a run. A test seed from 1 to SEED_LIMIT is used as it
+    is and any other value (0, a larger number, a run name) is hashed into that
+    range. Without a value the running test's node id is hashed, so every test
+    and parametrization keeps its own seed from run to run."""
+    if value is None:
+        value = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" (", 1)[0]
+    if isinstance(value, numbers.Integral) and 0 < value <= SEED_LIMIT:
+        return int(value)
+    return zlib.crc32(str(value).encode()) % SEED_LIMIT + 1
+
+
+def run_sim(binary, plusargs=(), timeout=300, cwd=None, seed=None):
+    """Run a simulation binary from random initial state; returns CompletedProcess,
+    raising on a non-zero exit. Flops and memories without a reset start from
+    values drawn from sim_seed(seed), which is printed and kept in the result."""
+    seed = sim_seed(seed)
+    cmd = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    cmd += [f"+{p}" if not str(p).startswith("+") else str(p) for p in plusargs]
     if COVERAGE:
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         data = COVERAGE_DATA / f"{binary.parent.name}-{uuid.uuid4().hex}.dat"
         cmd.append(f"+verilator+coverage+file+{data}")
         timeout *= COVERAGE_TIMEOUT_FACTOR
+
+    # Printed so that a failing test's captured output says how to repeat the run
+    print(f"{binary.name} +verilator+seed+{seed}")
     result = subprocess.run(
         cmd, capture_output=True, text=True, timeout=timeout, cwd=cwd or ROOT
     )
     if result.returncode != 0:
         raise RuntimeError(
-            f"simulation {binary.name} exited {result.returncode}\n"
+            f"simulation {binary.name} +verilator+seed+{seed} exited {result.returncode}\n"
             f"{result.stdout[-3000:]}\n{result.stderr[-3000:]}"
         )
+    result.seed = seed
     return result
 
 
 def run_harness(binary, stim, out, seed, timeout=120):
-    """Run a stimulus-file harness from random initial state and return the
-    lines it wrote."""
-    run_sim(binary, [f"stim={stim}", f"out={out}", "+verilator+rand+reset+2",
-                     f"+verilator+seed+{seed}"], timeout=timeout)
+    """Run a stimulus-file harness and return the lines it wrote."""
+    run_sim(binary, [f"stim={stim}", f"out={out}"], timeout=timeout, seed=seed)
     return out.read_text().splitlines()
 
 

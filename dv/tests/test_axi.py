@@ -26,5 +26,5 @@ def binary():
 @pytest.mark.parametrize("run", sorted(RUNS))
 def test_axi(binary, run):
     seed, plusargs = RUNS[run]
-    result = run_sim(binary, [f"seed={seed}", *plusargs], timeout=120)
+    result = run_sim(binary, [f"seed={seed}", *plusargs], timeout=120, seed=seed)
     assert "TB PASS" in result.stdout, result.stdout[-3000:]

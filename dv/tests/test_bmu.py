@@ -141,7 +141,7 @@ def test_lane_windows(lane, tmp_path, seed, kind):
     out = tmp_path / "out.txt"
     run = WINDOW_SPACING * (len(choices) // 2) + 500
     stim.write_text(stimulus_lines(sectors, plan, bounds, [], run))
-    run_sim(lane, [f"stim={stim}", f"out={out}", f"seed={seed}"], timeout=120)
+    run_sim(lane, [f"stim={stim}", f"out={out}", f"seed={seed}"], timeout=120, seed=seed)
     got_steps, got_sides = parse(out)
     compare(expected_steps, expected_sides, got_steps, got_sides)
 
@@ -164,6 +164,6 @@ def test_aborted_sector(lane, tmp_path):
     out = tmp_path / "out.txt"
     stim.write_text(stimulus_lines({1: (cfg, store)}, [(2, 0, 1, desc)], bounds,
                                    [(0, 1, end_step)], 3000))
-    run_sim(lane, [f"stim={stim}", f"out={out}", "seed=41"], timeout=120)
+    run_sim(lane, [f"stim={stim}", f"out={out}", "seed=41"], timeout=120, seed=41)
     got_steps, got_sides = parse(out)
     compare(expected_steps, expected_sides, got_steps, got_sides)

@@ -187,7 +187,7 @@ def run(binary, tmp_path, sectors, windows, extra, run_cycles, seed):
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stim.write_text("\n".join(lines) + "\n")
-    run_sim(binary, [f"stim={stim}", f"out={out}", f"seed={seed}"], timeout=120)
+    run_sim(binary, [f"stim={stim}", f"out={out}", f"seed={seed}"], timeout=120, seed=seed)
     steps = {0: [], 1: []}
     sides = {0: [], 1: []}
     rates = {0: [], 1: []}

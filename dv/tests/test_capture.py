@@ -55,7 +55,7 @@ def simulate(binary, name, **knobs):
     args = [f"outdir={folder}"]
     for key, value in knobs.items():
         args.append(f"{key}={value:x}" if key == "addr" else f"{key}={value}")
-    result = run_sim(binary, args, timeout=300)
+    result = run_sim(binary, args, timeout=300, seed=knobs.get("seed"))
     assert "TB PASS" in result.stdout, result.stdout[-3000:]
     run = Run()
     for line in (folder / "stim.txt").read_text().splitlines():

@@ -95,7 +95,7 @@ def test_lane_random(lane, tmp_path, seed, kind):
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stim.write_text("\n".join(commands) + "\n")
-    run_sim(lane, [f"stim={stim}", f"out={out}", f"seed={seed}"], timeout=120)
+    run_sim(lane, [f"stim={stim}", f"out={out}", f"seed={seed}"], timeout=120, seed=seed)
 
     want_words, want_decisions, want_quality = expected_lane(queues)
     got_words, got_decisions, done, word_quality = parse_lane(out, queues)

@@ -197,7 +197,7 @@ def run_windows(binary, tmp_path, phases, seed):
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stim.write_text("\n".join(lines) + "\n")
-    run_sim(binary, [f"stim={stim}", f"out={out}", f"seed={seed}"], timeout=120)
+    run_sim(binary, [f"stim={stim}", f"out={out}", f"seed={seed}"], timeout=120, seed=seed)
     return parse(out)
 
 

@@ -148,7 +148,8 @@ def simulate(binary, tmp_path, text, seed, ready):
     stim = tmp_path / "stim.txt"
     out = tmp_path / "out.txt"
     stim.write_text(text)
-    run_sim(binary, [f"stim={stim}", f"out={out}", f"seed={seed}", f"ready={ready}"], timeout=120)
+    run_sim(binary, [f"stim={stim}", f"out={out}", f"seed={seed}", f"ready={ready}"], timeout=120,
+            seed=seed)
     events = []
     for line in out.read_text().splitlines():
         parts = line.split()

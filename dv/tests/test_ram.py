@@ -27,5 +27,5 @@ def test_ram(case):
     binary = verilator_build(f"regs/ram_{case}", SOURCES, "sbr_ram_tb",
                              defines=("SYNTHESIS",) if macros else (),
                              flags=(f"-GWIDTH={width}", f"-GDEPTH={depth}"))
-    result = run_sim(binary, ["seed=3"], timeout=60)
+    result = run_sim(binary, ["seed=3"], timeout=60, seed=3)
     assert "TB PASS" in result.stdout, result.stdout[-3000:]

@@ -29,5 +29,5 @@ CASES = [("stream", 1), ("stream", 2), ("overflow", 1), ("abort", 1), ("reset", 
 
 @pytest.mark.parametrize("test,seed", CASES)
 def test_sample_buffer(binary, test, seed):
-    result = run_sim(binary, [f"test={test}", f"seed={seed}"], timeout=120)
+    result = run_sim(binary, [f"test={test}", f"seed={seed}"], timeout=120, seed=seed)
     assert "TB PASS" in result.stdout, result.stdout[-3000:]

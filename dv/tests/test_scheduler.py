@@ -32,5 +32,6 @@ CASES = [("one", 1), ("two", 1), ("three", 1), ("three", 2), ("mix", 1), ("mix",
 
 @pytest.mark.parametrize("test,seed", CASES)
 def test_scheduler(binary, test, seed):
-    result = run_sim(binary, [f"test={test}", f"seed={seed}", "sectors=12"], timeout=300)
+    result = run_sim(binary, [f"test={test}", f"seed={seed}", "sectors=12"], timeout=300,
+                     seed=seed)
     assert "TB PASS" in result.stdout, result.stdout[-3000:]

@@ -602,7 +602,7 @@ def test_top_decoder_random_inside(seed):
     s.idle(200)
     tb_run.read_status(s, 2 * len(sectors))
     s.read(OVERFLOW_COUNT).read(APR_DISCARD)
-    records = tb_run.run(s, f"decoder_random_{seed}", timeout=RUN_TIMEOUT)
+    records = tb_run.run(s, f"decoder_random_{seed}", timeout=RUN_TIMEOUT, seed=seed)
 
     status = tb_run.status_records(records)
     assert passes_of(status) == sorted((tag, p) for tag, _, _, _ in sectors

@@ -287,8 +287,7 @@ def test_top_onetrack_random_initial_state():
     s = setup(data_len=512, snr=99, seed=44)
     sector(s, 0xB1, 512, first=True)
     finish_sectors(s, 512 // 16, 1)
-    records = tb_run.run(s, "onetrack_rand_init",
-                         plusargs=["verilator+rand+reset+2", "verilator+seed+12345"])
+    records = tb_run.run(s, "onetrack_rand_init", seed=12345)
     check_status(tb_run.status_records(records)[0], 0xB1, 512)
     compare_with_model(records)
     check_sector(records, 0, 0xB1, 512)

@@ -398,7 +398,7 @@ def compare_ports(records, result):
 def run_seed(seed, long_run):
     plan = draw_plan(seed, long_run)
     script, holds = build_script(plan, seed)
-    records = tb_run.run(script, f"random_{seed}", timeout=RUN_TIMEOUT)
+    records = tb_run.run(script, f"random_{seed}", timeout=RUN_TIMEOUT, seed=seed)
     check_records(records, plan)
     with model_decisions() as decisions:
         result = tb_run.model_top().run(records.folder)
