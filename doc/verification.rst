@@ -16,6 +16,42 @@ inside a test, never from the design. The tests are pytest files in
 ``dv/tests`` and run with ``make test``. Every random test draws from a fixed
 seed.
 
+Every Verilator run starts from a random initial state. ``run_sim`` in
+``dv/tests/conftest.py`` starts each simulation binary with
+``+verilator+rand+reset+2`` and ``+verilator+seed+N``, and because the builds
+use ``--x-initial unique``, every flop and memory word without a reset starts
+from a value drawn from N. N sets only the initial state. The stimulus still
+comes from the test's own seed (the benches' ``+seed`` plusarg, the script's
+``set seed``). N is fixed by the test, so a failure repeats when the test is
+run again:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run
+     - N
+   * - Unit bench or harness with a seed of its own (``test_regs[2]``)
+     - That seed
+   * - ``test_top_random_*``, ``test_top_decoder_random_inside``
+     - The test's seed
+   * - ``test_top_onetrack_random_initial_state``
+     - 12345
+   * - Any other top-level run, gate-level runs included
+     - A hash of the run's name (``onetrack_snr20``)
+   * - Any other unit run
+     - A hash of the test's node id, parameters included
+
+Verilator reads the seed with ``atoi`` and picks a seed of its own for 0, so
+a seed of 0 or above 2,147,483,647 is hashed like a name. Every run prints
+its seed (``sbr_regs_tb +verilator+seed+2``), which pytest shows with a
+failing test's captured output, and the message of a failed run or of a
+top-level run without ``TB PASS`` gives it too. To repeat a run by hand, we
+start the binary under ``build/`` from the repository root with the same
+plusargs. A top-level record of cycle 0 holds the flops' values from before
+the first edge, which are random, so the unit-boundary comparisons start at
+cycle 1.
+
 Unit tests
 ----------
 

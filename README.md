@@ -614,11 +614,10 @@ accuracy`, which use the model alone, were not rerun.
   of the 4 KB rule (40 cycles) and the wait bound (170 cycles), and where
   simulation asserts them. Closing them needs helper invariants on the
   units' registers.
-* Most simulations start from zeroed state rather than a random one.
-  Verilator sets every flop without a reset to 0 unless the run passes
-  `+verilator+rand+reset+2`, and only the stimulus-file harnesses of the
-  front end, defect monitor, equalizer, timing loop, sync unit and SOVA
-  engine and `test_top_onetrack_random_initial_state` (long tier) pass it.
-  The self-checking unit benches, the BMU and LLR harnesses and the other
-  top-level tests start from zeros. The gate-level reset check (`make
-  gate-reset`) starts the reduced top's netlist from X.
+* Every Verilator run starts from a random initial state, with
+  `+verilator+rand+reset+2` and a seed fixed by the test
+  (`doc/verification.rst`). Each test tries only one initial state, and a
+  fault that needs a rare start value can pass on every seed of the suite.
+  Verilator's random start is two-state, so X is never propagated. The
+  gate-level reset check (`make gate-reset`) starts the reduced top's
+  netlist from X in Icarus.
