@@ -620,4 +620,10 @@ accuracy`, which use the model alone, were not rerun.
   fault that needs a rare start value can pass on every seed of the suite.
   Verilator's random start is two-state, so X is never propagated. The
   gate-level reset check (`make gate-reset`) starts the reduced top's
-  netlist from X in Icarus.
+  netlist from X in Icarus. From a random start, the address-range
+  assertions of `sbr_ram_sp` and `sbr_ram_1r1w` fail at the first clock
+  edge, before the synchronous reset has acted, in the sample buffer, the
+  AXI manager's buffer, the LLR retirement store and the scheduler's
+  decision banks. They stop the AXI manager's bench, the full-size sample
+  buffer and LLR unit benches and 33 of the 35 top-level tests of the CI
+  tier.
