@@ -21,7 +21,7 @@ Every Verilator run starts from a random initial state. ``run_sim`` in
 ``+verilator+rand+reset+2`` and ``+verilator+seed+N``, and because the builds
 use ``--x-initial unique``, every flop and memory word without a reset starts
 from a value drawn from N. N also sets the values that ``--x-assign unique``
-gives explicit X assignments, and nothing else. The stimulus still comes from
+gives explicit X assignments. The stimulus still comes from
 the test's own seed (the benches' ``+seed`` plusarg, the script's
 ``set seed``). N is fixed by the test, so a failure repeats when the test is
 run again:
