@@ -276,7 +276,7 @@ before its lanes' side queues moved into register-file macros
 | A-priori margin, the same sectors, first sector's answer late | `make test-long` | this release's RTL: the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
 | TREADY margin, the same sectors, hold late in every first pass | `make test-long` | this release's RTL: the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
 | Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | this release's RTL: the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see Known issues) |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | previous release's RTL, with the TREADY hold at the start of each first pass: engine occupancy 92.3 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,065 to 1,092 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats) |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | this release's RTL, TREADY held low for 36 cycles after the 60th beat before the end of each first pass: engine occupancy 92.2 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,101 to 1,145 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats), a beat waiting through every cycle of all 200 holds |
 | Throughput, the same with a random decoder inside the contract | `make throughput` | previous release's RTL, with holds at random times: engine occupancy 92.4 %, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors and sector 100 equal to the model |
 | Throughput, 10 4 KB two-track sectors with an iteration, at the contract's bounds and with a random decoder, every TREADY hold placed after a beat with another waiting | `make test-long` (`test_top_throughput_short`, `test_top_throughput_short_random`) | this release's RTL: engine occupancy 77.8 % and 80.9 % (no target for 10 sectors), no overflow or abort, a-priori 7,000 cycles and 4,320 to 6,533 cycles after the first pass, no bit error in either pass, every beat equal to the model, a beat waiting through every cycle of every hold |
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
@@ -327,8 +327,10 @@ random, decoder (15) and noiseless sweep (24) files and the two 10-sector
 throughput runs in 28.5 minutes, and printed the latency, three-track,
 context budget, decoder margin and 10-sector throughput figures of the table.
 The long random seeds and the iteration backpressure test then got holds
-that must meet a waiting beat, and they pass on the final RTL. The 200-sector
-throughput runs were not run on this release's RTL (see Known issues). The
+that must meet a waiting beat, and they pass on the final RTL. With the new
+hold placement the 200-sector throughput run at the contract's bounds passes
+on this release's RTL, and the one with a random decoder has not completed
+its checks (see Known issues). The
 reference model did not change in this release, so its long runs
 (`test_timing.py`, `test_timing_first_sector.py`, `test_sync.py`) and `make
 accuracy`, which use the model alone, were not rerun.
@@ -367,6 +369,18 @@ accuracy`, which use the model alone, were not rerun.
   the largest sector) at byte address 0x10 went out as a first burst of 256
   beats across a 4 KB boundary in a formal run of the AXI manager, which
   breaks the AXI rule. The bus proofs constrain the length to its range.
+* Some tests print a figure without a bound or check a block output only
+  against another of the block's own traces. `test_first_sector_preamble`
+  (224-bit preamble) and `test_soft_search_closed_loop` (hard search, 14 dB)
+  print their counts, `test_top_threetrack_soft_sync` its synced count, and
+  `test_top_threetrack_accuracy_snr` and `test_top_rtl_at_accuracy_snr` their
+  bit errors (both compare every beat with the model, and the accuracy limits
+  are checked by `make accuracy` on the model). `check_llrs_zero_on_span` and
+  `check_status_counts` in `test_top_defect` and the erased count of
+  `test_top_stats_defects` compare the block with its own traces, backed only
+  by the model comparison of the same tests. `test_top_throughput`'s
+  a-priori check summarises late beats without failing on them, and
+  `test_top_onetrack_hw_reset_mid_traffic` has no model comparison.
 * Two paths in the LLR unit still run from an input port to an output port
   without a register. Both start at `i_rst_n`, which holds `o_apr_tready` and
   `o_llr_tvalid` low during reset, and each passes one AND gate behind the
@@ -448,14 +462,18 @@ accuracy`, which use the model alone, were not rerun.
   loaded with K as well), and its spread has not been measured. A first
   sector read without K in noise may therefore start its data further off
   than at reset.
-* The 200-sector runs of `make throughput` need the model for about 30
+* The 200-sector runs of `make throughput` need the model for 20 to 30
   minutes and 4.8 GB on the cut after sector 100 (about 958,000 cycles), and
   the early comparisons of a running test add to the simulation's memory. On
-  this release's RTL they were therefore simulated with the test's script
-  alone and then checked by the test on the finished recordings
-  (`SBR_TB_RECORDED=1`), both side by side. While layouts shared the machine
-  the out-of-memory killer stopped earlier attempts at the sector-100
-  comparison four times.
+  this release's RTL the two runs were therefore simulated side by side with
+  the test's script alone (1.87 million cycles in 12 minutes and 0.3 GB
+  each, after a 7-minute build of the top). The test then checked the
+  finished recordings one after the other (`SBR_TB_RECORDED=1`), and the
+  check of the run at the bounds took 24 minutes and 4.8 GB. While layouts
+  shared the machine the out-of-memory killer stopped earlier attempts at the
+  sector-100 comparison four times. On this release's RTL it stopped the
+  random decoder's check twice, once at 2.6 GB and once at 4.2 GB after 24
+  minutes in that comparison.
 * The model's memory used to grow faster than the cycle count. The timing
   model kept a flag for every cycle since reset, and the sample path's replay
   copied it into every checkpoint, which made the memory grow with the square
@@ -480,13 +498,18 @@ accuracy`, which use the model alone, were not rerun.
   beat of its window behind it. Except in the margin searches, the run fails
   unless a beat waited in the hold (`llr_wait.txt`). The throughput runs place theirs after the 60th
   beat before the end of each first pass, or, for the random decoder, in up
-  to four stretches after random first-pass beats. The 200-sector figures
-  above were measured with the earlier placement (at the start of each first
-  pass, and at random times within a sector's first 8,000 cycles) and have
-  not been run again. The 10-sector runs with the new placement
-  (`test_top_throughput_short` and `test_top_throughput_short_random`) pass,
-  and in both a beat waited through every cycle of every hold (ten holds of
-  36 cycles, and 27 random holds of 193 cycles in all).
+  to four stretches after random first-pass beats. With this placement the
+  200-sector run at the bounds and the 10-sector runs
+  (`test_top_throughput_short` and `test_top_throughput_short_random`) pass
+  on this release's RTL, and in each a beat waited through every cycle of
+  every hold (200 holds of 36 cycles, ten holds of 36 cycles, and 27 random
+  holds of 193 cycles in all). In the 200-sector run with the random decoder
+  every check but the model comparison of sector 100 passed on this
+  release's RTL, and a beat waited through every cycle of its 572 holds (1 to
+  33 cycles, 3,978 in all). That comparison was stopped by the out-of-memory
+  killer, so the run has not passed, and the table still gives its figures
+  from the previous release's RTL with the earlier placement (at random
+  times within a sector's first 8,000 cycles).
   `test_top_decoder_llr_backpressure_in_iteration` holds for 67 cycles after
   the middle beat of its iteration, and the random tests (`test_top_random.py`)
   give each sector up to four holds, 45 cycles at most in all, after random
@@ -614,16 +637,24 @@ accuracy`, which use the model alone, were not rerun.
   of the 4 KB rule (40 cycles) and the wait bound (170 cycles), and where
   simulation asserts them. Closing them needs helper invariants on the
   units' registers.
-* Every Verilator run starts from a random initial state, with
-  `+verilator+rand+reset+2` and a seed fixed by the test
-  (`doc/verification.rst`). Each test tries only one initial state, and a
-  fault that needs a rare start value can pass on every seed of the suite.
-  Verilator's random start is two-state, so X is never propagated. The
-  gate-level reset check (`make gate-reset`) starts the reduced top's
-  netlist from X in Icarus. From a random start, the address-range
-  assertions of `sbr_ram_sp` and `sbr_ram_1r1w` fail at the first clock
-  edge, before the synchronous reset has acted, in the sample buffer, the
-  AXI manager's buffer, the LLR retirement store and the scheduler's
-  decision banks. They stop the AXI manager's bench, the full-size sample
-  buffer and LLR unit benches and 33 of the 35 top-level tests of the CI
-  tier.
+* Most simulations start from zeroed state rather than a random one.
+  Verilator sets every flop without a reset to 0 unless the run passes
+  `+verilator+rand+reset+2`, and only the stimulus-file harnesses of the
+  front end, defect monitor, equalizer, timing loop, sync unit and SOVA
+  engine and `test_top_onetrack_random_initial_state` (long tier) pass it.
+  The gate-level reset check (`make gate-reset`) starts the reduced top's
+  netlist from X. With every run of the test tier started from a random state
+  (seeded from each test's seed), 47 tests failed, 14 unit and 33 top-level,
+  and each passed again from zeros. All of them stop at the first clock edge
+  in reset, where the address-range assertions of the RAM wrappers
+  (`sbr_ram_sp`, `sbr_ram_1r1w`) see the random enable and address
+  registers before reset has acted (AXI buffer banks, sample buffer banks at
+  full size, LLR retirement store, a scheduler decision bank). Two AXI
+  bench cases also count a pop during reset as an answer. With the
+  assertions let through, 29 of the 33 top-level tests passed, and the other
+  four read the recorded cycle 0 (`test_top_occupancy_threetrack[4032]`,
+  `test_top_capture_source[eq0]`, `test_top_defect_asperity` and
+  `test_top_defect_asperity_shortest_hold`). The unit tests were not rerun
+  that way. The assertions, the bench and the tests are not changed yet, and
+  `test_axi_random_initial_state` stands for the finding as an expected
+  failure.
