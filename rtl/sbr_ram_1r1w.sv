@@ -165,12 +165,20 @@ module sbr_ram_1r1w #(
 
   // Checks
 `ifndef SYNTHESIS
+  // The unit's enable and address registers are random until its reset has
+  // been clocked in, so the range checks skip the first edge after power-up.
+  logic checks_armed;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge i_clk) checks_armed <= 1'b1;
+
   a_waddr_range :
-  assert property (@(posedge i_clk) i_we |-> int'(i_waddr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!checks_armed) i_we |-> int'(i_waddr) < DEPTH)
   else $error("sbr_ram_1r1w: write address %0d past depth %0d", i_waddr, DEPTH);
 
   a_raddr_range :
-  assert property (@(posedge i_clk) i_re |-> int'(i_raddr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!checks_armed) i_re |-> int'(i_raddr) < DEPTH)
   else $error("sbr_ram_1r1w: read address %0d past depth %0d", i_raddr, DEPTH);
 `endif
 

@@ -214,8 +214,16 @@ module sbr_ram_sp #(
 
   // Checks
 `ifndef SYNTHESIS
+  // The unit's enable and address registers are random until its reset has
+  // been clocked in, so the range check skips the first edge after power-up.
+  logic checks_armed;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge i_clk) checks_armed <= 1'b1;
+
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> int'(i_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!checks_armed) i_en |-> int'(i_addr) < DEPTH)
   else $error("sbr_ram_sp: address %0d past depth %0d", i_addr, DEPTH);
 `endif
 
