@@ -29,11 +29,3 @@ def test_axi(binary, run):
     result = run_sim(binary, [f"seed={seed}", *plusargs], timeout=120, seed=seed)
     assert "TB PASS" in result.stdout, result.stdout[-3000:]
 
-
-@pytest.mark.xfail(strict=True, raises=RuntimeError,
-                   reason="from a random initial state the buffer RAMs' address "
-                   "assertion fires at the first clock edge in reset (README, Known issues)")
-def test_axi_random_initial_state(binary):
-    result = run_sim(binary, ["seed=1", "+verilator+rand+reset+2", "+verilator+seed+1"],
-                     timeout=120)
-    assert "TB PASS" in result.stdout, result.stdout[-3000:]

@@ -360,7 +360,11 @@ module sbr_axi_tb
           end
         end
       end
-      if (rdata_valid[r] && !rdata_pop[r] && $urandom_range(99) < pop_percent) rdata_pop[r] <= 1'b1;
+      // The unit's outputs are random until reset has been clocked in, so no
+      // answer is taken while reset is applied.
+      if (rst_n && rdata_valid[r] && !rdata_pop[r] && $urandom_range(99) < pop_percent) begin
+        rdata_pop[r] <= 1'b1;
+      end
     end
   end
 
