@@ -79,7 +79,8 @@ def finish(s, beats, limit=40000):
 # Expected bytes, from the recorded ports and the sequencer's steps
 
 def table(records, name):
-    return [[int(value) for value in row] for row in tb_run._rows(records.folder / name)]
+    return [[int(value) for value in row] for row in tb_run._rows(records.folder / name)
+            if int(row[0]) >= tb_run.FIRST_COMPARED_CYCLE]
 
 
 def sync_pulses(records):

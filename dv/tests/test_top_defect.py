@@ -65,7 +65,8 @@ def dropout(s, at, length=64, gain=0.02, readers=0b001):
 
 
 def rows(records, name):
-    return [[int(x) for x in row] for row in tb_run._rows(records.folder / name)]
+    return [[int(x) for x in row] for row in tb_run._rows(records.folder / name)
+            if int(row[0]) >= tb_run.FIRST_COMPARED_CYCLE]
 
 
 # Block traces

@@ -155,6 +155,8 @@ def busy_contexts(records, problems=None):
     issued, spans = {}, []
     for row in tb_run._rows(records.folder / "engine.txt"):
         cycle, kind, lane, context = int(row[0]), row[1], int(row[2]), int(row[3])
+        if cycle < tb_run.FIRST_COMPARED_CYCLE:
+            continue
         if kind == "I":
             if (lane, context) in issued:
                 found.append(f"context {lane}.{context} issued while busy in cycle {cycle}")
