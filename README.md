@@ -637,24 +637,11 @@ accuracy`, which use the model alone, were not rerun.
   of the 4 KB rule (40 cycles) and the wait bound (170 cycles), and where
   simulation asserts them. Closing them needs helper invariants on the
   units' registers.
-* Most simulations start from zeroed state rather than a random one.
-  Verilator sets every flop without a reset to 0 unless the run passes
-  `+verilator+rand+reset+2`, and only the stimulus-file harnesses of the
-  front end, defect monitor, equalizer, timing loop, sync unit and SOVA
-  engine and `test_top_onetrack_random_initial_state` (long tier) pass it.
-  The gate-level reset check (`make gate-reset`) starts the reduced top's
-  netlist from X. With every run of the test tier started from a random state
-  (seeded from each test's seed), 47 tests failed, 14 unit and 33 top-level,
-  and each passed again from zeros. All of them stop at the first clock edge
-  in reset, where the address-range assertions of the RAM wrappers
-  (`sbr_ram_sp`, `sbr_ram_1r1w`) see the random enable and address
-  registers before reset has acted (AXI buffer banks, sample buffer banks at
-  full size, LLR retirement store, a scheduler decision bank). Two AXI
-  bench cases also count a pop during reset as an answer. With the
-  assertions let through, 29 of the 33 top-level tests passed, and the other
-  four read the recorded cycle 0 (`test_top_occupancy_threetrack[4032]`,
-  `test_top_capture_source[eq0]`, `test_top_defect_asperity` and
-  `test_top_defect_asperity_shortest_hold`). The unit tests were not rerun
-  that way. The assertions, the bench and the tests are not changed yet, and
-  `test_axi_random_initial_state` stands for the finding as an expected
-  failure.
+* Every Verilator run starts from a random state drawn from a seed that the
+  test fixes (`doc/verification.rst`), so a run tries one start pattern, and
+  another pattern is tried only when the seed changes. The simulations are
+  two-state, so an unreset flop is seen only when its random value makes a
+  check fail, and X propagation from reset is checked only on the reduced
+  top's netlist (`make gate-reset`). The record of cycle 0 and the first
+  clock edge of the RAM wrappers' address-range assertions see the state
+  from before reset and are not checked.
