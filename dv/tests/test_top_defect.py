@@ -69,6 +69,11 @@ def rows(records, name):
             if int(row[0]) >= tb_run.FIRST_COMPARED_CYCLE]
 
 
+def sector_rows(records, kind):
+    return [row for row in tb_run._rows(records.folder / "sector.txt")
+            if row[0] == kind and int(row[1]) >= tb_run.FIRST_COMPARED_CYCLE]
+
+
 # Block traces
 
 def positions(records):
@@ -115,8 +120,7 @@ def sector_writes(records):
     """Buffer writes of each sector, in start-record order. A write belongs to
     the latest start record of its slot."""
     sectors, current = [], {}
-    events = [(int(r[1]), 0, r) for r in tb_run._rows(records.folder / "sector.txt")
-              if r[0] == "S"]
+    events = [(int(r[1]), 0, r) for r in sector_rows(records, "S")]
     events += [(row[0], 1, row) for row in rows(records, "write.txt")]
     for cycle, kind, row in sorted(events, key=lambda e: (e[0], e[1])):
         if kind == 0:
@@ -184,8 +188,8 @@ def check_status_counts(records, status, index):
     writes = sector_writes(records)[index]
     erased = sum(bin(row[3]).count("1") for row in writes)
     assert status[2] & 0xFFFF == erased, f"erased_steps {status[2] & 0xFFFF}, written {erased}"
-    starts = [int(r[1]) for r in tb_run._rows(records.folder / "sector.txt") if r[0] == "S"]
-    ends = [int(r[1]) for r in tb_run._rows(records.folder / "sector.txt") if r[0] == "E"]
+    starts = [int(r[1]) for r in sector_rows(records, "S")]
+    ends = [int(r[1]) for r in sector_rows(records, "E")]
     events = sum(row[5] for row in rows(records, "defect.txt")
                  if starts[index] <= row[0] < ends[index])
     assert (status[2] >> 16) & 0xFF == events
