@@ -50,9 +50,9 @@ failing test's captured output, and the message of a failed run or of a
 top-level run without ``TB PASS`` gives it too. To repeat a run by hand, we
 start the binary under ``build/`` from the repository root with the same
 plusargs. A top-level record of cycle 0 holds the flops' values from before
-the first edge, which are random, so the unit-boundary comparisons and the
-tests' own reads of the traces start at cycle 1
-(``tb_run.FIRST_COMPARED_CYCLE``). For the same reason the address-range
+the first edge, which are random, so the unit-boundary comparisons start at
+cycle 1 (``tb_run.FIRST_COMPARED_CYCLE``), and a test that reads a trace
+itself must leave cycle 0 out as well. For the same reason the address-range
 assertions of ``sbr_ram_sp`` and ``sbr_ram_1r1w`` are disabled until the
 first clock edge has passed, and a unit bench must ignore the unit's outputs
 while reset is applied.
