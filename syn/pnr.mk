@@ -43,8 +43,8 @@ PNR_UTILIZATION_sbr_regs := 30
 PNR_UTILIZATION_sbr_scheduler := 35
 
 # The sequencer has 8,210 port bits for a small core, which need a die edge
-# of about 790 um at the pin pitch.
-PNR_UTILIZATION_sbr_sync_seq := 8
+# of about 790 um at the pin pitch (8 % gave 785 um).
+PNR_UTILIZATION_sbr_sync_seq := 7
 
 PNR_FILELIST_sbr_bmu_lane        := rtl/sbr_bmu.f
 PNR_FILELIST_sbr_frontend_lane   := rtl/sbr_frontend.f
