@@ -282,14 +282,6 @@ before its lanes' side queues moved into register-file macros
 | Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's RTL: no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's RTL: 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
 | Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's RTL: 24 runs without a bit error and equal to the model, each sector's status records in pass order |
-| `sbr_defect` layout | `make pnr-unit UNIT=sbr_defect` | passes: 12,864 cells, 13,061 of 13,061 nets routed, 0 DRC violations, setup +221.1 ps at the slow corner, hold +3.8 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,914 s |
-| `sbr_timing` layout | `make pnr-unit UNIT=sbr_timing` | passes: 19,884 cells, 20,056 of 20,056 nets routed, 0 DRC violations, setup +194.5 ps at the slow corner, hold +15.2 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,960 s |
-| `sbr_sync_detect` layout | `make pnr-unit UNIT=sbr_sync_detect` | passes: 4,628 cells, 4,657 of 4,657 nets routed, 0 DRC violations, setup +629.9 ps at the slow corner, hold +25.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 575 s |
-| `sbr_sync_writer` layout | `make pnr-unit UNIT=sbr_sync_writer` | passes: 13,068 cells, 13,975 of 13,975 nets routed, 0 DRC violations, setup +368.1 ps at the slow corner, hold +17.5 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 2,608 s |
-| `sbr_sova_engine` layout, layout size | `make pnr-unit UNIT=sbr_sova_engine` | fails hold: 46,987 cells, 47,704 of 47,704 nets routed, 0 DRC violations, setup +55.6 ps at the slow corner, hold -11.3 ps at the fast corner (ring write data into a frozen-ring macro), 4,052 s, detailed routing 2,995 s and 13.9 GB, resumed after global routing |
-| `sbr_bmu_lane` layout, full size | `make pnr-unit UNIT=sbr_bmu_lane` | passes: 43,758 cells, 46,334 of 46,334 nets routed, 0 DRC violations, setup +51.9 ps at the slow corner, hold +9.4 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), detailed routing 7,664 s and 13.5 GB |
-| `sbr_equalizer_track` layout, layout size (`FIR_TAPS` 1) | `make pnr-unit UNIT=sbr_equalizer_track` | passes: 27,287 cells, 27,455 of 27,455 nets routed, 0 DRC violations, setup +147.1 ps at the slow corner, hold +14.0 ps at the fast corner (extracted parasitics, each corner against its own port clock latency), 4,219 s, detailed routing 1,380 s and 9.2 GB |
-| `sbr_regs` layout, full size | `make pnr-unit UNIT=sbr_regs` | fails hold: 30,614 cells, 30,865 of 30,865 nets routed, 0 DRC violations, setup +403.9 ps at the slow corner, hold -15.5 ps at the fast corner (an input into a zone RAM macro), detailed routing 1,890 s and 11.6 GB |
 | Gate level, synthesis of the reduced top | `make gate-netlist` | this release's RTL, 1,082,047 cells with the hierarchy kept, 101,299 flip-flops, 304 RAM macros and 14 clock gates, 1,923 s (mapping 2.38 GB at its peak) |
 | Gate level, reset from X, reduced top | `make gate-reset` | this release's RTL, passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, on the simulation view of the netlist, which Yosys wrote in 192 s, 396 s to compile and run) |
 | Gate level, two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's RTL, passes, every LLR beat, AFE code and status word equal to the model (271 s to build and run) |
@@ -298,9 +290,9 @@ before its lanes' side queues moved into register-file macros
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | 2 short seeds pass; the 8 long seeds pass on this release's RTL |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | this release's model: soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
-| Mutants, 46 rows, 30 drawn and 16 picked by hand in the units the draw left with two rows or fewer | `make mutants` | 44 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors. The 30 drawn rows took 212 s in the 8-core CI run. The 16 hand-picked rows alone took 180 s of wall time and 517 s of CPU with `dv/mutants/run.py` at two jobs on the shared machine, which we expect to add about 90 s at CI's four jobs (not yet timed in CI) |
-| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.3 % (980 of 1,007), branch points 99.0 % (1,400 of 1,414), target 90 % each; 37 of 37 cover points hit |
-| Unit and top-level tests | `make coverage` (the `make test` tier) | 297 passed in the CI run below, no known failure, long runs deselected. The tier now holds 300 tests. The three tests added since, and the unit benches' watchdogs and shared files, were not in that run |
+| Mutants, 46 rows, 30 drawn and 16 picked by hand in the units the draw left with two rows or fewer | `make mutants` | 44 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 353 s in the CI run below |
+| Coverage of `rtl/` over the test tier | `make coverage` | line points 97.7 % (988 of 1,011), branch points 99.2 % (1,403 of 1,414), target 90 % each; 37 of 37 cover points hit |
+| Unit and top-level tests | `make coverage` (the `make test` tier) | 300 passed in the CI run below, every simulation from a random initial state, no known failure, long runs deselected |
 
 The accuracy figures are for the detector with ideal timing and fixed gain
 and taps; `doc/verification.rst` says what the comparison leaves out. They
@@ -308,15 +300,15 @@ were rerun after the variance floor rose from 512 to 2048 and did not change.
 The sweep sets the variances itself, so the zone's per-track floor does not
 enter it.
 
-One run of `bash .ci/run` on this release, from a fresh clone with an empty
-HOME on all 8 cores, took 667 s for its checks and ended with 301 passed and
-0 failed: `make formal` 167 s alone, then side by side `make coverage` 422 s
-(297 tests passed), lint 500 s, elaboration 325 s and mutants 212 s. A layout
-of two threads shared the machine. That run had the 30 drawn mutant rows and
-not the 16 picked by hand since, nor the four checks added with them. This
-release was not timed on two cores. The previous release took 1,640 s for
-its checks under `taskset -c 0,1` (limit 100 minutes), and this one adds
-about two minutes of CPU in `make formal` for the metric-spread proofs.
+One run of `bash .ci/run` on the final RTL and tests, from a fresh clone with
+an empty HOME on all 8 cores, took 816 s for its checks and ended with 304
+passed and 0 failed: `make formal` 216 s alone, then side by side `make
+coverage` 518 s (300 tests passed), lint 600 s, elaboration 359 s and mutants
+353 s. Four layouts, stopped for the run, held about 9 GB of the machine's
+memory. This release was not timed on two cores. The previous release took
+1,640 s for its checks under `taskset -c 0,1` (limit 100 minutes), and this
+one adds about two minutes of CPU in `make formal` for the metric-spread and
+bus proofs and about 140 s of mutants.
 
 On this release's RTL, before the ACS's trellis parameters (whose default
 build Yosys finds equivalent to the ACS before them), one `pytest -m long`
@@ -330,10 +322,47 @@ The long random seeds and the iteration backpressure test then got holds
 that must meet a waiting beat, and they pass on the final RTL. With the new
 hold placement the 200-sector throughput run at the contract's bounds passes
 on this release's RTL, and the one with a random decoder has not completed
-its checks (see Known issues). The
+its checks (see Known issues). All these long runs started every simulation from zeros.
+Every run now starts from a random initial state, and of the long tier only
+`test_top_onetrack_random_initial_state` has run that way. The
 reference model did not change in this release, so its long runs
 (`test_timing.py`, `test_timing_first_sector.py`, `test_sync.py`) and `make
 accuracy`, which use the model alone, were not rerun.
+
+### Layout
+
+Each row is from `make pnr-unit UNIT=<module>` and its `syn/pnr_report.py`
+line: setup and hold are the worst slacks in ps at the slow (WC) and the
+fast (BC) corner with extracted parasitics, each corner against its own port
+clock latency. The flow column says which CTS hook and hold repair the
+layout was made with:
+
+* earlier: one port clock latency for both corners at the repair;
+* early/late: the early latency of the fast corner and the late one of the
+  slow corner;
+* early/late, 50 ps: the same, with the early latency 50 ps before the
+  unrouted tree's;
+* current: that, and hold repaired to 20 ps of slack (`syn/pnr_config.mk`).
+
+| Unit | Size | RTL | Flow | Cells | Macros | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Flow time | Detailed routing | Result |
+| --- | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| `sbr_sova_engine` | layout set | this release's | current | 48,483 | 8 | 49 % | +32.2 | +48.5 | +935.6 | +6.1 | 0 | 7,812 s | 5,433 s, 13.8 GB | passes |
+| `sbr_fifo` (sync start FIFO, 8 x 365 bits) | whole | this release's | current | 20,336 | 0 | 53 % | +333.1 | +84.1 | +833.0 | +31.6 | 0 | 3,696 s | 2,537 s, 5.8 GB | passes |
+| `sbr_sync_detect` | whole | this release's | early/late, 50 ps | 4,628 | 0 | not recorded | +629.9 | not recorded | not recorded | +25.4 | 0 | 575 s | not recorded | passes |
+| `sbr_sync_writer` | whole | this release's | early/late, 50 ps | 13,068 | 0 | not recorded | +368.1 | not recorded | not recorded | +17.5 | 0 | 2,608 s | 7.9 GB | passes |
+| `sbr_defect` | whole | this release's | early/late | 12,864 | 0 | not recorded | +221.1 | not recorded | not recorded | +3.8 | 0 | 2,914 s | not recorded | passes |
+| `sbr_timing` | whole | this release's | early/late | 19,884 | 0 | not recorded | +194.5 | not recorded | not recorded | +15.2 | 0 | 2,960 s | not recorded | passes |
+| `sbr_bmu_lane` | whole | unchanged since the previous release | earlier | 43,758 | 0 | not recorded | +51.9 | not recorded | not recorded | +9.4 | 0 | not recorded | 7,664 s, 13.5 GB | passes |
+| `sbr_equalizer_track` | layout set (`FIR_TAPS` 1) | unchanged since the previous release | earlier | 27,287 | 0 | not recorded | +147.1 | not recorded | not recorded | +14.0 | 0 | 4,219 s | 1,380 s, 9.2 GB | passes |
+| `sbr_regs` | whole | this release's | current | | | | | | | | | | | fails: detailed placement after the CTS hold repair, at 45 % and at 30 % utilization |
+
+Units not in the table have no layout on this release's RTL (see Known
+issues). The times of the rows before this release's flow are from the
+`run_time` file of the earlier report, and a dash of detail that report did
+not give is marked not recorded. The RAM wrappers' simulation-only checks
+(inside `ifndef SYNTHESIS`) changed after these layouts and the gate-level
+runs. The flow reads the RTL with `SYNTHESIS` defined and assertions ignored,
+so their netlists are those of the final RTL.
 
 ## Known issues
 
@@ -644,4 +673,10 @@ accuracy`, which use the model alone, were not rerun.
   check fail, and X propagation from reset is checked only on the reduced
   top's netlist (`make gate-reset`). The record of cycle 0 and the first
   clock edge of the RAM wrappers' address-range assertions see the state
-  from before reset and are not checked.
+  from before reset and are not checked. Some trace readers of the top-level
+  tests still take cycle 0 (`tb_run.start_cycles`, the capture test's
+  `armed_cycle`, the decoder tests' `overflow_cycles`, and readers of the
+  a-priori, LLR and AXI traces); they pass on their seeds, but a seed whose
+  random cycle-0 record looks like an event could make one fail. The long
+  tier has not run from random starts, apart from
+  `test_top_onetrack_random_initial_state`.
