@@ -6,8 +6,7 @@ requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan found the
 cases S1 to S5. The table keeps each fault, its fix in the design and the test
 or run that covers it. A case marked "not yet covered" has its fix in the
-specification and no test yet, and it is listed among the known issues in the
-README.
+specification and no test yet, and it is listed in :doc:`known_issues`.
 
 .. list-table::
    :header-rows: 1
@@ -82,7 +81,7 @@ README.
      - The model is built once per run, top-level tests use short sectors,
        and 4 KB proofs run at full size in the longer tier where needed.
      - Every top-level test of a run shares one full-size build (a lock per
-       build in ``dv/tests/conftest.py``). CI times in the README
+       build in ``dv/tests/conftest.py``). CI times in :doc:`results`
    * - R10
      - minor
      - First-pass weights from the variance at the first data bit race with
@@ -126,10 +125,10 @@ README.
        and keeps the real critical paths.
      - ``make synth`` on the previous release's RTL: full-size BMU lane
        44,167 cells and engine 331,881 cells (over the review's figure, listed
-       in the README). ``make synth-unit`` with ``SMALL=1 LAYOUT=1`` on this
+       in :doc:`known_issues`). ``make synth-unit`` with ``SMALL=1 LAYOUT=1`` on this
        release's RTL: engine 41,912 cells. ``make pnr-unit`` has laid out the
        full-size BMU lane and the engine at its layout size, with the results
-       in the README
+       in :doc:`results`
    * - S1
      - serious
      - After a soft reset the decoder still sends a-priori data for a sector

@@ -189,8 +189,9 @@ whose RTL digests had changed, in 524 s, and its report checked every unit
 against the digest of its RTL. This release registers the macro inputs of
 the register unit, the AXI manager, the LLR unit and the engine (see `Macro
 inputs`_) and moves the front-end lane's DC shift and tracking select behind
-the accumulators' adders. ``make synth`` was not run again on it, and the
-README gives those units from ``make synth-unit`` on this release's RTL.
+the accumulators' adders. ``make synth`` was not run again on it, and
+:doc:`results` gives those units from ``make synth-unit`` on this release's
+RTL.
 
 Cells are standard cells and exclude the RAM macros, which are counted
 apart. Setup slack is the worst at the slow corner and hold slack the worst

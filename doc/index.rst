@@ -20,4 +20,6 @@ Saraburi-TDMR
    capture
    implementation
    verification
+   results
+   known_issues
    design_review

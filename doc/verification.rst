@@ -399,8 +399,7 @@ and run with ``make test-long`` instead of ``make test``. The per-landing tier
 keeps the one-track tests of ``test_top_onetrack.py``, the one-track resets
 in mid-traffic, the media and register tests, and one or two short tests of
 each other file. Tests that do not pass yet stay in the suite, marked
-expected-to-fail with their reason, and the README lists them among the known
-issues.
+expected-to-fail with their reason, and :doc:`known_issues` lists them.
 
 Coverage
 --------

@@ -36,7 +36,7 @@ PNR_UTILIZATION_sbr_timing := 25
 # buffers at 45 %, the last on the command snapshot outputs, and 5,839
 # failing endpoints at 30 %, from -182 ps at the status queue's inputs).
 # Detailed placement failed after the repair at both, so the unit is not
-# signed off (see the README).
+# signed off (see doc/results.rst).
 PNR_UTILIZATION_sbr_regs := 30
 
 # The scheduler's hold repair put 15.9 % more area near the decision store's

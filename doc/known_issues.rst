@@ -1,0 +1,376 @@
+Known issues
+============
+
+These are the limits of this release that we know of, each in a paragraph
+of its own. A test that does not pass yet stays in the suite, marked
+expected-to-fail with its reason, and is listed here. In this release no test
+is marked that way.
+
+Timing and layout
+-----------------
+
+* Layout sign-off (``make pnr-unit``) is met by ``sbr_defect``,
+  ``sbr_timing``, the sync unit's preamble detector and writer, the BMU lane
+  and the equalizer track at its layout size.
+
+* The engine at its layout size, on this release's RTL with its ring inputs
+  registered, routes every net without a DRC violation and meets setup
+  (+55.6 ps) but fails hold at the fast corner by 11.3 ps, from a ring
+  write-data register into a frozen-ring macro whose clock arrives 38 ps
+  after the register's. This is its fourth attempt, after three on the older
+  RTL that ended at or before global routing (the last at -1.0 ps of setup),
+  and it is listed as a miss with this figure. The repair had put three hold
+  buffers on that path, and after global routing the flow reported -5.4 ps
+  of hold against the hook's latencies. A hold margin for the repair would
+  add buffers on such flop-to-macro paths, and has not been run.
+
+* The register unit and the front-end lane changed in this release
+  (registered macro inputs, late selects) and have not been laid out again.
+  The register unit's last layout, on the earlier RTL, failed hold by
+  15.5 ps on ``i_pwdata`` into a zone RAM macro, a path the new RTL no
+  longer has.
+
+* The LLR unit, scheduler, AXI manager, reduced sample buffer, and the sync
+  unit's soft mark search, sequencer and sector start FIFO have not been
+  laid out.
+
+* The layout's port delays refer to a virtual clock that stands for the
+  neighbors' flip-flops. After clock-tree synthesis ``syn/pnr_cts_post.tcl``
+  gives it the mean of the unit's earliest clock arrivals (the fast
+  corner's) as its early latency and the mean of the latest (the slow
+  corner's) as its late latency, and sign-off (``syn/pnr_signoff.tcl``) sets
+  each corner's own mean on the routed tree. The repair therefore sees the
+  inputs as sign-off does at the corner that limits each check, and the
+  outputs pessimistically by the difference of the two means (87 ps on the
+  timing unit). The layouts of the defect unit, the BMU lane, the equalizer
+  track and the register unit were made with the earlier hook's single
+  figure, and those of the BMU lane and the equalizer track are of RTL that
+  this release does not change. That a neighbor's clock arrives with ours is
+  unconfirmed until a block-level layout.
+
+* The LLR unit is over 40,000 cells at the layout set with its two lanes
+  (41,542), so it is laid out with one lane, and the equalizer track is
+  43,397 cells at two taps a reader, so it is laid out with one, where the
+  LMS error and step size reach 3 gradient products against 21 at full size.
+
+* Two paths in the LLR unit still run from an input port to an output port
+  without a register. Both start at ``i_rst_n``, which holds
+  ``o_apr_tready`` and ``o_llr_tvalid`` low during reset, and each passes
+  one AND gate behind the reset's buffers (+751.8 ps and +846.2 ps against
+  the layout SDC at the layout size). OpenSTA found no other such path in
+  the ``make synth-unit`` netlists at the layout size and at full size. The
+  path from ``i_apr_rd_word`` through the a-priori read grant to
+  ``o_apr_rd_ready``, which failed the layout build's floorplan by 32.4 ps,
+  is gone because ready now comes from a flop behind a one-entry request
+  skid. The floorplan meets setup at +332.0 ps
+  (``make -f syn/pnr.mk pnr-unit UNIT=sbr_llr PNR_TARGET=floorplan``). At
+  full size the request ports reach the grant's address register with
+  +133.9 ps against the layout SDC before placement, which leaves little for
+  wires.
+
+* Hold before placement fails by 50.0 ps in ``sbr_llr`` and by 7.9 to 8.0 ps
+  in ``sbr_regs``, ``sbr_sync``, ``sbr_axi`` and the top (``make synth`` on
+  the previous release's RTL), with an ideal clock and a minimum input delay
+  of zero. Hold buffers are added in layout, which has not run on this
+  release's RTL for these units except the sync unit's detector and writer.
+
+* The full-size ``make synth`` was last run on the previous release's RTL.
+  The units that changed since were synthesized alone with
+  ``make synth-unit``, the engine only at its layout set, so the whole block
+  has no synthesis or timing figures of this release's RTL.
+
+* The full-size SOVA engine is 331,881 cells against 200,000. The 240
+  reliability-update units are about 290,000 of them (1,209 cells each). The
+  block is 4.85 million cells against the plan's two million.
+
+* The sample buffer's response pick, decoded a cycle earlier, cut the bank
+  module from 41,287 to 32,407 generic gates (Yosys ``stat`` with the
+  hierarchy kept), but the mapped unit grew from 194,110 cells in the
+  earlier release's ``make synth`` to 219,756 in this one. The cause is not
+  found.
+
+* The detailed router needs 8 to 14 GB for 13,000 to 45,000 instances, so on
+  this 24 GB machine the layouts run one at a time, one to four hours each.
+
+* The whole-netlist test (``make gate-test``) is built in pieces. Verilator
+  would need about 11.5 GB for the simulation view in one verilation, and
+  its ``--hierarchical`` mode parses the whole view first and passed 6.5 GB
+  doing so. ``dv/gate/test_gate.py`` therefore verilates 13 modules of the
+  view alone into protected libraries (at most 947 MB each, two at a time)
+  and the testbench with the rest (2.41 GB). The build took 38 minutes on
+  the loaded shared machine of the previous release and 14 minutes on this
+  one. The LLR unit has no test of its own from the netlist, because
+  synthesis flattened its top into ``sbr_top``, but its lanes, retirement
+  and a-priori modules stay separate and run in the whole-netlist test.
+
+* The gate-level runs are heavy for the shared machine. Yosys needs 6.7 GB
+  to write the simulation view that ``make gate-reset`` and the gate tests
+  read, and the Icarus compile of ``make gate-reset`` needs 7.35 GB. On this
+  release's RTL that compile ran beside a layout in detailed routing, and
+  the out-of-memory killer stopped the layout (13.9 GB) rather than the
+  compile. Gate-level runs and layouts should not share the machine.
+
+Performance and margins
+-----------------------
+
+* The a-priori margin is smaller than the sample buffer's derivation says.
+  On three back-to-back 4 KB two-track sectors with the decoder otherwise at
+  the bounds, the third sector overflows when the first sector's answer
+  comes 434 or more cycles past the 7,000-cycle bound, and not at 433
+  (``test_top_decoder_apriori_margin``). With the measured gap G of
+  46 cycles and T of 1,019 cycles the derivation's bound leaves P at about
+  191 cycles, so T + P is about 1,210 rather than the 1,000 first estimated
+  in :doc:`sample_buffer`, which now gives the measured margin, and the
+  margin at G = 0 would be about 340 cycles rather than 550. P is inferred
+  this way and not measured.
+
+* The 7,000-cycle decoder bound holds only while the sector's last
+  first-pass LLR time plus the retirement latency stays within 1,552 cycles
+  plus twice the gap between sectors (:doc:`sample_buffer`). The decoder
+  tests measured a last first-pass LLR 1,019 cycles after the last sample at
+  a gap of 46 cycles, and the margin test puts the retirement latency at
+  about 191 cycles, so a sector at the 2,000-cycle latency limit needs a gap
+  of about 320 cycles. That case (a first pass near the 2,000-cycle latency
+  limit with G below about 320 cycles) is not in the interface's contract,
+  and no test reaches it.
+
+* A TREADY hold late in every first pass overflows the third sector from
+  183 cycles on, and not at 182, against an allowance of 45
+  (``test_top_decoder_tready_margin``). The first sector's hold delays its
+  answer, and the second sector's hold falls while the first sector's
+  iteration packets leave. Both searches assume that more lateness or a
+  longer hold never undoes an overflow. One cycle over the allowance
+  (``test_top_decoder_tready_just_long``) overflows nothing.
+
+* The accuracy margin in three-track mode is thin (0.29 dB of 0.3 with 100
+  errors a point, 0.20 dB with 500), because T2's reader also sees T3, which
+  is neither detected nor known. The comparison assumes ideal timing and
+  fixed gain and taps.
+
+* The noiseless margin of T1 in two-track mode is thin. In the worst case
+  over the data around it, the misfit of the testbench's 20 dB zone design
+  takes about 0.76 of a single T1 error's half distance (0.34 on T0), about
+  60 % of it from T2 and T3, which two-track mode neither detects nor knows.
+  A blind AGC that tracks data too fast adds the rest, which is what cost
+  the T1 bits of ``test_top_random_long[15]`` and ``[20]`` before the slower
+  data tracking. Designing the zone at a higher SNR helps little and costs
+  noise (24 dB: 0.67 of the half distance, 8 % more MSE at 20 dB).
+
+* The 160-bit minimum preamble is not met at 14 dB. With the soft mark
+  search (a zone's ``sync_threshold`` set) the closed-loop model finds the
+  mark at the right step in 30 of 32 sectors at 14 dB and in every sector at
+  18, 20 and 24 dB (``make test-long``, ``test_sync.py``, this release's
+  model). Of the two at 14 dB, one sector misses its mark and one locks 4
+  steps off, a false lock. The search on sliced bits, which zones with a
+  threshold of 0 still use, finds 9, 24, 28 and 32. The first sector after a
+  reset or clear needs 256 preamble bits. With the fixed closed-loop harness
+  the model finds every first sector's mark with 224 bits too, so the
+  256-bit rule rests on the detection budget alone.
+
+* The frequency estimate that a first sector after reset or clear read
+  without K loads from its preamble is limited by the ADC's quantization of
+  the preamble. In the model's noiseless closed-loop runs of
+  ``test_first_sector_without_k_at_offset`` (``make test-long``) the code
+  16 cycles after the mark was 3 to 13 codes off at ±300 ppm but up to 31
+  codes (about 120 ppm) off at ±50 to ±150 ppm, and the one-track sector at
+  -50 ppm kept lock with a phase error of 0.226 bit against the test's limit
+  of 0.25 bit. On a noisy preamble the estimate can be far worse (47 codes
+  off at 18 dB and 0 ppm in ``test_top_twotrack_noisy_bitexact[18]`` when it
+  was loaded with K as well), and its spread has not been measured. A first
+  sector read without K in noise may therefore start its data further off
+  than at reset.
+
+* A sector is read without K unless its whole neighbor fetch is in by sync,
+  so a 4 KB sector's fetch must start about 1,700 cycles before its sync.
+  Without K, 9.4 % of T0's tentative decisions are wrong on the noiseless
+  sectors of the model's closed-loop test at the right phase, and 13.7 % at
+  0.2 bit early. The residual limit and the lower gains keep the six 4 KB
+  sectors of the model's closed-loop test locked, but the loop is slower and
+  noisier than with K, so sectors should be read with K.
+
+* The first AGC update of the first sector after reset uses the zone port's
+  value of the cycle before the sector starts, which after reset is the
+  empty zone (targets and shift 0). In the model this halves the gain in one
+  cycle, and the preamble then acquires it again. The model and the RTL
+  agree and every test passes, but the update is not a useful one.
+
+* The ADC level test of the asperity detector is set a few codes above the
+  data's ADC peak (``ta_adc_threshold``), so its setting depends on the
+  zone's gain and SNR.
+
+* The BMU's table set-up takes 17 or 18 cycles after issue, about 1% of a
+  window's context time, which the scheduler's budget does not count.
+
+Verification gaps
+-----------------
+
+* The stated targets are measured outside CI. The CI test tier checks the
+  2,000-cycle latency on three back-to-back 4,032-bit three-track sectors
+  and the fixed-point detector against the floating-point one on one sector
+  a mode. The 200-sector throughput run, the robustness run, the 4 KB
+  latency run and the accuracy sweep are in the long tier and in their own
+  make targets (``make throughput``, ``make robustness``, ``make latency``,
+  ``make accuracy``), which ``.ci/run`` does not call.
+
+* Some tests print a figure without a bound or check a block output only
+  against another of the block's own traces. ``test_first_sector_preamble``
+  (224-bit preamble) and ``test_soft_search_closed_loop`` (hard search,
+  14 dB) print their counts, ``test_top_threetrack_soft_sync`` its synced
+  count, and ``test_top_threetrack_accuracy_snr`` and
+  ``test_top_rtl_at_accuracy_snr`` their bit errors (both compare every beat
+  with the model, and the accuracy limits are checked by ``make accuracy``
+  on the model). ``check_llrs_zero_on_span`` and ``check_status_counts`` in
+  ``test_top_defect`` and the erased count of ``test_top_stats_defects``
+  compare the block with its own traces, backed only by the model comparison
+  of the same tests. ``test_top_throughput``'s a-priori check summarises
+  late beats without failing on them, and
+  ``test_top_onetrack_hw_reset_mid_traffic`` has no model comparison.
+
+* Every Verilator run starts from a random state drawn from a seed that the
+  test fixes (:doc:`verification`), so a run tries one start pattern, and
+  another pattern is tried only when the seed changes. The simulations are
+  two-state, so an unreset flop is seen only when its random value makes a
+  check fail, and X propagation from reset is checked only on the reduced
+  top's netlist (``make gate-reset``). The record of cycle 0 and the first
+  clock edge of the RAM wrappers' address-range assertions see the state
+  from before reset and are not checked. Some trace readers of the top-level
+  tests still take cycle 0 (``tb_run.start_cycles``, the capture test's
+  ``armed_cycle``, the decoder tests' ``overflow_cycles``, and readers of
+  the a-priori, LLR and AXI traces); they pass on their seeds, but a seed
+  whose random cycle-0 record looks like an event could make one fail. The
+  long tier has not run from random starts, apart from
+  ``test_top_onetrack_random_initial_state``.
+
+* The throughput runs do not reach every bound of the decoder contract. They
+  hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
+  between sectors, while the testbench leaves two (read gate is low for
+  2 cycles between sectors in the recordings), which allows 37. The whole
+  allowance of the decoder tests' own format (45 cycles with a 64-bit
+  postamble and the two low words, which
+  ``test_top_decoder_whole_allowance`` counts in its recording) is run late
+  in every first pass and in the middle of every iteration, with every
+  answer exactly at the a-priori bound, and passes.
+
+* A TREADY hold checks something only while a beat waits on it. The tests
+  used to time some holds by the clock, and a hold right after a first pass
+  can meet no beat at all (the first sector's hold of the old
+  ``test_top_decoder_at_bounds`` met none). Every hold of the 4 KB decoder
+  tests and the throughput runs now starts after a beat that has another
+  beat of its window behind it. Except in the margin searches, the run fails
+  unless a beat waited in the hold (``llr_wait.txt``). The throughput runs
+  place theirs after the 60th beat before the end of each first pass, or,
+  for the random decoder, in up to four stretches after random first-pass
+  beats. With this placement the 200-sector run at the bounds and the
+  10-sector runs (``test_top_throughput_short`` and
+  ``test_top_throughput_short_random``) pass on this release's RTL, and in
+  each a beat waited through every cycle of every hold (200 holds of
+  36 cycles, ten holds of 36 cycles, and 27 random holds of 193 cycles in
+  all). In the 200-sector run with the random decoder every check but the
+  model comparison of sector 100 passed on this release's RTL, and a beat
+  waited through every cycle of its 572 holds (1 to 33 cycles, 3,978 in
+  all). That comparison was stopped by the out-of-memory killer, so the run
+  has not passed, and the table still gives its figures from the previous
+  release's RTL with the earlier placement (at random times within a
+  sector's first 8,000 cycles).
+  ``test_top_decoder_llr_backpressure_in_iteration`` holds for 67 cycles
+  after the middle beat of its iteration, and the random tests
+  (``test_top_random.py``) give each sector up to four holds, 45 cycles at
+  most in all, after random beats of any of its passes. Both fail unless a
+  beat waited in every hold. In a three-track pass the random tests hold
+  only within the first lower and the last upper window, because the windows
+  in between leave in an order set at run time. All ten random seeds and the
+  backpressure test pass, and a beat waited through every cycle of every
+  hold (179 random holds of 1,284 cycles in all, 50 of them in three-track
+  passes, 41 in iterations and 33 in retries). Every TREADY hold in the
+  tests now starts after a beat. The one- and three-track backpressure tests
+  (``test_top_onetrack_llr_backpressure`` and
+  ``test_top_threetrack_llr_backpressure``) hold for the whole allowance
+  after a sector's first beat (259 cycles) and after each sector's third
+  beat (45 cycles), and ``test_top_decoder_random_inside`` gives each sector
+  one-cycle holds after random beats, one for every 20 cycles of its read
+  time. All three pass, and a beat waited through every cycle of every hold
+  (39 and 54 random holds in the two seeds).
+
+* The metric spread is proved on a 4-state one-track and an 8-state
+  two-track build of the ACS with 6-bit metrics, not at the product's 16
+  states and 11 bits. The same set-up at full size (``make formal-open``)
+  does not close within 10 minutes in either trellis, so at full size the
+  pairwise bound and the spread are checked in simulation only, by the ACS's
+  assertions.
+
+* Nine bus-protocol runs do not close by k-induction and stay in
+  ``make formal-open``: seven of the AXI manager (``AWVALID`` and ``WVALID``
+  held, write cache and protection, the 4 KB and write-burst-length rule,
+  the AR rate, ``WLAST``, and the read and write bursts in flight) and two
+  of the APB port (at most 161 wait states, and read data that does not
+  depend on state left unset by reset). Their induction steps fail at depth
+  16, so these rules are shown only by their base cases (16 cycles from
+  reset), by bounded runs of the 4 KB rule (40 cycles) and the wait bound
+  (170 cycles), and where simulation asserts them. Closing them needs helper
+  invariants on the units' registers.
+
+* The deadlock proof covers window issue and the LLR retirement, with the
+  scheduler's side as assumptions and the LLR values abstracted. That the
+  engines and lanes finish every window they are given is checked in
+  simulation only. The retirement proofs take about 100 s of CPU each and
+  reached their 10-minute limit beside builds on a loaded machine, so CI
+  runs ``make formal`` first and alone.
+
+* ``make elab`` checks each module of the full-size design separately, so a
+  combinational loop that closes through the ports of two modules is found
+  only in the reduced build, which is checked flat.
+
+* The register block passes command fields on unchecked, as the register map
+  says, so a command outside the documented ranges gives undefined results.
+  A fetch of 65,409 bits (``data_len`` 0xFF81, above the 36,864 of the
+  largest sector) at byte address 0x10 went out as a first burst of 256
+  beats across a 4 KB boundary in a formal run of the AXI manager, which
+  breaks the AXI rule. The bus proofs constrain the length to its range.
+
+* The front-end DC and AGC loops are blind (not decision-directed), and LMS
+  updates from one lane in four. The plan had the DC and AGC loops work on
+  the slicer's decisions, and no design review of this change is recorded in
+  :doc:`design_review`, which keeps only the reviews of the plan.
+
+Model
+-----
+
+* The reference model's sample path replays a recorded run about three
+  times; the detection side of a 4 KB two-track sector with one iteration
+  takes a few seconds (``dv/tests/test_model_speed.py`` asserts under 60 s).
+  Slot assignment (push index mod 4) and the zone snapshot (taken at the
+  command push) are simplified in the model, and slots are left out of the
+  comparison.
+
+* The model keeps no segment count, so it cannot tell when the buffer
+  overflows, and it takes an aborted sector's end step from the sequencer's
+  record rather than the lower of that and ``o_written``. For an overflowed
+  sector the two differ (4,116 against 4,096 in
+  ``test_top_decoder_apriori_just_late``), and the model then sends LLRs for
+  steps that the block erases. That test therefore gives the model the
+  overflow cycle from the block's end record and cuts the end step back to
+  the segment boundary, as the sample buffer chapter specifies, before it
+  compares the overflowed sector's LLRs. The far-past tests still check that
+  sector's packets only.
+
+* The 200-sector runs of ``make throughput`` need the model for 20 to 30
+  minutes and 4.8 GB on the cut after sector 100 (about 958,000 cycles), and
+  the early comparisons of a running test add to the simulation's memory. On
+  this release's RTL the two runs were therefore simulated side by side with
+  the test's script alone (1.87 million cycles in 12 minutes and 0.3 GB
+  each, after a 7-minute build of the top). The test then checked the
+  finished recordings one after the other (``SBR_TB_RECORDED=1``), and the
+  check of the run at the bounds took 24 minutes and 4.8 GB. While layouts
+  shared the machine the out-of-memory killer stopped earlier attempts at
+  the sector-100 comparison four times. On this release's RTL it stopped the
+  random decoder's check twice, once at 2.6 GB and once at 4.2 GB after 24
+  minutes in that comparison.
+
+* The model's memory used to grow faster than the cycle count. The timing
+  model kept a flag for every cycle since reset, and the sample path's
+  replay copied it into every checkpoint, which made the memory grow with
+  the square of the cut's length. That is fixed, and the records are
+  unchanged. On a 142,028-cycle cut of the 200-sector run the peak fell from
+  1.28 GB to 0.73 GB (9.0 to 5.2 KB a cycle). The rest grows with the cut,
+  mostly the per-cycle records of the front end and the equalizer (about
+  3 KB a cycle).

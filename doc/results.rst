@@ -1,0 +1,502 @@
+Results
+=======
+
+The block is synthesized and laid out unit by unit, so every synthesis and
+layout figure here belongs to one unit, or to the top timed through the
+models of its units. The sections after the layout give the conditions of
+the README's simulation, proof and gate-level tables.
+
+Synthesis
+---------
+
+Synthesis figures are from ``make synth`` at 533 MHz on ASAP7 before
+placement (gate delays, no wires), with the worst setup slack at the slow
+corner and the worst hold slack at the fast corner. Cells exclude the RAM
+macros. The report checked every unit against the digest of its RTL. That
+run is of the previous release's RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 10 13 13
+
+   * - Unit
+     - Instances
+     - Cells
+     - Macros
+     - Setup slack
+     - Hold slack
+   * - ``sbr_regs``
+     - 1
+     - 27,207
+     - 8
+     - +689.0 ps
+     - -8.0 ps
+   * - ``sbr_axi`` with capture
+     - 1
+     - 36,770
+     - 40
+     - +635.3 ps
+     - -7.9 ps
+   * - ``sbr_frontend``
+     - 1
+     - 149 + 3 x 23,843
+     - 0
+     - +59.8 ps
+     - +1.1 ps
+   * - ``sbr_timing``
+     - 1
+     - 21,668
+     - 0
+     - +499.5 ps
+     - +1.1 ps
+   * - ``sbr_sync``
+     - 1
+     - 85,442
+     - 0
+     - +461.9 ps
+     - -7.9 ps
+   * - ``sbr_equalizer``
+     - 1
+     - 365,570
+     - 0
+     - +186.0 ps
+     - +1.1 ps
+   * - ``sbr_defect``
+     - 1
+     - 15,287
+     - 0
+     - +510.5 ps
+     - +1.1 ps
+   * - ``sbr_sample_buffer``
+     - 1
+     - 219,756
+     - 280
+     - +743.7 ps
+     - +8.3 ps
+   * - ``sbr_scheduler``
+     - 1
+     - 72,067
+     - 144
+     - +109.3 ps
+     - +3.0 ps
+   * - ``sbr_llr``
+     - 1
+     - 178,039
+     - 54
+     - +268.7 ps
+     - -50.0 ps
+   * - ``sbr_bmu_lane``
+     - 10
+     - 44,167
+     - 0
+     - +585.0 ps
+     - +4.7 ps
+   * - ``sbr_sova_engine``
+     - 10
+     - 331,881
+     - 8
+     - +347.2 ps
+     - +15.6 ps
+   * - ``sbr_top`` glue, timed through the models of all twelve units
+     - 1
+     - 0
+     - 0
+     - +213.9 ps
+     - -8.0 ps
+
+This release registers the macro inputs of the register unit, the AXI
+manager with capture, the LLR unit and the engine, and moves the front-end
+lane's DC shift and tracking select behind the accumulators' adders, and
+``make synth`` was not run again on it. The table below gives those units
+from ``make synth-unit`` on this release's RTL, which puts a fifth of the
+period of input delay on every port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 12 12 16
+
+   * - Unit, this release's RTL
+     - Make target
+     - Cells
+     - Setup slack
+     - Hold slack
+   * - ``sbr_regs``
+     - ``make synth-unit UNIT=sbr_regs FILELIST=rtl/sbr_regs.f``
+     - 26,437
+     - +892.4 ps
+     - +5.3 ps
+   * - ``sbr_axi`` with capture
+     - ``make synth-unit UNIT=sbr_axi FILELIST=rtl/sbr_axi.f``
+     - 37,973
+     - +773.0 ps
+     - -7.9 ps (``i_axi_rdata`` into ``r_data_r``, unchanged)
+   * - ``sbr_frontend``, flat
+     - ``make synth-unit UNIT=sbr_frontend FILELIST=rtl/sbr_frontend.f``
+     - 75,751
+     - +184.9 ps
+     - -1.9 ps (``i_servo_gate`` into ``valid_r``, unchanged)
+   * - ``sbr_sova_engine``, layout set
+     - ``make synth-unit UNIT=sbr_sova_engine FILELIST=rtl/sbr_sova_engine.f SMALL=1 LAYOUT=1``
+     - 41,912
+     - +485.4 ps
+     - -2.3 ps (frozen-ring write data into its macro)
+
+The front end's unit run failed setup by 36.7 ps on the previous release's
+RTL, from the zone's DC shift into ``dc_acc_r``. The lane now forms the DC
+update for all 16 shifts and the AGC update for both tracking states, and
+the ports only pick one in front of each register, which costs 7.9 % more
+cells in the flat front end (70,207 before). The ACS's new trellis
+parameters leave the product build as it was (Yosys ``equiv_simple`` on the
+default build against the previous ACS).
+
+The block is 4,853,964 cells and 606 macros, of which the ten engines are
+3.3 million cells. The plan's figure for the whole block is about two million
+(see :doc:`known_issues`). A full run on the RTL before the a-priori read
+skid and the preamble frequency estimate took 5,398 s of wall time with two
+units at a time (``SYNTH_JOBS=2``) on an 8-core machine, while a layout and
+simulations shared it, and 10,722 s of synthesis and timing summed over the
+units. The run after those two changes redid only the LLR unit, the timing
+unit and the top, whose RTL digests had changed, in 524 s, and its report
+found every unit's netlist of the current RTL. The front end's worst path in
+that run was the AGC's tracking select into ``gain_acc_r``, which now only
+picks one of two finished updates in front of the register. The LLR unit was
+281,389 cells before its lanes' side queues moved into register-file macros
+(``make synth-unit``).
+
+Layout
+------
+
+Layout runs unit by unit from one config and SDC (``make pnr``). Units over
+about 40,000 cells are laid out at the reduced size set (``SBR_SMALL``) with
+the layout set of ``SBR_LAYOUT`` on top of it. The cell counts below are from
+``make synth-unit`` with ``SMALL=1 LAYOUT=1`` (for the LLR unit also
+``DEFINES="-D SBR_LAYOUT_LLR"``), except the engine's, which is from the
+layout flow's own synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 22 28
+
+   * - Unit
+     - Layout size
+     - Cells
+     - What the reduction keeps
+   * - ``sbr_sova_engine``
+     - path depth 8, reliability depth 2
+     - 41,890
+     - one reliability update a state, the 11-bit ACS loop, the reliability
+       update and the best-state tree
+   * - ``sbr_scheduler``
+     - window core 480 steps, sectors of up to 9,216 data steps
+     - 32,593
+     - 20 windows a slot, the issue stage, the retirement-slot free list and
+       the sector table of ``SBR_SMALL``
+   * - ``sbr_llr``
+     - a-priori ring of 256 words, one lane (``SBR_LAYOUT_LLR``)
+     - 28,637
+     - one whole conversion lane, the retirement and the ring in register-file
+       macros as at full size
+   * - ``sbr_equalizer_track``
+     - one tap a reader (``FIR_TAPS`` 1)
+     - 27,699
+     - the full-width FIR and LMS multiplies and the three-input adder of the
+       sum tree
+
+The sample buffer is laid out at ``SBR_SMALL`` (``NUM_SEGMENTS`` 8,
+``SEG_WORDS`` 32, 45,790 cells and 88 macros). The sync unit (85,442 cells)
+is laid out module by module, each whole: the soft mark search
+``sbr_sync_soft``, the sequencer, the writer, the preamble detector and the
+sector start FIFO (``sbr_fifo`` at 8 entries of 365 bits). One whole BMU
+lane and the defect, timing, front-end lane, register and AXI units are laid
+out whole. At ``SBR_SMALL`` the scheduler is 84,141 cells, the LLR unit
+85,514 and an equalizer track 57,496, and :doc:`implementation` says where
+those cells go.
+
+Sign-off report
+~~~~~~~~~~~~~~~
+
+After sign-off, ``syn/pnr_report.py`` prints one row a unit with these
+columns:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Column
+     - Contents
+   * - ``cells``
+     - instances other than fillers, tap cells and end caps, macros included
+   * - ``macros``
+     - RAM and register-file macros in the flow's synthesis statistics
+   * - ``util %``
+     - the core's utilization in the final report (``6_report.log``)
+   * - ``nets``, ``routed``
+     - signal nets with two or more pins, and those of them that carry a
+       routed wire
+   * - ``drc``
+     - violations left in the router's final list (``5_route_drc.rpt``)
+   * - ``setup WC``, ``hold WC``, ``setup BC``, ``hold BC``
+     - worst slack in ps at the slow and the fast corner, with extracted
+       parasitics
+   * - ``flow s``
+     - wall time of the flow, summed over its stage logs from synthesis to the
+       final report
+   * - ``route s``, ``route MB``
+     - wall time and peak memory of the detailed routing stage (``5_2_route``)
+
+The times come from the ``Elapsed time`` line that the flow writes into each
+stage log, and memory is in MB of 1,024 KB, as in the flow's own table.
+Because the sum runs over the stage logs, a layout resumed after a kill (the
+same ``make pnr-unit`` again, which continues after the last finished stage)
+is counted whole, but not the part of a stage that was killed. A missing
+stage log, or one without exactly one elapsed time line, fails the report
+for that unit.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each row is from ``make pnr-unit UNIT=<module>`` and its
+``syn/pnr_report.py`` line. Setup and hold are the worst slacks in ps at the
+slow (WC) and the fast (BC) corner with extracted parasitics, each corner
+against its own port clock latency. The flow column says which CTS hook and
+hold repair the layout was made with:
+
+* earlier: one port clock latency for both corners at the repair
+* early/late: the early latency of the fast corner and the late one of the
+  slow corner
+* early/late, 50 ps: the same, with the early latency 50 ps before the
+  unrouted tree's
+* current: that, and hold repaired to 20 ps of slack (``syn/pnr_config.mk``)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 9 8 7 6 5 6 6 6 6 4 7 9 12
+
+   * - Unit
+     - Size
+     - RTL
+     - Flow
+     - Cells
+     - Macros
+     - Util.
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Flow time
+     - Detailed routing
+     - Result
+   * - ``sbr_sova_engine``
+     - layout set
+     - this release's
+     - current
+     - 48,483
+     - 8
+     - 49 %
+     - +32.2
+     - +48.5
+     - +935.6
+     - +6.1
+     - 0
+     - 7,812 s
+     - 5,433 s, 13.8 GB
+     - passes
+   * - ``sbr_fifo`` (sync start FIFO, 8 x 365 bits)
+     - whole
+     - this release's
+     - current
+     - 20,336
+     - 0
+     - 53 %
+     - +333.1
+     - +84.1
+     - +833.0
+     - +31.6
+     - 0
+     - 3,696 s
+     - 2,537 s, 5.8 GB
+     - passes
+   * - ``sbr_sync_detect``
+     - whole
+     - this release's
+     - early/late, 50 ps
+     - 4,628
+     - 0
+     - not recorded
+     - +629.9
+     - not recorded
+     - not recorded
+     - +25.4
+     - 0
+     - 575 s
+     - not recorded
+     - passes
+   * - ``sbr_sync_writer``
+     - whole
+     - this release's
+     - early/late, 50 ps
+     - 13,068
+     - 0
+     - not recorded
+     - +368.1
+     - not recorded
+     - not recorded
+     - +17.5
+     - 0
+     - 2,608 s
+     - 7.9 GB
+     - passes
+   * - ``sbr_defect``
+     - whole
+     - this release's
+     - early/late
+     - 12,864
+     - 0
+     - not recorded
+     - +221.1
+     - not recorded
+     - not recorded
+     - +3.8
+     - 0
+     - 2,914 s
+     - not recorded
+     - passes
+   * - ``sbr_timing``
+     - whole
+     - this release's
+     - early/late
+     - 19,884
+     - 0
+     - not recorded
+     - +194.5
+     - not recorded
+     - not recorded
+     - +15.2
+     - 0
+     - 2,960 s
+     - not recorded
+     - passes
+   * - ``sbr_bmu_lane``
+     - whole
+     - unchanged since the previous release
+     - earlier
+     - 43,758
+     - 0
+     - not recorded
+     - +51.9
+     - not recorded
+     - not recorded
+     - +9.4
+     - 0
+     - not recorded
+     - 7,664 s, 13.5 GB
+     - passes
+   * - ``sbr_equalizer_track``
+     - layout set (``FIR_TAPS`` 1)
+     - unchanged since the previous release
+     - earlier
+     - 27,287
+     - 0
+     - not recorded
+     - +147.1
+     - not recorded
+     - not recorded
+     - +14.0
+     - 0
+     - 4,219 s
+     - 1,380 s, 9.2 GB
+     - passes
+   * - ``sbr_regs``
+     - whole
+     - this release's
+     - current
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - fails: detailed placement after the CTS hold repair, at 45 % and at
+       30 % utilization
+
+Units not in the table have no layout on this release's RTL (see
+:doc:`known_issues`). The times of the rows before this release's flow are
+from the ``run_time`` file of the earlier report, and a detail that report
+did not give is marked not recorded. The RAM wrappers' simulation-only checks
+(inside ```ifndef SYNTHESIS``) changed after these layouts and the
+gate-level runs. The flow reads the RTL with ``SYNTHESIS`` defined and
+assertions ignored, so their netlists are those of the final RTL.
+
+Top-level comparison
+--------------------
+
+At the top level and at full size, every mode comes through the whole block
+and matches the model bit for bit on every LLR beat, AFE code and status
+word in these cases:
+
+* one-track sectors noiseless and at 14, 18 and 24 dB, back to back, at a
+  frequency offset of ±300 ppm, under LLR backpressure, with early and late
+  neighbor data and across both resets in mid-traffic
+* two-track sectors of up to 4 KB with global iterations, with the decoder
+  stand-in at and past every bound of its contract and across mode changes
+* three-track sectors with known-neighbor data arriving early, late or with
+  an error response, and three back-to-back 4 KB sectors within the latency
+  limit
+* sectors with asperities (also over the sync mark), drop-outs and a failing
+  reader
+* retries of held sectors, also after a re-acquired sync mark
+* diagnostic captures of every source compared with the recorded ports
+
+:doc:`known_issues` lists what does not pass yet.
+
+Accuracy
+--------
+
+The accuracy figures are for the detector with ideal timing and fixed gain
+and taps, and :doc:`verification` says what the comparison leaves out. They
+were rerun after the variance floor rose from 512 to 2048 and did not
+change. The sweep sets the variances itself, so the zone's per-track floor
+does not enter it.
+
+CI run
+------
+
+One run of ``bash .ci/run`` on the final RTL and tests, from a fresh clone
+with an empty HOME on all 8 cores, took 816 s for its checks and ended with
+304 passed and 0 failed. ``make formal`` ran first and alone in 216 s, and
+then side by side ``make coverage`` took 518 s (300 tests passed), lint
+600 s, elaboration 359 s and mutants 353 s. Four layouts, stopped for the
+run, held about 9 GB of the machine's memory. This release was not timed on
+two cores. The previous release took 1,640 s for its checks under
+``taskset -c 0,1`` (limit 100 minutes), and this one adds about two minutes
+of CPU in ``make formal`` for the metric-spread and bus proofs and about
+140 s of mutants.
+
+Long runs
+---------
+
+On this release's RTL, before the ACS's trellis parameters (whose default
+build Yosys finds equivalent to the ACS before them), one ``pytest -m long``
+run on three workers passed all 113 long top-level runs of the capture,
+statistics, defect, defect-sync, one-track, one-track control, two-track,
+three-track, iteration, latency, retry, re-sync, occupancy, context budget,
+random, decoder (15) and noiseless sweep (24) files and the two 10-sector
+throughput runs in 28.5 minutes. It printed the latency, three-track,
+context budget, decoder margin and 10-sector throughput figures of the
+README. The long random seeds and the iteration backpressure test then got
+holds that must meet a waiting beat, and they pass on the final RTL. With the
+new hold placement the 200-sector throughput run at the contract's bounds
+passes on this release's RTL, and the one with a random decoder has not
+completed its checks (see :doc:`known_issues`).
+
+All these long runs started every simulation from zeros. Every run now
+starts from a random initial state, and of the long tier only
+``test_top_onetrack_random_initial_state`` has run that way. The reference
+model did not change in this release, so its long runs (``test_timing.py``,
+``test_timing_first_sector.py``, ``test_sync.py``) and ``make accuracy``,
+which use the model alone, were not rerun.
