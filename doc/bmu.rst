@@ -451,7 +451,7 @@ ASAP7, 533 MHz) and timed before placement, so the figures hold gate delays
 and ABC's buffering but no wires. Every figure of this section is of an
 earlier RTL, before the variance floors, and was not measured again. The
 lane of the previous release's RTL is in the ``make synth`` table of
-:doc:`implementation`.
+:doc:`results`.
 
 =================  ========  ===========  ================  ===============
 Run                Cells     Area (um2)   Setup WNS, slow   Hold WNS, fast

@@ -179,130 +179,11 @@ against the two budgets.
 Results
 -------
 
-The figures below are from ``make synth`` on the previous release's RTL. A
-full run on the RTL before the a-priori read skid and the preamble frequency
-estimate took 5,398 s of wall time with two units at a time
-(``SYNTH_JOBS=2``) on an 8-core machine that a layout and simulations
-shared, and 10,722 s of synthesis and timing summed over the units. The run
-after those two changes redid only the LLR unit, the timing unit and the top,
-whose RTL digests had changed, in 524 s, and its report checked every unit
-against the digest of its RTL. This release registers the macro inputs of
-the register unit, the AXI manager, the LLR unit and the engine (see `Macro
-inputs`_) and moves the front-end lane's DC shift and tracking select behind
-the accumulators' adders. ``make synth`` was not run again on it, and
-:doc:`results` gives those units from ``make synth-unit`` on this release's
-RTL.
-
-Cells are standard cells and exclude the RAM macros, which are counted
-apart. Setup slack is the worst at the slow corner and hold slack the worst
-at the fast corner, both before placement. The instance counts are those the
-report counted through the top.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 12 14 10 18 18
-
-   * - Unit
-     - Instances
-     - Cells
-     - Macros
-     - Setup WNS (ps)
-     - Hold WNS (ps)
-   * - ``sbr_sova_engine``
-     - 10
-     - 331,881
-     - 8
-     - +347.2
-     - +15.6
-   * - ``sbr_equalizer``
-     - 1
-     - 365,570
-     - 0
-     - +186.0
-     - +1.1
-   * - ``sbr_llr``
-     - 1
-     - 178,039
-     - 54
-     - +268.7
-     - -50.0
-   * - ``sbr_sample_buffer``
-     - 1
-     - 219,756
-     - 280
-     - +743.7
-     - +8.3
-   * - ``sbr_scheduler``
-     - 1
-     - 72,067
-     - 144
-     - +109.3
-     - +3.0
-   * - ``sbr_bmu_lane``
-     - 10
-     - 44,167
-     - 0
-     - +585.0
-     - +4.7
-   * - ``sbr_sync``
-     - 1
-     - 85,442
-     - 0
-     - +461.9
-     - -7.9
-   * - ``sbr_axi``
-     - 1
-     - 36,770
-     - 40
-     - +635.3
-     - -7.9
-   * - ``sbr_regs``
-     - 1
-     - 27,207
-     - 8
-     - +689.0
-     - -8.0
-   * - ``sbr_frontend_lane``
-     - 3
-     - 23,843
-     - 0
-     - +59.8
-     - +1.1
-   * - ``sbr_timing``
-     - 1
-     - 21,668
-     - 0
-     - +499.5
-     - +1.1
-   * - ``sbr_defect``
-     - 1
-     - 15,287
-     - 0
-     - +510.5
-     - +1.1
-   * - ``sbr_frontend``
-     - 1
-     - 149
-     - 0
-     - +59.8
-     - +1.1
-   * - ``sbr_top``
-     - 1
-     - 0
-     - 0
-     - +213.9
-     - -8.0
-
-The block is 4,853,964 standard cells and 606 macros. No unit has a failing
-setup endpoint.
-
-Five units fail hold at the fast corner. In the LLR unit the worst is
--50.0 ps. In the sync unit, the AXI manager, the register block and the top it
-is -7.9 to -8.0 ps, where an input port reaches a flip-flop with no cell
-between or, in the register block, ``i_paddr`` reaches the chip enable of a
-zone-table RAM macro through two cells, against the macro's hold time. The
-minimum input delay is zero and the clock is ideal before placement, and hold
-buffers are added in layout.
+The synthesis figures of every unit, from ``make synth`` on the previous
+release's RTL and from ``make synth-unit`` on the units that this release
+changed, are in the tables of :doc:`results`. The sections below add the
+timing of the top level, the worst path of each unit and where the engine's
+cells go.
 
 Top level
 ---------
@@ -726,10 +607,10 @@ delay of the unit's flip-flops as its latency. Before that it has no latency,
 like the ideal core clock. On the defect unit this latency is 144 ps.
 
 The insertion delay differs between the corners, and it changes from the
-tree before routing to the routed one. On the register unit the routed tree
-has a mean of 276 ps at the slow corner and 155 ps at the fast one. The flow
-works with one constraint set for both corners, so the hook gives the
-virtual clock two source latencies from the tree at CTS: the mean of the
+tree before routing to the routed one. In the register unit's earlier
+layout the routed tree had a mean of 276 ps at the slow corner and 155 ps at
+the fast one. The flow works with one constraint set for both corners, so
+the hook gives the virtual clock two source latencies from the tree at CTS: the mean of the
 earliest clock arrivals (the fast corner's) as its early latency and the mean
 of the latest (the slow corner's) as its late latency. An input's hold check
 launches on the early latency and its setup check on the late one. The tree
@@ -744,10 +625,10 @@ have a quarter of the period of budget and few of them are short paths.
 Sign-off then sets each corner's latency to that corner's own mean on the
 routed tree before it takes the corner's slacks.
 
-An earlier hook gave the virtual clock one figure for both corners. On the
-register unit that figure was 237 ps, about 80 ps later than the fast
-corner's routed mean, so the repair saw the inputs launched late, and an
-input into a zone RAM macro failed hold at sign-off by 15.5 ps.
+An earlier hook gave the virtual clock one figure for both corners. In the
+register unit's earlier layout that figure was 237 ps, about 80 ps later than
+the fast corner's routed mean, so the repair saw the inputs launched late and
+an input into a zone RAM macro failed hold at sign-off (see :doc:`results`).
 
 The latency is set as a source latency because clock tree synthesis marks
 every clock propagated, the virtual one too, and a propagated clock loses its
@@ -760,6 +641,12 @@ in the hook instead, after the latency is set, where the defect unit needs
 536 hold buffers. Note that the flow's own CTS metrics are taken before the
 hook, so they show the hold slack without the latency and without repair. That a neighbor's clock arrives with ours is an assumption
 that the block-level layout has to confirm.
+
+Hold is repaired to 20 ps of slack rather than to zero, at CTS and after
+global routing (``HOLD_SLACK_MARGIN`` in ``syn/pnr_config.mk``), because
+extraction after detailed routing takes several picoseconds of hold from
+paths into RAM macro pins. Setup is still repaired to zero, and the
+floorplan's repair uses no hold margin.
 
 The flow's floorplan repairs setup before anything is placed, when the reset
 is still one unbuffered net to every flip-flop. The reset is therefore given a
@@ -777,241 +664,8 @@ with every net routed, no DRC violation, and no negative setup or hold slack
 at either corner. A missing file or figure is a failure. The unit's time is
 the sum of the elapsed time lines of the flow's stage logs, so a layout that
 was resumed after a kill is counted from synthesis on, and the detailed
-routing stage's time and peak memory are given apart.
-
-Layout results
---------------
-
-The runs below were made on the shared machine at a load of 7 to 30, so
-their times are long. The figures of a finished unit are those of ``make
-pnr-unit UNIT=<module>`` (``syn/pnr_report.py``), with the worst setup slack
-at the slow corner and the worst hold slack at the fast corner.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 9 9 9 7 11 11 10
-
-   * - Unit
-     - Cells
-     - Nets
-     - Routed
-     - DRC
-     - Setup WC (ps)
-     - Hold BC (ps)
-     - Time (s)
-   * - ``sbr_defect``
-     - 12,864
-     - 13,061
-     - 13,061
-     - 0
-     - +221.1
-     - +3.8
-     - 2,914
-   * - ``sbr_timing``
-     - 19,884
-     - 20,056
-     - 20,056
-     - 0
-     - +194.5
-     - +15.2
-     - 2,960
-   * - ``sbr_sync_detect``
-     - 4,628
-     - 4,657
-     - 4,657
-     - 0
-     - +629.9
-     - +25.4
-     - 575
-   * - ``sbr_sync_writer``
-     - 13,068
-     - 13,975
-     - 13,975
-     - 0
-     - +368.1
-     - +17.5
-     - 2,608
-   * - ``sbr_bmu_lane``
-     - 43,758
-     - 46,334
-     - 46,334
-     - 0
-     - +51.9
-     - +9.4
-     - 13,070
-   * - ``sbr_equalizer_track``
-     - 27,287
-     - 27,455
-     - 27,455
-     - 0
-     - +147.1
-     - +14.0
-     - 4,219
-   * - ``sbr_sova_engine``
-     - 46,987
-     - 47,704
-     - 47,704
-     - 0
-     - +55.6
-     - -11.3
-     - 4,052
-   * - ``sbr_regs``
-     - 30,614
-     - 30,865
-     - 30,865
-     - 0
-     - +403.9
-     - -15.5
-     - 3,650
-
-``sbr_defect`` and ``sbr_timing`` pass sign-off, both laid out with the
-hook's early and late port clock latencies but before its 50 ps early
-margin. On the defect unit the hook found 144 ps early and 234 ps late and
-added 539 hold buffers, and the routed tree has means of 98 ps at the fast
-corner and 181 ps at the slow one. That gap is what the margin is for. The
-defect unit's detailed routing peaked at 6.0 GB. With extracted parasitics
-the defect unit has +44.8 ps of hold at the slow corner and +884.4 ps of
-setup at the fast one, and the timing unit +51.4 ps and +846.4 ps. The
-timing unit was laid out at 25 % utilization for its 3,900 port bits, and
-its hook found 135 ps early and 222 ps late.
-
-An earlier layout of the defect unit, timed at both corners against one
-latency from the hook, passed at +217.8 ps and +11.4 ps.
-
-The sync unit's preamble detector (``sbr_sync_detect``) and writer
-(``sbr_sync_writer``) were laid out with the 50 ps early margin. The
-detector's hook found 80 ps early (30 ps after the margin)
-and 155 ps late, and the routed tree has 66 ps at the fast corner and 141 ps
-at the slow one. The writer's hook found 110 ps early (60 ps after the
-margin) and 190 ps late, against 85 ps and 163 ps routed, and its detailed
-routing peaked at 7.9 GB for 13,068 cells.
-
-The BMU lane passes sign-off. Its CTS hook set the port clock's latency to
-200 ps, and after global routing the flow reported +32.2 ps of setup and
-+5.9 ps of hold slack. Detailed routing took seven iterations (12,904
-violations after the first, none after the last), 7,664 s at a peak of
-13.5 GB, run as a resumption from the global route after an earlier run
-stopped at an 8 GB limit. The time in the table is the sum of the flow's
-steps. With each corner against its own latency (238 ps slow, 134 ps fast)
-the worst hold path is inside the metric stage (``flags_r``). With the hook's
-latency at both corners the worst is an output port at -9.8 ps.
-
-The equalizer track at its layout size (one tap a reader) passes sign-off.
-Its CTS hook set the port clock's latency to 149 ps, global routing left
-+167.7 ps of setup and +15.5 ps of hold slack, and detailed routing closed in
-four iterations (5,544 violations after the first) in 1,380 s at a peak of
-9.2 GB. The worst setup path runs from the ``i_var_shift`` port into the
-variance accumulator.
-
-The register unit routes cleanly but fails hold at the fast corner by
-15.5 ps, from ``i_pwdata`` into a zone RAM macro whose clock arrives 70 ps
-after the mean. Its detailed routing also resumed from the global route,
-took 1,890 s and peaked at 11.6 GB.
-
-Before this release the SOVA engine had not been routed. Its earlier run placed 42,999 standard
-cells and 8 macros at 45 % utilization, and after detailed placement the
-worst setup slack at the slow corner was +36.0 ps, from ``u_acs.o_ctx`` to a
-frozen-ring macro (flow metrics). Clock tree synthesis then stopped on hold
-at the inputs, with the port delays against the ideal clock. The rerun with
-the CTS hook synthesized 41,890 cells and placed 42,999 at the same +36.0 ps.
-It then passed clock tree synthesis. The hook set the port clock's latency to
-237 ps (the mean of 3,295 clock pins), found hold violations at 618
-endpoints and no setup violation, and closed hold with 1,894 buffers. After
-global routing, the flow's repair left the worst setup slack at +0.4 ps, at
-a write-data pin of a frozen-ring macro, and found no hold violation. The run
-was stopped there, in the antenna repair of global routing, so the engine has
-no routed or extracted figures.
-
-On the RTL with the ring's inputs registered the engine was laid out again
-with the early and late port latencies and the 50 ps margin. The hook found
-214 ps early (after the margin) and 425 ps late and added 168 hold buffers,
-and after global routing the flow reported +2.8 ps of setup and -5.4 ps of
-hold slack. Detailed routing ran at about 13.4 GB and was stopped by the
-out-of-memory killer in its third iteration (1,315 violations left), when
-an Icarus compile started beside it. It was resumed from the global route,
-and the second detailed routing closed in 45 minutes with no violation left,
-at a peak of 13.9 GB. Every net is routed, and with extracted parasitics the
-engine meets setup at +55.6 ps (slow corner, from ``u_acs.o_ctx``) but
-fails hold at the fast corner by 11.3 ps, from ``ring_wdata_r`` into the
-write data of a frozen-ring macro. The macro's clock pin sits 38 ps later on
-the tree (205 ps) than the register's (167 ps), and the three hold buffers
-that the repair after global routing put on the path were not enough once
-the wires were extracted. The routed tree has means of 331 ps at the slow
-corner and 182 ps at the fast one.
-The engine's time in the table is the sum of its stage logs, with the
-resumed detailed routing stage at 2,995 s. The register unit's row is of the
-RTL before its macro inputs were registered.
-
-The layout builds of the scheduler, LLR unit and equalizer track have been
-synthesized and floorplanned (``make -f syn/pnr.mk pnr-unit UNIT=<module>
-PNR_TARGET=floorplan PNR_CORES=1``), and nothing after the floorplan has run.
-The slacks below are the flow's floorplan report, with an ideal clock and no
-placement. The pins were checked by running ``place_pins`` on each floorplan
-alone, as the flow does after global placement.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 10 8 12 11 11 16 10
-
-   * - Unit
-     - Cells
-     - Macros
-     - Die (um)
-     - Setup (ps)
-     - Hold (ps)
-     - Ports, slots
-     - Time (s)
-   * - ``sbr_scheduler``
-     - 32,593
-     - 37
-     - 122.7
-     - +299.9
-     - -9.5
-     - 2,778 of 5,052
-     - 1,337
-   * - ``sbr_llr``
-     - 28,637
-     - 13
-     - 130.7
-     - +332.0
-     - -50.0
-     - 2,663, not rechecked
-     - 1,232
-   * - ``sbr_equalizer_track``
-     - 27,699
-     - 0
-     - 92.1
-     - +293.6
-     - +1.1
-     - 913 of 3,776
-     - 167
-
-The die is square at 45 % utilization. The hold figures of the scheduler and
-the LLR unit are paths into macros, from a bank address register and from
-``i_engine_out`` into a side-queue macro. Hold is repaired only in the CTS
-hook, once the port clock has its latency.
-
-The LLR unit used to fail setup after the floorplan, by 32.4 ps after the
-floorplan's repair and by 89.2 ps before it, on the path from
-``i_apr_rd_word`` through the a-priori read grant to ``o_apr_rd_ready``. That
-path ran from port to port without a register, and the layout's constraints
-leave such a path 918 ps (a quarter period at each end and 20 ps of
-uncertainty). The a-priori read port now takes its requests into a skid and
-drives ready from a flop (see :doc:`llr`), and the floorplan meets setup with
-no repair. Its worst path runs from ``i_sector_cfg`` into the first register
-stage of the ring's release tree. The LLR row is of that RTL, and the pins of
-its slightly larger die were not placed again.
-
-Two paths from an input port to an output port are left in the LLR unit, both
-from ``i_rst_n``, which holds ``o_apr_tready`` and ``o_llr_tvalid`` low
-during reset. Each passes one AND gate behind the reset's buffers and has
-+751.8 ps or +846.2 ps under the layout's constraints at the layout set. We
-listed them with OpenSTA on the synthesized netlist, asking for every path
-from each input port to any output port.
-
-The front-end lane, register, LLR, scheduler, AXI and reduced sample buffer
-layouts, and those of the sync unit's soft mark search, sequencer and sector
-start FIFO, have not been run on this RTL.
+routing stage's time and peak memory are given apart. The results of every
+unit's layout are in :doc:`results`.
 
 Gate-level netlist
 ------------------

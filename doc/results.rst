@@ -104,6 +104,15 @@ run is of the previous release's RTL.
      - +213.9 ps
      - -8.0 ps
 
+No unit fails setup, and the instance counts are those that the report
+counted through the top. Five units fail hold at the fast corner. In the LLR
+unit the worst is -50.0 ps. In the sync unit, the AXI manager, the register
+block and the top it is -7.9 to -8.0 ps, where an input port reaches a
+flip-flop with no cell between or, in the register block, ``i_paddr``
+reaches the chip enable of a zone-table RAM macro through two cells, against
+the macro's hold time. Before placement the clock is ideal and the minimum
+input delay is zero, and hold buffers are added in layout.
+
 This release registers the macro inputs of the register unit, the AXI
 manager with capture, the LLR unit and the engine, and moves the front-end
 lane's DC shift and tracking select behind the accumulators' adders, and
@@ -355,8 +364,8 @@ hold repair the layout was made with:
      - 0
      - not recorded
      - +221.1
-     - not recorded
-     - not recorded
+     - +44.8
+     - +884.4
      - +3.8
      - 0
      - 2,914 s
@@ -370,8 +379,8 @@ hold repair the layout was made with:
      - 0
      - not recorded
      - +194.5
-     - not recorded
-     - not recorded
+     - +51.4
+     - +846.4
      - +15.2
      - 0
      - 2,960 s
@@ -425,12 +434,155 @@ hold repair the layout was made with:
        30 % utilization
 
 Units not in the table have no layout on this release's RTL (see
-:doc:`known_issues`). The times of the rows before this release's flow are
+:doc:`known_issues`). The times of the rows made before the current flow are
 from the ``run_time`` file of the earlier report, and a detail that report
-did not give is marked not recorded. The RAM wrappers' simulation-only checks
+did not give is marked not recorded. Those runs shared the machine at a load
+of 7 to 30, so their times are long. The RAM wrappers' simulation-only checks
 (inside ```ifndef SYNTHESIS``) changed after these layouts and the
 gate-level runs. The flow reads the RTL with ``SYNTHESIS`` defined and
 assertions ignored, so their netlists are those of the final RTL.
+
+The engine's row is its fifth attempt and the first with the 20 ps hold
+margin. The earlier four are described under `Earlier layouts`_.
+
+The defect and timing units were laid out with the hook's early and late
+port clock latencies, before the 50 ps early margin. On the defect unit the
+hook found 144 ps early and 234 ps late and added 539 hold buffers, while the
+routed tree has means of 98 ps at the fast corner and 181 ps at the slow one.
+That gap is what the margin was added for. The defect unit's detailed
+routing peaked at 6.0 GB. The timing unit is laid out at 25 % utilization
+for its 3,900 port bits, and its hook found 135 ps early and 222 ps late.
+
+The sync unit's preamble detector and writer were laid out with the 50 ps
+early margin. The detector's hook found 80 ps early (30 ps after the margin)
+and 155 ps late, and its routed tree has 66 ps at the fast corner and 141 ps
+at the slow one. The writer's hook found 110 ps early (60 ps after the
+margin) and 190 ps late, against 85 ps and 163 ps routed.
+
+The BMU lane and the equalizer track were laid out with the earlier hook,
+which gave the port clock one latency for both corners (200 ps on the BMU
+lane, 149 ps on the equalizer track), and sign-off times each corner
+against its own latency. After global routing the flow reported +32.2 ps of
+setup and +5.9 ps of hold on the BMU lane, and +167.7 ps and +15.5 ps on the
+equalizer track. The BMU lane's detailed routing was resumed from the global
+route after an earlier run stopped at an 8 GB limit, and closed in seven
+iterations (12,904 violations after the first). On the BMU lane, with each
+corner against its own latency (238 ps slow, 134 ps fast), the worst hold
+path is inside the metric stage (``flags_r``). With the hook's single
+latency at both corners the worst would be an output port at -9.8 ps. The
+equalizer track's detailed routing closed in four iterations (5,544
+violations after the first), and its worst setup path runs from the
+``i_var_shift`` port into the variance accumulator.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+These runs are of earlier RTL or of an earlier flow.
+
+The engine needed five attempts. The first three were of the RTL before the
+ring's inputs were registered and ended at or before global routing. The
+first placed 42,999 standard cells and 8 macros at 45 % utilization, with
++36.0 ps of setup after detailed placement from ``u_acs.o_ctx`` to a
+frozen-ring macro (flow metrics), and then stopped in clock tree synthesis
+on hold at the inputs, with the port delays against the ideal clock. The
+second, with the CTS hook, synthesized 41,890 cells, placed 42,999 at the
+same +36.0 ps and passed clock tree synthesis. Its hook set the port clock's
+latency to 237 ps (the mean of 3,295 clock pins), found hold violations at
+618 endpoints and no setup violation, and closed hold with 1,894 buffers.
+After global routing the flow's repair left +0.4 ps of setup at a
+write-data pin of a frozen-ring macro and no hold violation, and the run was
+stopped in the antenna repair of global routing. The third reached global
+routing at -1.0 ps of setup and +1.7 ps of hold, and its detailed routing
+stopped in the first iteration at an 8 GB limit.
+
+The fourth attempt was of this release's RTL, with the ring's inputs
+registered, and used the early and late latencies with the 50 ps margin but
+no hold margin. The hook found 214 ps early (after the margin) and 425 ps
+late and added 168 hold buffers, and after global routing the flow reported
++2.8 ps of setup and -5.4 ps of hold. Detailed routing ran at about 13.4 GB
+and was stopped by the out-of-memory killer in its third iteration (1,315
+violations left) when an Icarus compile started beside it. Resumed from the
+global route, it closed in 45 minutes with no violation left, at a peak of
+13.9 GB. With extracted parasitics the engine (46,987 cells, all 47,704 nets
+routed, no DRC violation) met setup at +55.6 ps (slow corner, from
+``u_acs.o_ctx``) but failed hold at the fast corner by 11.3 ps, from
+``ring_wdata_r`` into the write data of a frozen-ring macro. The macro's
+clock pin sits 38 ps later on the tree (205 ps) than the register's
+(167 ps), and the three hold buffers that the repair after global routing
+put on the path were not enough once the wires were extracted. The routed
+tree had means of 331 ps at the slow corner and 182 ps at the fast one. The
+flow took 4,052 s over its stage logs, of which the resumed detailed routing
+stage took 2,995 s. The 20 ps hold margin of the current flow was added
+after this miss.
+
+The register unit's earlier layout was of the RTL before its macro inputs
+were registered, made with the earlier hook's single latency (237 ps). It
+routed all 30,865 nets of its 30,614 cells without a DRC violation and met
+setup at +403.9 ps, but failed hold at the fast corner by 15.5 ps, from
+``i_pwdata`` into a zone RAM macro whose clock arrives 70 ps after the mean,
+a path that this release's RTL no longer has. Its detailed routing resumed
+from the global route, took 1,890 s and peaked at 11.6 GB.
+
+An earlier layout of the defect unit, made and timed at both corners against
+the earlier hook's single latency, passed at +217.8 ps of setup and
++11.4 ps of hold.
+
+Before their full layouts, the layout builds of the scheduler, the LLR unit
+and the equalizer track were synthesized and floorplanned on the previous
+release's RTL (``make -f syn/pnr.mk pnr-unit UNIT=<module>
+PNR_TARGET=floorplan PNR_CORES=1``). The slacks below are the flow's
+floorplan report, with an ideal clock and no placement, on a square die at
+45 % utilization. The pins were checked by running ``place_pins`` on each
+floorplan alone, as the flow does after global placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 12 11 11 16 10
+
+   * - Unit
+     - Cells
+     - Macros
+     - Die (um)
+     - Setup (ps)
+     - Hold (ps)
+     - Ports, slots
+     - Time (s)
+   * - ``sbr_scheduler``
+     - 32,593
+     - 37
+     - 122.7
+     - +299.9
+     - -9.5
+     - 2,778 of 5,052
+     - 1,337
+   * - ``sbr_llr``
+     - 28,637
+     - 13
+     - 130.7
+     - +332.0
+     - -50.0
+     - 2,663, not rechecked
+     - 1,232
+   * - ``sbr_equalizer_track``
+     - 27,699
+     - 0
+     - 92.1
+     - +293.6
+     - +1.1
+     - 913 of 3,776
+     - 167
+
+The hold figures of the scheduler and the LLR unit are paths into macros,
+from a bank address register and from ``i_engine_out`` into a side-queue
+macro. The floorplan does not repair hold, which is repaired from CTS on,
+once the port clock has its latency. The LLR row is of the RTL with the
+a-priori read skid, before this release registered the unit's macro inputs,
+and the pins of its slightly larger die were not placed again. Before the
+skid the LLR floorplan failed setup by 32.4 ps after the floorplan's repair
+and by 89.2 ps before it, on the path from ``i_apr_rd_word`` through the
+a-priori read grant to ``o_apr_rd_ready``. That path ran from port to port
+without a register, and the layout's constraints leave such a path 918 ps (a
+quarter period at each end and 20 ps of uncertainty).
 
 Top-level comparison
 --------------------
@@ -496,7 +648,20 @@ completed its checks (see :doc:`known_issues`).
 
 All these long runs started every simulation from zeros. Every run now
 starts from a random initial state, and of the long tier only
-``test_top_onetrack_random_initial_state`` has run that way. The reference
-model did not change in this release, so its long runs (``test_timing.py``,
-``test_timing_first_sector.py``, ``test_sync.py``) and ``make accuracy``,
-which use the model alone, were not rerun.
+``test_top_onetrack_random_initial_state`` has run that way.
+
+No commit of this release changes the reference model (``dv/model``). Its
+last changes came in the previous release: the preamble frequency estimate,
+which a first sector after reset or clear loads only when its data start
+without K, and the replay memory fix, which keeps the timing model's tracking
+flags for the last cycles only and leaves every record unchanged (checked
+byte for byte on a 40,056-cycle cut). The long runs that use the model alone
+(``test_timing.py``, ``test_timing_first_sector.py`` and ``test_sync.py``)
+passed on the final timing model before the memory fix was merged, and were
+not rerun after it, except the two open-loop rows of
+``test_detector_without_k_at_offset`` (:doc:`timing`). ``make accuracy`` was
+last run before both changes, which it does not enter, because it uses ideal
+timing and a fixed gain. The README's sync mark counts were recorded on the
+model before the frequency estimate. The later pass of ``test_sync.py``
+confirms the soft search's 32 of 32 at 18, 20 and 24 dB, which it asserts,
+but the README's other counts were not updated from it.

@@ -250,7 +250,7 @@ Synthesis
 
 The figures of this section are of earlier RTL and were not measured again.
 The buffer of the previous release's RTL is in the ``make synth`` table of
-:doc:`implementation`.
+:doc:`results`.
 
 ``make synth`` gave 194,110 cells outside the macros with a worst setup slack
 of +734.5 ps at 533 MHz, on the RTL before the response pick. A generic-gate

@@ -420,7 +420,7 @@ before placement, so the figures hold gate delays and ABC's buffering but no
 wires. The area includes the register-file macros. The three full-size runs
 below are of earlier RTL, one for each step in the table, and the full-size
 engine has not been synthesized alone on this release's RTL. The previous
-release's engine is in the ``make synth`` table of :doc:`implementation`.
+release's engine is in the ``make synth`` table of :doc:`results`.
 
 =======================================  =======  ==========  ===============  ==============
 RTL                                      Cells    Area (um2)  Setup WNS, slow  Hold WNS, fast
