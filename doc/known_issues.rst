@@ -9,44 +9,42 @@ is marked that way.
 Timing and layout
 -----------------
 
-* Layout sign-off (``make pnr-unit``) is met by ``sbr_defect``,
-  ``sbr_timing``, the sync unit's preamble detector and writer, the BMU lane
-  and the equalizer track at its layout size.
+* Layout sign-off (``make pnr-unit``) is met on this release's RTL by the
+  SOVA engine at its layout set, the sync unit's sector start FIFO
+  (``sbr_fifo``), preamble detector and writer, ``sbr_defect`` and
+  ``sbr_timing``, and on RTL that this release does not change by the BMU
+  lane and the equalizer track at its layout size. The engine passed in its
+  fifth attempt, the first with the 20 ps hold margin (:doc:`results`).
 
-* The engine at its layout size, on this release's RTL with its ring inputs
-  registered, routes every net without a DRC violation and meets setup
-  (+55.6 ps) but fails hold at the fast corner by 11.3 ps, from a ring
-  write-data register into a frozen-ring macro whose clock arrives 38 ps
-  after the register's. This is its fourth attempt, after three on the older
-  RTL that ended at or before global routing (the last at -1.0 ps of setup),
-  and it is listed as a miss with this figure. The repair had put three hold
-  buffers on that path, and after global routing the flow reported -5.4 ps
-  of hold against the hook's latencies. A hold margin for the repair would
-  add buffers on such flop-to-macro paths, and has not been run.
+* The register unit fails layout on this release's RTL. Detailed placement
+  failed after the CTS hold repair in both attempts, at 45 % utilization
+  (4,822 hold buffers) and at 30 % (5,839 failing endpoints, the worst at
+  -182 ps on the status queue's inputs, 547 instances left unplaced), and
+  the unit is listed as a miss. The -15.5 ps hold figure of its earlier
+  layout is of the RTL before its macro inputs were registered and of the
+  earlier hook.
 
-* The register unit and the front-end lane changed in this release
-  (registered macro inputs, late selects) and have not been laid out again.
-  The register unit's last layout, on the earlier RTL, failed hold by
-  15.5 ps on ``i_pwdata`` into a zone RAM macro, a path the new RTL no
-  longer has.
-
-* The LLR unit, scheduler, AXI manager, reduced sample buffer, and the sync
-  unit's soft mark search, sequencer and sector start FIFO have not been
-  laid out.
+* The scheduler, the front-end lane, the AXI manager, the LLR unit, the
+  reduced sample buffer and the sync unit's soft mark search and sequencer
+  have no layout result on this release's RTL yet. The scheduler's first
+  attempt failed detailed placement at 45 % utilization on 9 hold buffers,
+  so its entry now sets 35 %. The sequencer's first attempt, at 8 %, failed
+  pin placement with a die edge 3 um short, so its entry sets 7 %.
 
 * The layout's port delays refer to a virtual clock that stands for the
   neighbors' flip-flops. After clock-tree synthesis ``syn/pnr_cts_post.tcl``
   gives it the mean of the unit's earliest clock arrivals (the fast
-  corner's) as its early latency and the mean of the latest (the slow
-  corner's) as its late latency, and sign-off (``syn/pnr_signoff.tcl``) sets
-  each corner's own mean on the routed tree. The repair therefore sees the
-  inputs as sign-off does at the corner that limits each check, and the
-  outputs pessimistically by the difference of the two means (87 ps on the
-  timing unit). The layouts of the defect unit, the BMU lane, the equalizer
-  track and the register unit were made with the earlier hook's single
-  figure, and those of the BMU lane and the equalizer track are of RTL that
-  this release does not change. That a neighbor's clock arrives with ours is
-  unconfirmed until a block-level layout.
+  corner's), less 50 ps, as its early latency and the mean of the latest
+  (the slow corner's) as its late latency, and sign-off
+  (``syn/pnr_signoff.tcl``) sets each corner's own mean on the routed tree.
+  The repair therefore sees each input no later than sign-off does at the
+  corner that limits the check, and the outputs pessimistically by the
+  difference of the two means (87 ps on the timing unit). The layouts of the
+  BMU lane and the equalizer track, whose RTL this release does not change,
+  were made with the earlier hook's single figure, and those of the defect
+  and timing units with the early and late latencies but without the 50 ps
+  margin. That a neighbor's clock arrives with ours is unconfirmed until a
+  block-level layout.
 
 * The LLR unit is over 40,000 cells at the layout set with its two lanes
   (41,542), so it is laid out with one lane, and the equalizer track is
@@ -60,19 +58,21 @@ Timing and layout
   the layout SDC at the layout size). OpenSTA found no other such path in
   the ``make synth-unit`` netlists at the layout size and at full size. The
   path from ``i_apr_rd_word`` through the a-priori read grant to
-  ``o_apr_rd_ready``, which failed the layout build's floorplan by 32.4 ps,
-  is gone because ready now comes from a flop behind a one-entry request
-  skid. The floorplan meets setup at +332.0 ps
-  (``make -f syn/pnr.mk pnr-unit UNIT=sbr_llr PNR_TARGET=floorplan``). At
-  full size the request ports reach the grant's address register with
-  +133.9 ps against the layout SDC before placement, which leaves little for
-  wires.
+  ``o_apr_rd_ready`` is gone, because ready now comes from a flop behind a
+  one-entry request skid (:doc:`results` gives the floorplans before and
+  after it). At full size the request ports reach the grant's address
+  register with +133.9 ps against the layout SDC before placement, which
+  leaves little for wires.
 
 * Hold before placement fails by 50.0 ps in ``sbr_llr`` and by 7.9 to 8.0 ps
   in ``sbr_regs``, ``sbr_sync``, ``sbr_axi`` and the top (``make synth`` on
   the previous release's RTL), with an ideal clock and a minimum input delay
-  of zero. Hold buffers are added in layout, which has not run on this
-  release's RTL for these units except the sync unit's detector and writer.
+  of zero. On this release's RTL ``make synth-unit`` gives the register unit
+  +5.3 ps, the AXI manager -7.9 ps, the front end -1.9 ps and the engine at
+  its layout set -2.3 ps (:doc:`results`). Hold buffers are added in layout.
+  Of the units above, only the sync unit has layouts that pass on this
+  release's RTL (its preamble detector, writer and sector start FIFO), and
+  the register unit's fails.
 
 * The full-size ``make synth`` was last run on the previous release's RTL.
   The units that changed since were synthesized alone with
@@ -85,12 +85,13 @@ Timing and layout
 
 * The sample buffer's response pick, decoded a cycle earlier, cut the bank
   module from 41,287 to 32,407 generic gates (Yosys ``stat`` with the
-  hierarchy kept), but the mapped unit grew from 194,110 cells in the
-  earlier release's ``make synth`` to 219,756 in this one. The cause is not
-  found.
+  hierarchy kept), but the mapped unit grew from 194,110 cells in
+  ``make synth`` on the RTL before the response pick to 219,756 in the
+  previous release's. The cause is not found.
 
-* The detailed router needs 8 to 14 GB for 13,000 to 45,000 instances, so on
-  this 24 GB machine the layouts run one at a time, one to four hours each.
+* The detailed router peaked at 5.8 to 13.9 GB in the layouts of 12,900 to
+  48,500 cells, so on this 24 GB machine the layouts run one at a time, up
+  to about four hours each.
 
 * The whole-netlist test (``make gate-test``) is built in pieces. Verilator
   would need about 11.5 GB for the simulation view in one verilation, and
@@ -159,8 +160,8 @@ Performance and margins
 * The 160-bit minimum preamble is not met at 14 dB. With the soft mark
   search (a zone's ``sync_threshold`` set) the closed-loop model finds the
   mark at the right step in 30 of 32 sectors at 14 dB and in every sector at
-  18, 20 and 24 dB (``make test-long``, ``test_sync.py``, this release's
-  model). Of the two at 14 dB, one sector misses its mark and one locks 4
+  18, 20 and 24 dB (``make test-long``, ``test_sync.py``, on the model
+  before the frequency estimate, see :doc:`results`). Of the two at 14 dB, one sector misses its mark and one locks 4
   steps off, a false lock. The search on sliced bits, which zones with a
   threshold of 0 still use, finds 9, 24, 28 and 32. The first sector after a
   reset or clear needs 256 preamble bits. With the fixed closed-loop harness
