@@ -139,7 +139,7 @@ gate-level targets need `FLOW_HOME` set to the OpenROAD flow directory.
 | `make synth-unit UNIT=<module> FILELIST=<file> [SMALL=1 [LAYOUT=1]] [HIER=1] [DEFINES=...]` | synthesizes and times one module alone on ASAP7, at the layout set with `LAYOUT=1`, with further defines from `DEFINES` and with its modules kept with `HIER=1` (outside CI, needs `FLOW_HOME`) |
 | `make pnr`, `make pnr-unit UNIT=<module>` | lays out units on ASAP7 from `syn/pnr_config.mk` and `syn/pnr.sdc`, then `syn/pnr_report.py` fails on a missing report section, an unrouted net, a DRC violation or negative slack at either corner (outside CI, needs `FLOW_HOME`) |
 | `make gate` | synthesizes the reduced top (`make gate-netlist`), then runs the Icarus reset-from-X check and the one-track top-level test on the whole netlist, and the same test with the engines and with the register, AXI and timing units taken from it (outside CI, needs `FLOW_HOME`) |
-| `bash .ci/run` | the test command CI runs: installs the Python packages, then lint, elab, formal, mutants and coverage side by side; the test tier runs inside `make coverage`, so the suite runs once |
+| `bash .ci/run` | the test command CI runs: installs the Python packages, runs `make formal` first and alone, then lint, elab, mutants and coverage side by side; the test tier runs inside `make coverage`, so the suite runs once |
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible,
 SymbiYosys with Yices and Bitwuzla, eqy, Icarus Verilog and the OpenROAD flow
@@ -185,7 +185,7 @@ Some runs on this release's RTL came before a later change of it, and
 | Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's | 24 runs without a bit error and equal to the model, each sector's status records in pass order |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | this release's | 2 short seeds pass, and the 8 long seeds pass |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | none, model alone | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
-| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | none, this release's model | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
+| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | none, model before the preamble frequency estimate (see `doc/results.rst`) | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
 
 ### Formal proofs
 
