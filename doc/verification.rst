@@ -178,15 +178,20 @@ in the LLR unit harness, stops the run after 100,000 cycles.
    * - ``test_accuracy.py``
      - Fixed-point model against the floating-point detector on the study's
        channel, one sector a mode. The full sweep of the accuracy target is
-       in the long tier and in ``make accuracy``.
+       in the long tier and in ``make accuracy``. In the long tier,
+       ``test_top_rtl_at_accuracy_snr`` feeds the same channel to the whole
+       block at the one- and two-track operating points. Every beat must
+       equal the model, and the bit errors of every track must be exactly the
+       model's own on the same samples.
    * - ``test_equalizer.py``, ``test_timing.py``
      - Equalizer and timing loop against the model, cycle by cycle.
    * - ``test_timing_first_sector.py``
      - The model's sample path in closed loop on a first sector after reset,
        in the long tier. At -300 ppm with the 256-bit first-sector preamble,
        every closed-loop seed must find its mark at the right step at 22 and
-       24 dB from either starting phase (a 224-bit preamble only prints its
-       count). A first sector of 8,192 bits read without K at ±50 to ±300
+       24 dB from either starting phase. A 224-bit preamble is below that
+       minimum, so there the bound is the model's own count of 16 of 16. A
+       first sector of 8,192 bits read without K at ±50 to ±300
        ppm must keep its phase error under 0.25 bit and end with a mean
        frequency code within 8 codes of the offset.
    * - ``test_eq_timing_harness.py``
@@ -198,7 +203,13 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        search case of ``test_sync.py`` must also show the outcome it is named
        for in the model's end records (sync_fail and sync_retries of both
        sectors). Its clean peak for the harness's 16-bit mark is 2,004 to
-       2,126, so the case above the peak uses a threshold of 2,500.
+       2,126, so the case above the peak uses a threshold of 2,500. In the
+       long tier, ``test_soft_search_closed_loop`` runs the model's sample
+       path in closed loop on 32 one-track sectors a point. The soft search
+       must find every mark at the right step at 18, 20 and 24 dB. Nothing is
+       promised at 14 dB or for the hard search, so those points must reach
+       the model's own counts (soft 30 at 14 dB, hard 9, 24, 28 and 32 at 14,
+       18, 20 and 24 dB).
    * - ``test_frontend_unit.py``, ``test_sync_unit.py``, ``test_defect_unit.py``
      - The same units against independent implementations of their documents.
    * - ``test_defect_corners.py``
@@ -280,7 +291,10 @@ watch every port. A cycle watchdog fails a run that hangs.
        mid-traffic with an access in the first cycle after, a soft reset with
        a fetch outstanding, random initial state. A reset in mid-traffic must
        land after at least 8 and before all 63 beats of the sector, and the
-       soft reset's closing beat must follow the rule of :doc:`llr`.
+       soft reset's closing beat must follow the rule of :doc:`llr`. The
+       sector after either reset must equal the model. The sector that the
+       reset cuts is left out of the comparison, because the block's timing
+       decides where it is cut.
    * - ``test_top_twotrack.py``
      - Two-track sectors: noiseless (512 bits and 4 KB), noisy and bit-exact,
        back to back, a one-, two-, one-track mode change.
@@ -291,7 +305,12 @@ watch every port. A cycle watchdog fails a run that hangs.
        after each sector's third beat, and a beat must wait through every
        cycle of the hold), K late (the BMU waits) and K with an error
        response, mode changes to and from three tracks, the soft mark search,
-       and sectors at the accuracy run's SNR.
+       and sectors at the accuracy run's SNR. With the soft search both
+       sectors must sync at 18 dB. The 160-bit preamble is a known miss at
+       14 dB, so there the floor is the model's own count on the same
+       samples, 2 of 2, and block and model must sync the same sectors. At
+       the accuracy run's SNR the bit errors of every track must be exactly
+       the model's own on the same samples.
    * - ``test_top_noiseless.py``
      - Noiseless sectors in every mode on fixed seeds, back to back at up to
        4 KB, at 0 and ±300 ppm with K in time and with K late. With K late
@@ -326,7 +345,10 @@ watch every port. A cycle watchdog fails a run that hangs.
        single event step), an asperity over the
        sync mark, a drop-out at the start of data, overlapping spans, a reader
        failing mid-sector (dead and stuck) with the switch to the two-reader
-       seeds until firmware clears it.
+       seeds until firmware clears it. The erased steps come from the model's
+       own defect detection on the same samples. The LLRs must be zero
+       exactly on them, and ``erased_steps`` and ``defect_events`` must equal
+       the model's counts.
    * - ``test_top_defect_sync.py``
      - An asperity on one reader over the sync mark, with the mark found on
        the other tracks and the span reaching into the data.
@@ -367,7 +389,9 @@ watch every port. A cycle watchdog fails a run that hangs.
      - Every statistics field of the status record against the model or the
        testbench's own count, on sectors with defects, sync misses, neighbor
        errors and re-acquisitions, and the error counters' saturation and
-       clear rules.
+       clear rules. On the sector with defects, ``erased_steps``,
+       ``defect_events`` and the zero LLRs must follow the model's own defect
+       detection.
    * - ``test_top_occupancy.py``
      - Three back-to-back three-track sectors with the engine trace on: the
        latency target on every sector, no overflow and, on 4 KB sectors, at
@@ -619,6 +643,15 @@ same records. Otherwise the comparison is made again. Every check of a run
 prints its outcome (occupancy, a-priori delays, status records, bit errors by
 sector and track, the first-pass latency and both comparisons), and the
 failures are raised together at the end, so one run gives every figure.
+
+The interface lets the block take an a-priori beat late only while its ring
+is full, and names that case only for an iteration that meets three-track
+first passes. These runs have two-track sectors alone, so each answer's first
+beat must be taken when the stand-in offers it, which is its delay after the
+sector's last first-pass beat, or one beat period after the answer ahead of
+it while that one is still being sent. At the bounds this is checked to the
+cycle. The random stand-in also skips 40 % of the cycles before a first beat,
+so there the beat may come up to 16 cycles after its offer.
 
 Robustness
 ----------

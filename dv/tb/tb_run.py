@@ -721,17 +721,23 @@ def _record_pairs(got, want, what, width):
         yield cycle, f"{what} {index}", g, w
 
 
-def unit_differences(records, package=None):
-    """First difference at every unit boundary of the sample path, earliest
-    first. The earliest one is where block and model part."""
+def model_sample_path(records, package=None):
+    """The model's sample path on the run's recorded ports: AFE codes, sync
+    lines (start, end and buffer writes), defect lines and unit outputs."""
     from sbr_model import records as model_records
     from sbr_model import sample_path
     package = package or _package()
     recording = model_records.load(records.folder)
     commands, ctrl, _ = model_records.decode_apb(recording.apb)
-    path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package,
+    return sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package,
                            recording.clear, sample_path.reader_fail_clears(recording.apb),
                            axi_ar=recording.axi_ar)
+
+
+def unit_differences(records, package=None):
+    """First difference at every unit boundary of the sample path, earliest
+    first. The earliest one is where block and model part."""
+    path = model_sample_path(records, package)
     lines = path["sync"]
     sector_rows = [r for r in _rows(records.folder / "sector.txt")
                    if int(r[1]) >= FIRST_COMPARED_CYCLE]

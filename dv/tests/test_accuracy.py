@@ -51,6 +51,7 @@ def test_top_rtl_at_accuracy_snr(mode):
     its hard decision's sign. The noise draws are the testbench's own, not
     the sweep's, and the block adds timing recovery and adaptation that the
     sweep leaves out."""
+    from test_top_onetrack import model_llrs
     from test_top_twotrack import check_with_model, sector, tb_run
 
     snr = RTL_SNR_DB[mode]
@@ -67,15 +68,21 @@ def test_top_rtl_at_accuracy_snr(mode):
 
     synced = [r for r in tb_run.status_records(records) if not r[0] & (1 << 16)]
     assert synced, "no sector found its mark"
-    check_with_model(records)
+    result = check_with_model(records)
 
-    # Bit errors against the written bits, for the record
+    # Bit errors against the written bits, exactly the model's own on the same samples
     llrs = {}
-    for beat in records.llr():
+    for beat in sorted(records.llr(), key=lambda beat: beat.step):
         llrs.setdefault((beat.tag, beat.track), []).extend(beat.llrs)
     media = records.media()
-    errors = sum(len(tb_run.bit_errors(values, media[(tag - 0xE0, track + 1)]["bits"]))
-                 for (tag, track), values in llrs.items())
+    errors = 0
+    for (tag, track), values in sorted(llrs.items()):
+        written = media[(tag - 0xE0, track + 1)]["bits"]
+        found = tb_run.bit_errors(values, written)
+        expected = tb_run.bit_errors(model_llrs(result, tag, track), written)
+        assert found == expected, (f"tag {tag:#x} T{track}: bit errors at {found[:8]}, "
+                                   f"the model's at {expected[:8]}")
+        errors += len(found)
     bits = sum(len(values) for values in llrs.values())
     print(f"mode {mode} at {snr} dB: {len(synced)} of {RTL_SECTORS} sectors synced, every "
           f"beat equal to the model, {errors} bit errors in {bits} bits")

@@ -283,9 +283,11 @@ def closed_loop_marks(seed, snr, threshold, tolerance, preambles=(256, 160), ppm
 
 
 # Marks that every sector must find with the soft search, by SNR. The requirements'
-# 160-bit preamble is not met in every sector at 14 dB yet (a known issue), so that
-# point only prints its figure, as does the hard search.
+# 160-bit preamble is not met in every sector at 14 dB yet (a known issue).
 SOFT_MUST_FIND = {18: 32, 20: 32, 24: 32}
+# Nothing is promised at the other points, so each holds the model's own count on these sectors
+MODEL_FOUND = {("soft", 14): 30, ("hard", 14): 9, ("hard", 18): 24, ("hard", 20): 28,
+               ("hard", 24): 32}
 
 
 @pytest.mark.long
@@ -294,7 +296,8 @@ SOFT_MUST_FIND = {18: 32, 20: 32, 24: 32}
 def test_soft_search_closed_loop(search, snr):
     """Marks found at the right step in 32 closed-loop sectors (16 seeds, two sectors
     each), with the hard search at tolerance 1 or the soft search at threshold 830 and
-    tolerance 2. Prints the count; the soft search must meet SOFT_MUST_FIND."""
+    tolerance 2. The soft search must meet SOFT_MUST_FIND, every other point the model's
+    own count of MODEL_FOUND."""
     threshold, tolerance = (SOFT_THRESHOLD, 2) if search == "soft" else (0, 1)
     offsets = []
     for seed in CLOSED_SEEDS:
@@ -306,3 +309,6 @@ def test_soft_search_closed_loop(search, snr):
           f"{sorted(set(o for o in offsets if o))}")
     if search == "soft" and snr in SOFT_MUST_FIND:
         assert found >= SOFT_MUST_FIND[snr]
+    else:
+        assert found >= MODEL_FOUND[(search, snr)], \
+            f"{found} marks at the right step, the model's count is {MODEL_FOUND[(search, snr)]}"

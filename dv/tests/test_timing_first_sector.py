@@ -18,6 +18,8 @@ LOCKED = 0.25
 FREQ_TOLERANCE = 8
 # The estimate is loaded when the data start, a few cycles after the mark
 AFTER_MARK = 16
+# Marks the model finds at the right step with a 224-bit preamble, at 22 and 24 dB
+MODEL_FOUND_SHORT_PREAMBLE = 16
 
 
 @pytest.mark.long
@@ -26,8 +28,8 @@ AFTER_MARK = 16
 @pytest.mark.parametrize("preamble", [224, FIRST_SECTOR_PREAMBLE])
 def test_first_sector_preamble(preamble, snr, phase):
     """A first sector at -300 ppm on the hard mark search, one for each closed-loop
-    seed. Prints how many find the mark at the right step. At the first sector's
-    minimum preamble every one must."""
+    seed. At the first sector's minimum preamble every one must find the mark at
+    the right step."""
     offsets = [closed_loop_marks(seed, snr, 0, 1, preambles=(preamble,), ppm=PPM,
                                  first_sample=PHASES[phase])[0] for seed in CLOSED_SEEDS]
     found = sum(1 for offset in offsets if offset == 0)
@@ -35,8 +37,9 @@ def test_first_sector_preamble(preamble, snr, phase):
     print(f"first sector, {preamble}-bit preamble, {snr} dB, phase {phase}: {found} of "
           f"{len(offsets)} marks at the right step, {missed} not found, offsets "
           f"{sorted(offset for offset in offsets if offset)}")
-    if preamble == FIRST_SECTOR_PREAMBLE:
-        assert found == len(offsets)
+    # 224 bits are below the minimum, so there the bound is the model's own count on these seeds
+    wanted = len(offsets) if preamble == FIRST_SECTOR_PREAMBLE else MODEL_FOUND_SHORT_PREAMBLE
+    assert found >= wanted, f"{found} of {len(offsets)} marks at the right step, wanted {wanted}"
 
 
 def without_k_params():

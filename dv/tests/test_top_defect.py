@@ -117,18 +117,39 @@ def hold_intervals(records):
 
 
 def sector_writes(records):
-    """Buffer writes of each sector, in start-record order. A write belongs to
-    the latest start record of its slot."""
+    """Buffer writes of each sector, in start-record order."""
+    starts = [[int(x) for x in r[1:]] for r in sector_rows(records, "S")]
+    return writes_by_sector(starts, rows(records, "write.txt"))
+
+
+def writes_by_sector(starts, writes):
+    """Writes (cycle, slot, step, erase, ...) grouped by the start records
+    (cycle, slot, ...). A write belongs to the latest start record of its slot."""
     sectors, current = [], {}
-    events = [(int(r[1]), 0, r) for r in sector_rows(records, "S")]
-    events += [(row[0], 1, row) for row in rows(records, "write.txt")]
+    events = [(start[0], 0, start) for start in starts]
+    events += [(write[0], 1, write) for write in writes]
     for cycle, kind, row in sorted(events, key=lambda e: (e[0], e[1])):
         if kind == 0:
-            current[int(row[2])] = len(sectors)
+            current[int(row[1])] = len(sectors)
             sectors.append([])
         else:
             sectors[current[row[1]]].append(row)
     return sectors
+
+
+# Model traces
+
+def model_path(records):
+    """The model's sample path on the run's ports, with its defect detection."""
+    return tb_run.model_sample_path(records)
+
+
+def model_writes(path):
+    """The model's buffer writes of each sector, in start order."""
+    first = tb_run.FIRST_COMPARED_CYCLE
+    lines = path["sync"]
+    return writes_by_sector([line for line in lines["start"] if line[0] >= first],
+                            [line for line in lines["write"] if line[0] >= first])
 
 
 def erased_data_bits(writes, data_len):
@@ -146,10 +167,11 @@ def erased_data_bits(writes, data_len):
 def check_llrs_zero_on_span(records, index, tag, data_len, mode=THREE_TRACKS, llrs=None,
                             writes=None):
     """The LLRs of every detected track are zero exactly on the erased data
-    steps. The sign rule makes every other LLR nonzero. llrs gives the tracks'
-    LLRs where the tag alone does not pick the sector, and writes the sectors'
-    writes when they are already read."""
-    writes = writes if writes is not None else sector_writes(records)
+    steps, which by default are those of the model's own defect detection on
+    the same samples. The sign rule makes every other LLR nonzero. llrs gives
+    the tracks' LLRs where the tag alone does not pick the sector, and writes
+    the sectors' writes when they are already read."""
+    writes = writes if writes is not None else model_writes(model_path(records))
     erased = erased_data_bits(writes[index], data_len)
     for track in range(mode + 1):
         values = (llrs[track] if llrs
@@ -182,17 +204,21 @@ def code_moves(records, first, last):
     return sum(codes[c] != codes[c - 1] for c in range(first, last + 1) if c - 1 in codes)
 
 
-def check_status_counts(records, status, index):
-    """erased_steps and defect_events of the record against the block's own
-    writes and defect events."""
-    writes = sector_writes(records)[index]
+def check_status_counts(records, status, index, path=None):
+    """erased_steps and defect_events of the record against the model's writes
+    and defect events on the same samples, counted as the status record
+    specifies."""
+    path = path or model_path(records)
+    writes = model_writes(path)[index]
     erased = sum(bin(row[3]).count("1") for row in writes)
-    assert status[2] & 0xFFFF == erased, f"erased_steps {status[2] & 0xFFFF}, written {erased}"
-    starts = [int(r[1]) for r in sector_rows(records, "S")]
-    ends = [int(r[1]) for r in sector_rows(records, "E")]
-    events = sum(row[5] for row in rows(records, "defect.txt")
-                 if starts[index] <= row[0] < ends[index])
-    assert (status[2] >> 16) & 0xFF == events
+    assert status[2] & 0xFFFF == min(erased, 0xFFFF), \
+        f"erased_steps {status[2] & 0xFFFF}, model {erased}"
+    sectors = [(start, end) for _, start, end in tb_run.model_top().sector_lines(path["sync"])
+               if start[0] >= tb_run.FIRST_COMPARED_CYCLE]
+    start, end = sectors[index]
+    events = sum(line[4] for line in path["defect"][start[0]:end[0]])
+    assert (status[2] >> 16) & 0xFF == min(events, 0xFF), \
+        f"defect_events {(status[2] >> 16) & 0xFF}, model {events}"
 
 
 def event_positions(records, pre=DEFECT_ZONE["erase_pre"]):
@@ -253,10 +279,11 @@ def test_top_defect_asperity():
     assert len(found) == 1, f"spans {found}"
     latency = flag_latencies(records, [onset(records, 0, 300)])[0]
     assert latency is not None and latency <= FLAG_LIMIT_BITS, f"flagged {latency} bits late"
-    erased = check_llrs_zero_on_span(records, 0, 0x31, 1008)
+    path = model_path(records)
+    erased = check_llrs_zero_on_span(records, 0, 0x31, 1008, writes=model_writes(path))
     assert 300 in erased
     status = tb_run.status_records(records)[0]
-    check_status_counts(records, status, 0)
+    check_status_counts(records, status, 0, path)
     assert (status[2] >> 16) & 0xFF == 1
 
     holds = hold_intervals(records)
@@ -297,10 +324,11 @@ def test_top_defect_dropout():
     # span's first event is that many quiet steps into it
     found = spans(erased_fe_steps(records))
     assert len(found) == 1, f"spans {found}"
-    erased = check_llrs_zero_on_span(records, 0, 0x32, 1008)
+    path = model_path(records)
+    erased = check_llrs_zero_on_span(records, 0, 0x32, 1008, writes=model_writes(path))
     assert 400 + DEFECT_ZONE["dropout_len"] + FLAG_LIMIT_BITS in erased
     status = tb_run.status_records(records)[0]
-    check_status_counts(records, status, 0)
+    check_status_counts(records, status, 0, path)
     assert check_loops_held(records) > 0
 
 
@@ -352,12 +380,13 @@ def test_top_defect_reader_failure(stuck):
     # Erasures: the span of the first sector runs from the drop-out flag to
     # erase_post steps past the failure, and the second sector, with the
     # reader already masked, has none
-    writes = sector_writes(records)
+    path = model_path(records)
+    writes = model_writes(path)
     assert erased_data_bits(writes[0], 1008), "no erasure around the failure"
     assert not erased_data_bits(writes[1], 1008), "erasures with the reader masked"
     for index, tag in enumerate(tags):
-        check_llrs_zero_on_span(records, index, tag, 1008)
-        check_status_counts(records, status[index], index)
+        check_llrs_zero_on_span(records, index, tag, 1008, writes=writes)
+        check_status_counts(records, status[index], index, path)
     assert check_loops_held(records) > 0
 
 
@@ -388,9 +417,10 @@ def test_top_defect_dropout_at_data_start():
     finish(s, beats(1008), 1)
     records = tb_run.run(s, "defect_dropout_start", timeout=RUN_TIMEOUT)
     compare_with_model(records)
-    erased = check_llrs_zero_on_span(records, 0, 0x52, 1008)
+    path = model_path(records)
+    erased = check_llrs_zero_on_span(records, 0, 0x52, 1008, writes=model_writes(path))
     assert DEFECT_ZONE["dropout_len"] + FLAG_LIMIT_BITS in erased
-    check_status_counts(records, tb_run.status_records(records)[0], 0)
+    check_status_counts(records, tb_run.status_records(records)[0], 0, path)
 
 
 @long_run
@@ -406,8 +436,9 @@ def test_top_defect_overlapping_spans():
     compare_with_model(records)
     found = spans(erased_fe_steps(records))
     assert len(found) == 1, f"spans {found}"
-    erased = check_llrs_zero_on_span(records, 0, 0x53, 1008)
+    path = model_path(records)
+    erased = check_llrs_zero_on_span(records, 0, 0x53, 1008, writes=model_writes(path))
     assert {330, 380, 420} <= erased
     status = tb_run.status_records(records)[0]
-    check_status_counts(records, status, 0)
+    check_status_counts(records, status, 0, path)
     assert (status[2] >> 16) & 0xFF == 1

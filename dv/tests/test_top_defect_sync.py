@@ -3,7 +3,8 @@
 import pytest
 
 from test_top_defect import (FLAG_LIMIT_BITS, asperity, check_llrs_zero_on_span,
-                             check_status_counts, flag_latencies, onset, setup)
+                             check_status_counts, flag_latencies, model_path, model_writes,
+                             onset, setup)
 from test_top_onetrack import compare_with_model, tb_run
 from test_top_threetrack import sector
 from tb_regs import SYNC_FAIL
@@ -35,6 +36,7 @@ def test_top_defect_asperity_on_mark_one_reader():
     assert (status[0] >> SYNC_MISS_SHIFT) & 1, f"T0 not in sync_miss, status {status[0]:08x}"
     latency = flag_latencies(records, [onset(records, 0, ASPERITY_AT)])[0]
     assert latency is not None and latency <= FLAG_LIMIT_BITS, f"flagged {latency} bits late"
-    erased = check_llrs_zero_on_span(records, 0, tag, 1008)
+    path = model_path(records)
+    erased = check_llrs_zero_on_span(records, 0, tag, 1008, writes=model_writes(path))
     assert 0 in erased
-    check_status_counts(records, status, 0)
+    check_status_counts(records, status, 0, path)

@@ -121,32 +121,40 @@ def check_status(record, tag, data_len, sync_fail=False):
         assert record[1] & 0xFFFF == tb_run.STEP_BIAS + data_len + 32
 
 
-def compare_with_model(records, epoch=None, status_mask=None):
+def compare_with_model(records, epoch=None, status_mask=None, tags=None):
     """Every LLR beat, AFE code and status word against the reference model. On
     a mismatch the sample path's unit boundaries show where block and model part.
+    Returns the model's result.
 
-    With an epoch, only that epoch's beats are compared. The model leaves out a
-    sector cut off by a soft reset, because where it is cut is the block's timing.
-    status_mask (six words) leaves out status fields that a test checks itself.
+    With an epoch, only that epoch's beats are compared. The model leaves out
+    a sector cut off by a soft reset, because where it is cut is the block's
+    timing. It does not know that a hardware reset empties the status queue,
+    so a test with one compares the tags of the sectors after it alone, beats
+    and records. status_mask (six words) leaves out status fields that a test
+    checks itself.
     """
     try:
-        compare_ports(records, epoch, status_mask)
+        return compare_ports(records, epoch, status_mask, tags)
     except AssertionError as error:
         raise AssertionError(f"{error}\n{tb_run.describe_differences(records)}") from None
 
 
-def compare_ports(records, epoch=None, status_mask=None):
+def compare_ports(records, epoch=None, status_mask=None, tags=None):
     result = tb_run.model_top().run(records.folder)
+
+    def compared(tag, beat_epoch):
+        return (epoch is None or beat_epoch == epoch) and (tags is None or tag in tags)
+
     got = defaultdict(list)
     for b in records.llr():
-        if epoch is not None and b.epoch != epoch:
+        if not compared(b.tag, b.epoch):
             continue
         got[(b.tag, b.epoch, b.track, b.pass_, b.iteration)].append(
             (b.tag, b.epoch, b.track, b.pass_, b.iteration, b.step, b.first, b.abort, b.final,
              b.last, list(b.llrs)))
     want = defaultdict(list)
     for beat in result.llr:
-        if epoch is not None and beat[1] != epoch:
+        if not compared(beat[0], beat[1]):
             continue
         want[tuple(beat[:5])].append(tuple(beat[:10]) + (list(beat[10]),))
     assert got.keys() == want.keys()
@@ -159,10 +167,21 @@ def compare_ports(records, epoch=None, status_mask=None):
         if cycle >= tb_run.FIRST_COMPARED_CYCLE:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
     mask = status_mask or (0xFFFFFFFF,) * 6
-    got_status = [tuple(w & m for w, m in zip(r, mask)) for r in tb_run.status_records(records)]
-    want_status = [tuple(w & m for w, m in zip(r, mask)) for r in result.status]
+    got_status = [tuple(w & m for w, m in zip(r, mask)) for r in tb_run.status_records(records)
+                  if tags is None or r[0] & 0xFF in tags]
+    want_status = [tuple(w & m for w, m in zip(r, mask)) for r in result.status
+                   if tags is None or r[0] & 0xFF in tags]
     assert tb_run.model_top().same_records(got_status, want_status), \
         f"status records: block {got_status}, model {want_status}"
+    return result
+
+
+def model_llrs(result, tag, track, pass_=0, epoch=0, iteration=0):
+    """The model's LLRs of one track and pass, in step order."""
+    beats = sorted((beat for beat in result.llr
+                    if tuple(beat[:5]) == (tag, epoch, track, pass_, iteration)),
+                   key=lambda beat: beat[5])
+    return [value for beat in beats for value in beat[10]]
 
 
 def test_top_onetrack_noiseless():

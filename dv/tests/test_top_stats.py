@@ -1,5 +1,6 @@
 """Per-sector statistics in the status record and the block's error counters."""
 
+from test_top_defect import check_llrs_zero_on_span, check_status_counts, model_writes
 from test_top_onetrack import compare_with_model, lay_sector, long_run, tb_run
 from tb_run import Format, Script
 from tb_regs import BLOCK_STATUS, ERR_COUNT, IRQ_STATUS, NBR_ENABLE, STATUS_LEVEL, SYNC_FAIL
@@ -98,8 +99,12 @@ def test_top_stats_defects():
     assert spans == 2, f"{spans} defect spans"
     assert record[4] & 0xFFFF and not record[4] >> 16 and not record[5] & 0xFFFF, \
         f"MSE words {record[4]:08x} {record[5]:08x}"
-    result = tb_run.model_top().run(records.folder)
-    compare_with_model(records)
+
+    # Both counts and the zero LLRs against the model's own defect detection
+    path = tb_run.model_sample_path(records)
+    check_status_counts(records, record, 0, path)
+    check_llrs_zero_on_span(records, 0, tag, length, mode=ONE_TRACK, writes=model_writes(path))
+    result = compare_with_model(records)
     check_counters(records, result)
 
 

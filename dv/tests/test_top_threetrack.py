@@ -3,7 +3,7 @@ T2 detected as a pair on T0's final decisions."""
 
 import pytest
 
-from test_top_onetrack import back_to_back, compare_with_model, tb_run
+from test_top_onetrack import back_to_back, compare_with_model, model_llrs, tb_run
 from test_top_onetrack import sector as one_sector
 from tb_run import Format, Script, sequence_gap_bits
 from tb_regs import (ABORT_BITS, NBR_ERROR_COUNT, NBR_IN_TIME, READER_FAILED, SYNC_FAIL,
@@ -112,6 +112,11 @@ def test_top_threetrack_noisy_bitexact(snr):
     compare_with_model(records)
 
 
+# Sectors of the soft search runs that must sync. The 160-bit preamble must hold
+# at 18 dB. At 14 dB it is a known miss, so there the floor is the model's count.
+SOFT_SYNCED = {14: 2, 18: 2}
+
+
 @long_run
 @pytest.mark.parametrize("snr", [14, 18])
 def test_top_threetrack_soft_sync(snr):
@@ -123,9 +128,13 @@ def test_top_threetrack_soft_sync(snr):
     s.idle(4000)
     tb_run.read_status(s, 2)
     records = tb_run.run(s, f"threetrack_soft_snr{snr}", timeout=RUN_TIMEOUT)
-    compare_with_model(records)
+    result = compare_with_model(records)
     synced = [r for r in tb_run.status_records(records) if not r[0] & SYNC_FAIL]
-    print(f"three-track soft search at {snr} dB: {len(synced)} of 2 sectors synced")
+    model_synced = [r for r in result.status if not r[0] & SYNC_FAIL]
+    print(f"three-track soft search at {snr} dB: {len(synced)} of 2 sectors synced, "
+          f"model {len(model_synced)}")
+    assert len(synced) == len(model_synced)
+    assert len(synced) >= SOFT_SYNCED[snr], f"{len(synced)} of 2 sectors synced"
 
 
 @long_run
@@ -262,8 +271,7 @@ def test_top_threetrack_mode_change():
 @long_run
 def test_top_threetrack_accuracy_snr():
     # A few sectors at the accuracy run's three-track operating point, against
-    # the fixed-point model bit for bit. The error count is printed to compare
-    # with the model-only figure at this SNR.
+    # the fixed-point model bit for bit
     length, count = 1008, 3
     s = setup(data_len=length, snr=ACCURACY_SNR, seed=56, design_snr=ACCURACY_SNR)
     for index in range(count):
@@ -271,13 +279,20 @@ def test_top_threetrack_accuracy_snr():
     s.idle(4000)
     tb_run.read_status(s, count)
     records = tb_run.run(s, "threetrack_accuracy_snr", timeout=RUN_TIMEOUT)
-    compare_with_model(records)
+    result = compare_with_model(records)
     status = tb_run.status_records(records)
     synced = [index for index, r in enumerate(status) if not r[0] & SYNC_FAIL]
     assert synced, "no sector synced"
+
+    # The bit errors must be exactly the model's own on the same samples
+    media = records.media()
     totals = [0, 0, 0]
     for index in synced:
         for track, errors in track_errors(records, index, 0x70 + index, length).items():
+            written = media[(index, track + 1)]["bits"]
+            expected = tb_run.bit_errors(model_llrs(result, 0x70 + index, track), written)
+            assert errors == expected, (f"sector {index} T{track}: bit errors at {errors[:8]}, "
+                                        f"the model's at {expected[:8]}")
             totals[track] += len(errors)
     bits = len(synced) * length
     print(f"three-track at {ACCURACY_SNR} dB: {len(synced)} sectors, bit errors per track "

@@ -53,6 +53,10 @@ TRACK_COUNT = 2
 RANDOM_APR_GAP = 40
 RANDOM_APR_DEADLINE = 2
 RANDOM_HOLDS = 4
+# The random stand-in skips RANDOM_APR_GAP % of the cycles before an answer's
+# first beat as well, so that beat may follow its offer by a few cycles. A run
+# of 16 skips comes about once in two million answers.
+RANDOM_FIRST_BEAT_SLACK = 16
 
 
 def tag(index):
@@ -80,7 +84,8 @@ def sector_holds(s, index, decoder, rng):
 
 
 def throughput_script(sectors, decoder="bounds", seed=500):
-    """The script of a run and the TREADY holds it places."""
+    """The script of a run, the TREADY holds it places and the delay of each
+    sector's a-priori answer after its first pass."""
     s = Script().set("seed", seed).set("snr", 99).set("apb_gap", 1)
     tb_run.media_format(s, FORMAT, DATA_LEN)
     tb_run.program_zone(s, ZONES[TWO_TRACKS], tb_run.zone_words(TWO_TRACKS, FORMAT))
@@ -129,8 +134,10 @@ def throughput_script(sectors, decoder="bounds", seed=500):
     # hold at each beat, so each sector's holds are registered one sector
     # ahead rather than all at the start.
     popped = 0
+    delays = []
     for index in range(sectors):
         delay = APR_DELAY if decoder == "bounds" else rng.randint(0, APR_DELAY)
+        delays.append(delay)
         s.add("apr_answer", index, tag(index), 0, TRACKS, delay, 0, APR_MAGNITUDE)
         if index + 1 < sectors:
             holds += sector_holds(s, index + 1, decoder, hold_rng)
@@ -145,7 +152,7 @@ def throughput_script(sectors, decoder="bounds", seed=500):
         pop_record()
         popped += 1
     s.read(OVERFLOW_COUNT)
-    return s, holds
+    return s, holds, delays
 
 
 def busy_contexts(records, problems=None):
@@ -190,14 +197,22 @@ def stream_llrs(records):
     return {key: np.frombuffer(bytes(value), dtype=np.int8) for key, value in raw.items()}
 
 
-def apriori_delays(records):
-    """Cycles from each sector's last first-pass beat to its first a-priori beat."""
-    last_llr, first_apr = {}, {}
+def apriori_cycles(records):
+    """Cycles of each tag's last first-pass beat and of its first and last
+    a-priori beats."""
+    last_llr, first_apr, last_apr = {}, {}, {}
     for row in tb_run._rows(records.folder / "llr.txt"):
         if int(row[4]) == 0:
             last_llr[int(row[1])] = int(row[0])
     for row in tb_run._rows(records.folder / "apr.txt"):
         first_apr.setdefault(int(row[1]), int(row[0]))
+        last_apr[int(row[1])] = int(row[0])
+    return last_llr, first_apr, last_apr
+
+
+def apriori_delays(records):
+    """Cycles from each sector's last first-pass beat to its first a-priori beat."""
+    last_llr, first_apr, _ = apriori_cycles(records)
     return {key: first_apr[key] - last_llr[key] for key in first_apr if key in last_llr}
 
 
@@ -221,23 +236,44 @@ def first_pass_latencies(records):
             if tag(index) in last_llr}
 
 
-def check_apriori(records, sectors, decoder):
-    """The stand-in offers every answer at the bound. The block can take one
-    later only while the a-priori ring is full."""
+def check_apriori(records, sectors, decoder, offers):
+    """Each answer's first beat is offered its delay in offers after the
+    sector's last first-pass beat, or one beat period after the answer ahead
+    of it where that one is still being sent. The block may hold a beat back
+    only while its a-priori ring is full, which the interface expects only
+    when an iteration meets three-track first passes. In these two-track runs
+    every first beat must be taken when offered, at the bounds in exactly
+    that cycle and from the random stand-in within its own skips."""
+    last_llr, first_apr, last_apr = apriori_cycles(records)
     delays = apriori_delays(records)
     problems = []
     if len(delays) != sectors:
         problems.append(f"a-priori for {len(delays)} of {sectors} sectors")
     if not delays:
         return problems, "no a-priori beat"
-    late = sorted(key for key, value in delays.items() if value > APR_DELAY)
+    period = APR_PERIOD if decoder == "bounds" else 1
+    slack = 0 if decoder == "bounds" else RANDOM_FIRST_BEAT_SLACK
+    late, early, previous_end = [], [], None
+    for index in range(sectors):
+        key = tag(index)
+        if key not in first_apr or key not in last_llr:
+            break
+        offered = last_llr[key] + offers[index]
+        if previous_end is not None:
+            offered = max(offered, previous_end + period)
+        if first_apr[key] > offered + slack:
+            late.append((key, first_apr[key] - offered))
+        elif first_apr[key] < offered:
+            early.append((key, first_apr[key] - offered))
+        previous_end = last_apr[key]
     summary = (f"{min(delays.values())} to {max(delays.values())} cycles after the first pass, "
-               f"{len(late)} sectors later than {APR_DELAY}")
+               f"{len(late)} sectors taken after their offer")
     if late:
-        summary += f" (tags {late[:10]})"
-    if decoder == "bounds" and min(delays.values()) != APR_DELAY:
-        problems.append(f"first a-priori beat {min(delays.values())} cycles after the first "
-                        f"pass, offered at {APR_DELAY}")
+        problems.append(f"{len(late)} answers taken late, (tag, cycles after the offer) "
+                        f"{late[:10]}")
+    if early:
+        problems.append(f"{len(early)} answers taken before their offer, (tag, cycles) "
+                        f"{early[:10]}")
     return problems, summary
 
 
@@ -528,13 +564,13 @@ def run_throughput(sectors, decoder, name, target=True):
     raised together. A short run fills and drains the engines in a large part
     of its time, so its occupancy is not held to the target."""
     folder = tb_run.RUNS / name
-    script, holds = throughput_script(sectors, decoder)
+    script, holds, offers = throughput_script(sectors, decoder)
     groups = compared_sectors(sectors)
     failures = []
 
     if os.environ.get("SBR_TB_RECORDED") == "1":
-        return check_throughput(tb_run.Records(folder, ""), sectors, decoder, holds, groups, {},
-                                [], target)
+        return check_throughput(tb_run.Records(folder, ""), sectors, decoder, holds, offers,
+                                groups, {}, [], target)
     # The simulation goes on in a thread while the model compares the groups
     # whose sectors are out. Stale files would pass for this run's.
     folder.mkdir(parents=True, exist_ok=True)
@@ -554,10 +590,11 @@ def run_throughput(sectors, decoder, name, target=True):
             failures.append(f"simulation: {str(error)[-2000:]}")
             print(f"simulation: failed, {str(error)[-2000:]}", flush=True)
             records = tb_run.Records(folder, "")
-    return check_throughput(records, sectors, decoder, holds, groups, early, failures, target)
+    return check_throughput(records, sectors, decoder, holds, offers, groups, early, failures,
+                            target)
 
 
-def check_throughput(records, sectors, decoder, holds, groups, early, failures, target):
+def check_throughput(records, sectors, decoder, holds, offers, groups, early, failures, target):
     folder = records.folder
 
     def check_occupancy():
@@ -576,7 +613,7 @@ def check_throughput(records, sectors, decoder, holds, groups, early, failures, 
               f"cycles after the last data sample", flush=True)
     except (OSError, ValueError, KeyError) as error:
         print(f"first pass: latency not measured, {error!r}", flush=True)
-    failures += run_check("a-priori", lambda: check_apriori(records, sectors, decoder))
+    failures += run_check("a-priori", lambda: check_apriori(records, sectors, decoder, offers))
     failures += run_check("records", lambda: check_records(records, sectors))
     failures += run_check("TREADY holds", lambda: tb_run.hold_problems(folder, holds))
     failures += run_check("bits", lambda: check_bits(records, sectors))

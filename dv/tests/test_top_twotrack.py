@@ -147,10 +147,12 @@ def check_signs(records, decisions, keep=lambda beat: True):
 
 def check_with_model(records, epoch=None):
     """Every LLR beat, AFE code and status word against the model, then the
-    sign of every LLR against the model's hard decision."""
+    sign of every LLR against the model's hard decision. Returns the model's
+    result."""
     with model_decisions() as decisions:
-        compare_with_model(records, epoch)
+        result = compare_with_model(records, epoch)
     check_signs(records, decisions, lambda beat: epoch is None or beat.epoch == epoch)
+    return result
 
 
 def check_status(record, tag, data_len, pass_=PASS_FIRST, iteration=0, noiseless=False):
