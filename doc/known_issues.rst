@@ -213,19 +213,16 @@ Verification gaps
   make targets (``make throughput``, ``make robustness``, ``make latency``,
   ``make accuracy``), which ``.ci/run`` does not call.
 
-* Some tests print a figure without a bound or check a block output only
-  against another of the block's own traces. ``test_first_sector_preamble``
-  (224-bit preamble) and ``test_soft_search_closed_loop`` (hard search,
-  14 dB) print their counts, ``test_top_threetrack_soft_sync`` its synced
-  count, and ``test_top_threetrack_accuracy_snr`` and
-  ``test_top_rtl_at_accuracy_snr`` their bit errors (both compare every beat
-  with the model, and the accuracy limits are checked by ``make accuracy``
-  on the model). ``check_llrs_zero_on_span`` and ``check_status_counts`` in
-  ``test_top_defect`` and the erased count of ``test_top_stats_defects``
-  compare the block with its own traces, backed only by the model comparison
-  of the same tests. ``test_top_throughput``'s a-priori check summarises
-  late beats without failing on them, and
-  ``test_top_onetrack_hw_reset_mid_traffic`` has no model comparison.
+* Where the specification promises nothing, the closed-loop sync tests and
+  the three-track soft search at 14 dB are bounded by the model's own counts
+  on the same stimulus rather than by a requirement: soft search 30 of 32 at
+  14 dB, the sliced-bit search 9, 24, 28 and 32 of 32, the 224-bit first
+  sector 16 of 16, and three-track soft sync 2 of 2 at 14 dB.
+
+* The 200-sector throughput runs have not run with the stricter a-priori
+  check, which fails on an answer whose first beat is not taken when it is
+  offered (to the cycle at the bounds, within 16 cycles for the random
+  decoder). The 10-sector runs pass with it.
 
 * Every Verilator run starts from a random state drawn from a seed that the
   test fixes (:doc:`verification`), so a run tries one start pattern, and
