@@ -178,15 +178,13 @@ elab-small:
 # in its sby file, and a failed, undecided or timed-out run fails its target.
 # Run with make -j to prove side by side. The metric spread is proved on small
 # trellises. formal-open holds its runs at the full 16 states, whose induction
-# step does not close within its limit yet. It also holds the bus-protocol
-# runs whose induction step fails.
+# step does not close within its limit yet.
 FORMAL_PROOFS := window-order segment-ownership retire-order retire-progress \
                  metric-spread-two-track metric-spread-one-track \
-                 axi-reset axi-hold axi-attributes apb-wait-states apb-slverr apb-reset
-FORMAL_OPEN   := metric-spread-two-track-full metric-spread-one-track-full \
-                 axi-valid-hold axi-write-cache axi-boundary axi-read-rate \
-                 axi-write-data axi-read-limit axi-write-limit \
-                 apb-zone-wait apb-read-defined
+                 axi-reset axi-hold axi-attributes axi-valid-hold axi-write-cache \
+                 axi-boundary axi-read-rate axi-write-data axi-read-limit axi-write-limit \
+                 apb-wait-states apb-slverr apb-reset apb-zone-wait apb-read-defined
+FORMAL_OPEN   := metric-spread-two-track-full metric-spread-one-track-full
 
 .PHONY: formal-open $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_OPEN))
 

@@ -773,117 +773,141 @@ property. Every sby file sets a time limit, and ``make formal`` fails on a
 failed, undecided or timed-out run. ``make -j formal`` runs the proofs side
 by side. The metric spread is proved on small trellises. Its runs at the full
 16 states do not close by induction yet and are collected in ``make
-formal-open``, outside CI, along with the bus-protocol runs that do not
-close. CI runs ``make formal`` first and alone, because beside the builds the
-proofs were starved past their limits.
+formal-open``, outside CI. CI runs ``make formal`` first and alone, because
+beside the builds the proofs were starved past their limits.
 
 The results and times below are from each make target on this release's
 RTL, run one after the other on the shared 8-core machine at a load of about
 12. The times are user CPU time. The CPU time hardly depends on the load, but
 the wall time does (on earlier RTL the segment proof once took 175 s of wall
 time at a load of 23), which is why the time limits are several times the CPU
-figures.
+figures. The nine bus-protocol runs at depth 2 and ``apb-reset`` were timed
+the same way after the helper invariants were added, at a load of about 40.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 12 40
+   :widths: 22 24 8 10 36
 
    * - Proof
      - Make target
      - Depth
+     - Solver
      - Result
    * - Window order and issue progress
      - ``make formal-window-order``
      - 3
+     - Yices
      - unbounded, passes (11 s of CPU)
    * - LLR retirement order
      - ``make formal-retire-order``
      - 1
+     - Bitwuzla
      - unbounded, passes (50 s of CPU)
    * - LLR retirement progress under backpressure
      - ``make formal-retire-progress``
      - 1
+     - Bitwuzla
      - unbounded, passes (47 s of CPU)
    * - Buffer segment ownership
      - ``make formal-segment-ownership``
      - 1
+     - Bitwuzla
      - unbounded, passes (33 s of CPU)
    * - Metric spread, two tracks, 8 states
      - ``make formal-metric-spread-two-track``
      - 2
+     - Bitwuzla
      - unbounded, passes (155 s of CPU)
    * - Metric spread, one track, 4 states
      - ``make formal-metric-spread-one-track``
      - 2
+     - Bitwuzla
      - unbounded, passes (4 s of CPU)
    * - Metric spread, two tracks, 16 states
      - ``make formal-metric-spread-two-track-full``
      - 2
+     - Bitwuzla
      - not closed, base case passes and induction reaches the 10-minute limit
    * - Metric spread, one track, 16 states
      - ``make formal-metric-spread-one-track-full``
      - 2
+     - Bitwuzla
      - not closed, base case passes and induction reaches the 10-minute limit
    * - AXI reset and ready outputs
      - ``make formal-axi-reset``
      - 2
+     - Bitwuzla
      - unbounded, passes (1.6 s of CPU)
    * - AXI valid and payload held
      - ``make formal-axi-hold``
      - 2
+     - Bitwuzla
      - unbounded, passes (1.7 s of CPU)
    * - AXI burst attributes
      - ``make formal-axi-attributes``
      - 2
+     - Bitwuzla
      - unbounded, passes (1.4 s of CPU)
    * - APB wait states
      - ``make formal-apb-wait-states``
      - 4
+     - Bitwuzla
      - unbounded, passes (1.3 s of CPU)
    * - APB PSLVERR
      - ``make formal-apb-slverr``
      - 4
+     - Bitwuzla
      - unbounded, passes (2.1 s of CPU)
    * - AXI AWVALID and WVALID held
      - ``make formal-axi-valid-hold``
-     - 16
-     - not closed, induction step fails (22 s of CPU)
+     - 2
+     - Bitwuzla
+     - unbounded, passes (2.2 s of CPU)
    * - AXI write cache and protection
      - ``make formal-axi-write-cache``
-     - 16
-     - not closed, induction step fails (21 s of CPU)
+     - 2
+     - Bitwuzla
+     - unbounded, passes (2.1 s of CPU)
    * - AXI 4 KB boundary and write length
      - ``make formal-axi-boundary``
-     - 16
-     - not closed, induction step fails (26 s of CPU)
+     - 2
+     - Bitwuzla
+     - unbounded, passes (32 s of CPU)
    * - AXI read address rate
      - ``make formal-axi-read-rate``
-     - 16
-     - not closed, induction step fails (19 s of CPU)
+     - 2
+     - Bitwuzla
+     - unbounded, passes (28 s of CPU)
    * - AXI write data against its address
      - ``make formal-axi-write-data``
-     - 16
-     - not closed, induction step fails (22 s of CPU)
+     - 2
+     - Bitwuzla
+     - unbounded, passes (2.1 s of CPU)
    * - AXI read bursts in flight
      - ``make formal-axi-read-limit``
-     - 16
-     - not closed, induction step fails (21 s of CPU)
+     - 2
+     - Bitwuzla
+     - unbounded, passes (28 s of CPU)
    * - AXI write bursts in flight
      - ``make formal-axi-write-limit``
-     - 16
-     - not closed, induction step fails (21 s of CPU)
+     - 2
+     - Bitwuzla
+     - unbounded, passes (2.3 s of CPU)
    * - APB PREADY in reset
      - ``make formal-apb-reset``
      - 4
-     - unbounded, passes
+     - Bitwuzla
+     - unbounded, passes (0.8 s of CPU)
    * - APB zone-table wait
      - ``make formal-apb-zone-wait``
-     - 16
-     - not closed, induction step fails (10 s of CPU)
+     - 2
+     - Bitwuzla
+     - unbounded, passes (0.9 s of CPU)
    * - APB read data defined
      - ``make formal-apb-read-defined``
-     - 16
-     - not closed, induction step fails (144 s of CPU)
+     - 2
+     - Bitwuzla
+     - unbounded, passes (74 s of CPU)
 
 Window order
 ~~~~~~~~~~~~
@@ -1276,22 +1300,73 @@ Each group of rules is one task of ``sbr_axi_bus.sby`` or
        held equal by assumption, because with shared inputs Yosys merged the
        two copies and the planted fault below went unseen.
 
-Six runs close by k-induction at depth 2 or 4, in about 2 s of CPU each, and
-run in ``make formal``. The other runs do not close. Their induction step
-fails at depth 16 (and at 24 in an earlier grouping of the same rules), in
-traces that end in a violation no run from reset reaches within the 16 cycles
-of the base case. Some of them keep counts in the checker (bursts in flight,
+Every run closes by k-induction with Bitwuzla, the APB wait states,
+``PSLVERR`` and reset at depth 4 and the others at depth 2, and runs in ``make
+formal``. Six of them close on the checkers' rules alone. In the other nine,
+the induction step first failed at depth 16 (and at 24 in an earlier grouping
+of the same rules), in traces that start from a state no run from reset
+reaches and end in a violation. The checkers keep counts (bursts in flight,
 beats, wait cycles) or compare two copies, and with only the ports to go by,
-nothing ties those counts to the unit's own registers. The rest (``AWVALID``
-and ``WVALID`` held, ``AWCACHE`` and ``AWPROT``, the 4 KB and burst-length
-rules and the AR rate) follow from unit state that the ports do not show
-either. Because the subordinate may hold its ready low for any number of
-cycles, such a state can last through any depth, so we do not expect a deeper
-induction alone to close these runs. Helper invariants on the RTL's registers
-would be needed. These runs are in ``make formal-open``. Their base cases
-pass, which is a bounded check of 16 cycles from reset. Bounded runs of
-``axi-boundary`` to 40 cycles and of ``apb-zone-wait`` to 170 cycles also
-pass (60 s and 180 s of CPU).
+nothing tied those counts to the unit's own registers. Because the
+subordinate may hold its ready low for any number of cycles, such a state
+can last through any depth. For example, the trace of ``axi-write-cache``
+starts with the capture not busy but with beats left to issue, so it is
+armed in the same cycle as a write burst is issued. The AW registers are not
+loaded in that cycle, so the burst goes out with the previous burst's cache
+bits. From reset, a capture that is not busy never has beats left to issue,
+unless a drain is waiting for its clear.
+
+So the harnesses also assert helper invariants on the unit's registers, next
+to the checker's counts. Unlike the checkers, the helpers were written from
+the RTL. They are assertions, not assumptions, so each is proved along with
+the rule, and with them the nine runs close at depth 2. The
+AXI harness enables them with ``SBR_AXI_READ_HELPERS`` and
+``SBR_AXI_WRITE_HELPERS``, the APB harness with ``SBR_APB_ZONE_HELPERS`` and
+``SBR_APB_COPY_HELPERS``, and the sby tasks that need them set the defines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Helper
+     - Invariant
+   * - ``inv_issue``, ``inv_fetch_queue``
+     - ``ARVALID`` is high only for an active fetch with beats left, and the
+       AR payload is the issue registers' next burst, cut at the 4 KB
+       boundary. Every queued fetch has at least one beat.
+   * - ``inv_read_flight``
+     - The outstanding count equals the checker's read bursts in flight, plus
+       one while the registered last beat of a burst has yet to retire it. It
+       also equals the burst queue's level plus its head and stays within
+       ``AXI_CFG.outstanding``. The head and every queued burst have the
+       checker's ARLEN + 1 beats, in the checker's order, and the beat counts
+       of the head burst agree.
+   * - ``inv_capture``
+     - A capture that is not busy has no window open, no beat on its way to
+       the FIFO and no write burst outstanding, and nothing left to issue
+       unless a drain waits for its clear. An ended capture has no window
+       open.
+   * - ``inv_write_issue``
+     - While ``AWVALID`` is high, AWLEN is below 16, the burst stays inside
+       4 KB and the cache and protection are those of ``AXI_CFG``.
+   * - ``inv_write_flight``
+     - The writer's outstanding count is at most 4 and equals the checker's
+       bursts from AW to B plus the AW still waiting. It splits into bursts
+       whose data is all sent and bursts still in the W queue (or closing on
+       W). Every queued length is the AWLEN + 1 of the checker's burst in the
+       same place, or of the AW still waiting, and the beat counts of the
+       burst on W agree.
+   * - ``inv_wait``, ``inv_load``
+     - A zone-table access that waits is held only by a zone load, which
+       reads one word every cycle, and the checker's wait count is at most
+       the index of the word being read (at most 160 once the load is done).
+       A load runs only in the load state and below the last used word.
+   * - ``inv_registers``, ``inv_preparer``, ``inv_queues``
+     - After a reset the two copies agree on every register that has a
+       reset, on the queue pointers and levels, and on the words inside each
+       queue. A register added to ``sbr_regs`` with a reset must be added to
+       this list, or the induction step of ``apb-read-defined`` can fail on
+       it.
 
 The first form of ``apb-reset`` asked for ``PREADY`` low in every cycle with
 ``i_rst_n`` low, and it failed at solver step 0, the power-up cycle before the
@@ -1301,11 +1376,12 @@ has a defined value before that edge. The interface now says that the ports
 refuse transfers from the first edge with ``i_rst_n`` low, and the rule
 checks that. AXI outputs are low even in the power-up cycle.
 
-To check that each rule can fail, we ran the proofs on scratch copies of the
-unit's file that wrap the unit and change one output or input at the port.
-No copy was committed. Where the committed depth is too short for the base
-case to reach the fault, the induction step fails instead, which fails the
-target as well, and a base case of 16 cycles finds the trace.
+To check that each rule can fail, we ran the proofs on scratch copies with
+one fault each. No copy was committed. For the six runs that close without
+helpers, the copies wrap the unit and change one output or input at the port.
+Where the committed depth is too short for the base case to reach the fault,
+the induction step fails instead, which fails the target as well, and a base
+case of 16 cycles finds the trace.
 
 .. list-table::
    :header-rows: 1
@@ -1329,30 +1405,6 @@ target as well, and a base case of 16 cycles finds the trace.
    * - ``ARSIZE`` 3 when ``ARADDR`` bit 4 is set
      - ``axi-attributes``
      - induction step fails, base case of 16 fails
-   * - ``AWVALID`` dropped after one cycle without ``AWREADY``
-     - ``axi-valid-hold``
-     - base case fails
-   * - ``WVALID`` dropped after one cycle without ``WREADY``
-     - ``axi-valid-hold``
-     - base case fails
-   * - ``AWPROT`` bit 0 flipped when ``AWADDR`` bit 4 is set
-     - ``axi-write-cache``
-     - base case fails
-   * - ``ARLEN`` one more unless 255
-     - ``axi-boundary``
-     - base case fails
-   * - ``ARVALID`` raised again in the cycle after an AR handshake
-     - ``axi-read-rate``
-     - base case fails
-   * - ``WLAST`` on every beat
-     - ``axi-write-data``
-     - base case fails
-   * - The unit sees ``AXI_CFG.outstanding`` one higher
-     - ``axi-read-limit``
-     - base case fails
-   * - The unit sees a B response at every AW handshake
-     - ``axi-write-limit``
-     - base case fails
    * - ``PREADY`` high in the first access cycle
      - ``apb-wait-states``
      - base case fails
@@ -1362,15 +1414,79 @@ target as well, and a base case of 16 cycles finds the trace.
    * - No ``PSLVERR`` at the unmapped address 0x001C
      - ``apb-slverr``
      - base case fails
-   * - ``PREADY`` held low for zone-table accesses
-     - ``apb-zone-wait``
-     - a bounded run fails at step 164
-   * - ``PRDATA`` bit 31 from a register without reset
-     - ``apb-read-defined``
-     - base case fails
    * - ``PREADY`` high in the cycle after each clock edge with ``i_rst_n`` low
      - ``apb-reset``
      - base case fails at step 1
+
+For the nine runs with helpers, the fault is a one-line change in a copy of
+the RTL. We ran the committed task on the copy, and then a bounded run of the
+same task without the helper defines, which checks the rule alone from reset.
+A step below is a solver step of that bounded run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Fault
+     - Run
+     - Result
+   * - ``sbr_capture_write`` clears ``awvalid_r`` in every cycle without a
+       new burst, not only on ``AWREADY``
+     - ``axi-valid-hold``
+     - induction step fails on ``inv_write_flight``, the rule alone fails at
+       step 9
+   * - ``sbr_capture_write`` clears ``wvalid_r`` in every cycle without a new
+       beat, not only on ``WREADY``
+     - ``axi-valid-hold``
+     - induction step fails on ``inv_write_flight``, the rule alone fails at
+       step 10
+   * - ``sbr_capture_write`` inverts bit 0 of ``AWPROT`` when it issues a
+       burst
+     - ``axi-write-cache``
+     - induction step fails on ``inv_write_issue``, the rule alone fails at
+       step 8
+   * - ``sbr_axi`` counts one beat more to the 4 KB boundary
+     - ``axi-boundary``
+     - induction step fails on the read 4 KB rule, the rule alone fails at
+       step 5
+   * - ``sbr_capture_write`` counts one beat more to the 4 KB boundary
+     - ``axi-boundary``
+     - induction step fails on the write 4 KB rule and
+       ``inv_write_issue``, the rule alone fails at step 9
+   * - ``sbr_capture_write`` cuts bursts at 17 beats
+     - ``axi-boundary``
+     - induction step fails on ``inv_write_issue`` and ``inv_write_flight``,
+       the rule alone fails at step 25 on the burst length
+   * - ``sbr_axi`` keeps ``ARVALID`` high after a handshake while the fetch
+       has beats left
+     - ``axi-read-rate``
+     - induction step fails on the rule and ``inv_issue``, the rule alone
+       fails at step 6
+   * - ``sbr_capture_write`` puts ``WLAST`` one beat after the burst's last
+     - ``axi-write-data``
+     - induction step fails on ``inv_write_flight``, the rule alone fails at
+       step 9
+   * - ``sbr_axi`` issues a read burst while ``AXI_CFG.outstanding`` bursts
+       are in flight
+     - ``axi-read-limit``
+     - induction step fails on ``inv_read_flight``, the rule alone fails at
+       step 7
+   * - ``sbr_capture_write`` issues a write burst while 4 are outstanding
+     - ``axi-write-limit``
+     - induction step fails on ``inv_write_flight``, the rule alone passes a
+       bounded run of 30 steps
+   * - ``sbr_capture_write`` reports its bursts done with one still
+       outstanding, so a drain ends with a response owed
+     - ``axi-write-limit``
+     - induction step fails on ``inv_capture``, the rule alone fails at step 9
+   * - ``sbr_regs_prep`` loads 161 zone words instead of 160
+     - ``apb-zone-wait``
+     - induction step fails on the wait bound, the rule alone passes a
+       bounded run of 166 steps
+   * - ``sbr_regs`` leaves ``enable_r`` out of its reset
+     - ``apb-read-defined``
+     - base case fails at step 1 on ``inv_registers``, the rule alone fails
+       at step 3
 
 Not proved yet
 ~~~~~~~~~~~~~~

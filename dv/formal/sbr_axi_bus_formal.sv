@@ -221,4 +221,217 @@ module sbr_axi_bus_formal
     if (past_clear_r) assume (!i_drain && !i_clear);
   end
 
+  // Helper invariants
+  // The checker sees only the ports, so these tie its counts to the unit's
+  // own registers. They are proved along with the rule.
+  logic helpers_on;
+
+  assign helpers_on = !u_check.init_r;
+
+`ifdef SBR_AXI_READ_HELPERS
+  localparam int FETCH_BEAT_W = $clog2(MAX_DATA_STEPS / AXI_DATA_W + 1);
+  localparam int READ_COUNT_W = 5;
+
+  logic inv_issue;
+  logic inv_fetch_queue;
+  logic inv_read_flight;
+
+  // Burst issue and the fetch queue
+  always_comb begin
+    inv_issue = 1'b1;
+    if (u_axi.arvalid_r && !u_axi.issue_active_r) inv_issue = 1'b0;
+    if (u_axi.issue_active_r && u_axi.issue_left_r == '0) inv_issue = 1'b0;
+    if (u_axi.arvalid_r && (u_axi.araddr_r != u_axi.issue_addr_r ||
+        u_axi.ar_beats_r != u_axi.burst_beats || u_axi.arlen_r != 8'(u_axi.ar_beats_r - 1'b1)))
+      inv_issue = 1'b0;
+
+    inv_fetch_queue = 1'b1;
+    if (u_axi.u_fetch_queue.level_r > 3'(NUM_SLOTS)) inv_fetch_queue = 1'b0;
+    if (u_axi.u_fetch_queue.wptr_r != u_axi.u_fetch_queue.rptr_r + 2'(u_axi.u_fetch_queue.level_r))
+      inv_fetch_queue = 1'b0;
+    for (int offset = 0; offset < NUM_SLOTS; offset++) begin
+      logic [1:0] index;
+      index = u_axi.u_fetch_queue.rptr_r + 2'(offset);
+      if (3'(offset) < u_axi.u_fetch_queue.level_r &&
+          u_axi.u_fetch_queue.mem[index][FETCH_BEAT_W-1:0] == '0)
+        inv_fetch_queue = 1'b0;
+    end
+  end
+
+  // Bursts in flight against the checker's read queue
+  always_comb begin
+    logic [READ_COUNT_W-1:0] flight;
+    logic                    closing;
+    logic [READ_COUNT_W-1:0] head;
+    logic [             4:0] level;
+    logic [             3:0] rptr;
+    flight          = u_check.ar_count_r - u_check.r_count_r;
+    closing         = u_axi.r_valid_r && u_axi.r_last_r;
+    head            = u_check.r_count_r - READ_COUNT_W'(closing);
+    level           = u_axi.u_burst_queue.level_r;
+    rptr            = u_axi.u_burst_queue.rptr_r;
+
+    inv_read_flight = 1'b1;
+    if (u_axi.outstanding_r > u_axi.outstanding_limit) inv_read_flight = 1'b0;
+    if (u_axi.arvalid_r && u_axi.outstanding_r >= u_axi.outstanding_limit) inv_read_flight = 1'b0;
+    if (level > 5'd16 || u_axi.outstanding_r != level + 5'(u_axi.head_valid_r))
+      inv_read_flight = 1'b0;
+    if (flight > 5'd15 || u_axi.outstanding_r != flight + 5'(closing)) inv_read_flight = 1'b0;
+    if (u_axi.u_burst_queue.wptr_r != rptr + 4'(level)) inv_read_flight = 1'b0;
+
+    if (!u_axi.head_valid_r) begin
+      if (u_axi.r_valid_r || u_axi.r_count_r != '0 || u_check.r_beat_r != '0)
+        inv_read_flight = 1'b0;
+    end else begin
+      if (u_axi.burst_head.beats != {1'b0, u_check.read_len_r[head[3:0]]} + 1'b1)
+        inv_read_flight = 1'b0;
+      if (closing) begin
+        if (u_axi.r_count_r != u_axi.burst_head.beats - 1'b1 || u_check.r_beat_r != '0)
+          inv_read_flight = 1'b0;
+      end else if (u_axi.r_valid_r) begin
+        if (9'(u_check.r_beat_r) != u_axi.r_count_r + 1'b1 ||
+            u_axi.r_count_r + 1'b1 >= u_axi.burst_head.beats)
+          inv_read_flight = 1'b0;
+      end else begin
+        if (9'(u_check.r_beat_r) != u_axi.r_count_r || u_axi.r_count_r >= u_axi.burst_head.beats)
+          inv_read_flight = 1'b0;
+      end
+    end
+
+    for (int offset = 0; offset < 16; offset++) begin
+      logic [READ_COUNT_W-1:0] burst;
+      logic [             8:0] beats;
+      burst = head + READ_COUNT_W'(u_axi.head_valid_r) + READ_COUNT_W'(offset);
+      beats = u_axi.u_burst_queue.mem[rptr+4'(offset)][8:0];
+      if (5'(offset) < level && beats != {1'b0, u_check.read_len_r[burst[3:0]]} + 1'b1)
+        inv_read_flight = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (helpers_on) begin
+      assert (inv_issue);
+      assert (inv_fetch_queue);
+      assert (inv_read_flight);
+    end
+  end
+`endif
+
+`ifdef SBR_AXI_WRITE_HELPERS
+  localparam int WRITE_COUNT_W = 4;
+
+  logic inv_capture;
+  logic inv_write_issue;
+  logic inv_write_flight;
+
+  // Capture window against the writer
+  // Once a capture is over, nothing is left to issue unless a drain still
+  // waits for its clear.
+  always_comb begin
+    inv_capture = 1'b1;
+    if (!u_axi.u_capture.busy_r && (u_axi.u_capture.armed_r || u_axi.u_capture.taking_r ||
+        u_axi.u_capture.beat_valid_r || u_axi.u_capture.u_write.outstanding_r != '0))
+      inv_capture = 1'b0;
+    if ((u_axi.u_capture.ended_r || u_axi.u_capture.beat_last_r) &&
+        (u_axi.u_capture.armed_r || u_axi.u_capture.taking_r))
+      inv_capture = 1'b0;
+    if (u_axi.u_capture.armed_r && u_axi.u_capture.taking_r) inv_capture = 1'b0;
+    if (u_axi.u_capture.beat_push_r && !u_axi.u_capture.beat_valid_r) inv_capture = 1'b0;
+    if (!u_axi.u_capture.busy_r && !(past_rst_n_r && past_drain_r && !past_clear_r) &&
+        u_axi.u_capture.u_write.unissued_r != '0)
+      inv_capture = 1'b0;
+  end
+
+  // Write address
+  always_comb begin
+    inv_write_issue = 1'b1;
+    if (u_axi.u_capture.u_write.awvalid_r) begin
+      if (u_axi.u_capture.u_write.awlen_r > 8'd15) inv_write_issue = 1'b0;
+      if ({1'b0, u_axi.u_capture.u_write.awaddr_r[11:4]} +
+          {1'b0, u_axi.u_capture.u_write.awlen_r} > 9'd255)
+        inv_write_issue = 1'b0;
+      if (u_axi.u_capture.u_write.awcache_r != i_ctrl.axi_cache ||
+          u_axi.u_capture.u_write.awprot_r != i_ctrl.axi_prot)
+        inv_write_issue = 1'b0;
+    end
+  end
+
+  // Bursts from issue to response against the checker's write queue
+  always_comb begin
+    logic [WRITE_COUNT_W-1:0] flight;
+    logic [WRITE_COUNT_W-1:0] unanswered;
+    logic [WRITE_COUNT_W-1:0] unsent;
+    logic [WRITE_COUNT_W-1:0] outstanding;
+    logic                     closing;
+    logic [              2:0] level;
+    logic [              1:0] rptr;
+    logic [              4:0] head_beats;
+    logic [              7:0] closing_len;
+    flight = u_check.aw_count_r - u_check.b_count_r;
+    unanswered = u_check.w_count_r - u_check.b_count_r;
+    unsent      = u_check.aw_count_r + WRITE_COUNT_W'(u_axi.u_capture.u_write.awvalid_r) -
+        u_check.w_count_r;
+    outstanding = WRITE_COUNT_W'(u_axi.u_capture.u_write.outstanding_r);
+    closing = u_axi.u_capture.u_write.wvalid_r && u_axi.u_capture.u_write.wlast_r;
+    level = u_axi.u_capture.u_write.u_w_queue.level_r;
+    rptr = u_axi.u_capture.u_write.u_w_queue.rptr_r;
+    head_beats = u_axi.u_capture.u_write.u_w_queue.mem[rptr];
+
+    inv_write_flight = 1'b1;
+    if (outstanding > WRITE_COUNT_W'(CAPTURE_OUTSTANDING) ||
+        flight > WRITE_COUNT_W'(CAPTURE_OUTSTANDING))
+      inv_write_flight = 1'b0;
+    if (outstanding != flight + WRITE_COUNT_W'(u_axi.u_capture.u_write.awvalid_r))
+      inv_write_flight = 1'b0;
+    if (unanswered > outstanding || unsent > outstanding || unanswered + unsent != outstanding)
+      inv_write_flight = 1'b0;
+    if (unsent != WRITE_COUNT_W'(level) + WRITE_COUNT_W'(closing)) inv_write_flight = 1'b0;
+    if (level > 3'(CAPTURE_OUTSTANDING) ||
+        u_axi.u_capture.u_write.u_w_queue.wptr_r != rptr + 2'(level))
+      inv_write_flight = 1'b0;
+
+    // Beat counts of the burst on W
+    closing_len = (unanswered < flight) ? u_check.write_len_r[u_check.w_count_r[2:0]] :
+        u_axi.u_capture.u_write.awlen_r;
+    if (closing) begin
+      if (u_axi.u_capture.u_write.w_count_r != '0 || u_check.w_beat_r != closing_len)
+        inv_write_flight = 1'b0;
+    end else if (u_axi.u_capture.u_write.wvalid_r) begin
+      if (level == '0 || 8'(u_axi.u_capture.u_write.w_count_r) != u_check.w_beat_r + 1'b1 ||
+          u_axi.u_capture.u_write.w_count_r >= head_beats)
+        inv_write_flight = 1'b0;
+    end else begin
+      if (8'(u_axi.u_capture.u_write.w_count_r) != u_check.w_beat_r) inv_write_flight = 1'b0;
+      if (level == '0 && u_axi.u_capture.u_write.w_count_r != '0) inv_write_flight = 1'b0;
+      if (level != '0 && u_axi.u_capture.u_write.w_count_r >= head_beats) inv_write_flight = 1'b0;
+    end
+
+    // Queued burst lengths, the newest one possibly still on AW
+    for (int offset = 0; offset < CAPTURE_OUTSTANDING; offset++) begin
+      logic [WRITE_COUNT_W-1:0] burst;
+      logic [              4:0] beats;
+      burst = u_check.w_count_r + WRITE_COUNT_W'(closing) + WRITE_COUNT_W'(offset);
+      beats = u_axi.u_capture.u_write.u_w_queue.mem[rptr+2'(offset)];
+      if (3'(offset) < level) begin
+        if (beats == '0 || beats > 5'd16) inv_write_flight = 1'b0;
+        if (burst - u_check.b_count_r < flight) begin
+          if (8'(beats) != u_check.write_len_r[burst[2:0]] + 1'b1) inv_write_flight = 1'b0;
+        end else begin
+          if (burst != u_check.aw_count_r || !u_axi.u_capture.u_write.awvalid_r ||
+              8'(beats) != u_axi.u_capture.u_write.awlen_r + 1'b1)
+            inv_write_flight = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (helpers_on) begin
+      assert (inv_capture);
+      assert (inv_write_issue);
+      assert (inv_write_flight);
+    end
+  end
+`endif
+
 endmodule

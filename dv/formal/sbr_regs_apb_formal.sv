@@ -233,6 +233,140 @@ module sbr_regs_apb_formal
       if (i_psel && i_penable && pready && !i_pwrite && !zone) assert (prdata == prdata_copy);
     end
   end
+
+`ifdef SBR_APB_COPY_HELPERS
+  // Helper invariants
+  // After a reset the copies hold the same state, apart from queue words
+  // outside the queues and the registers without reset, which only feed the
+  // datapath outputs. They are proved along with the rule.
+  logic inv_registers;
+  logic inv_preparer;
+  logic inv_queues;
+
+  always_comb begin
+    inv_registers = {u_regs.pready_r, u_regs.pslverr_r, u_regs.prdata_r, u_regs.zone_read_r,
+                     u_regs.zone_read_due_r, u_regs.enable_r, u_regs.capture_enable_r,
+                     u_regs.axi_cache_r, u_regs.axi_prot_r, u_regs.nbr_outstanding_r,
+                     u_regs.capture_addr_r, u_regs.capture_beats_r, u_regs.capture_cfg_r,
+                     u_regs.reader_fail_clear_r, u_regs.irq_enable_r, u_regs.irq_sticky_r,
+                     u_regs.cmd_word_r, u_regs.err_count_r, u_regs.cmd_dropped_r,
+                     u_regs.reset_state_r, u_regs.epoch_r, u_regs.retry_valid_r} ==
+                    {u_copy.pready_r, u_copy.pslverr_r, u_copy.prdata_r, u_copy.zone_read_r,
+                     u_copy.zone_read_due_r, u_copy.enable_r, u_copy.capture_enable_r,
+                     u_copy.axi_cache_r, u_copy.axi_prot_r, u_copy.nbr_outstanding_r,
+                     u_copy.capture_addr_r, u_copy.capture_beats_r, u_copy.capture_cfg_r,
+                     u_copy.reader_fail_clear_r, u_copy.irq_enable_r, u_copy.irq_sticky_r,
+                     u_copy.cmd_word_r, u_copy.err_count_r, u_copy.cmd_dropped_r,
+                     u_copy.reset_state_r, u_copy.epoch_r, u_copy.retry_valid_r};
+
+    inv_preparer = {u_regs.u_prep.state_r, u_regs.u_prep.fetch_pending_r,
+                    u_regs.u_prep.reading_r, u_regs.u_prep.read_index_r,
+                    u_regs.u_prep.capture_r, u_regs.u_prep.load_read_r,
+                    u_regs.u_prep.ram_enable_r, u_regs.u_prep.ram_write_r} ==
+                   {u_copy.u_prep.state_r, u_copy.u_prep.fetch_pending_r,
+                    u_copy.u_prep.reading_r, u_copy.u_prep.read_index_r,
+                    u_copy.u_prep.capture_r, u_copy.u_prep.load_read_r,
+                    u_copy.u_prep.ram_enable_r, u_copy.u_prep.ram_write_r};
+  end
+
+  // Queue pointers and the words between them
+  always_comb begin
+    inv_queues = 1'b1;
+    if ({u_regs.u_cmd_queue.wptr_r, u_regs.u_cmd_queue.rptr_r, u_regs.u_cmd_queue.level_r,
+         u_regs.u_status_queue.wptr_r, u_regs.u_status_queue.rptr_r,
+         u_regs.u_status_queue.level_r, u_regs.u_capture_notes.wptr_r,
+         u_regs.u_capture_notes.rptr_r, u_regs.u_capture_notes.level_r} !=
+        {u_copy.u_cmd_queue.wptr_r, u_copy.u_cmd_queue.rptr_r, u_copy.u_cmd_queue.level_r,
+         u_copy.u_status_queue.wptr_r, u_copy.u_status_queue.rptr_r,
+         u_copy.u_status_queue.level_r, u_copy.u_capture_notes.wptr_r,
+         u_copy.u_capture_notes.rptr_r, u_copy.u_capture_notes.level_r})
+      inv_queues = 1'b0;
+    if (u_regs.u_cmd_queue.level_r > 4'(CMD_DEPTH) ||
+        u_regs.u_cmd_queue.wptr_r != u_regs.u_cmd_queue.rptr_r + 3'(u_regs.u_cmd_queue.level_r))
+      inv_queues = 1'b0;
+    if (u_regs.u_status_queue.level_r > 4'(STATUS_DEPTH) || u_regs.u_status_queue.wptr_r !=
+        u_regs.u_status_queue.rptr_r + 3'(u_regs.u_status_queue.level_r))
+      inv_queues = 1'b0;
+    if (u_regs.u_capture_notes.level_r != u_regs.u_status_queue.level_r ||
+        u_regs.u_capture_notes.rptr_r != u_regs.u_status_queue.rptr_r ||
+        u_regs.u_capture_notes.wptr_r != u_regs.u_status_queue.wptr_r)
+      inv_queues = 1'b0;
+    for (int offset = 0; offset < CMD_DEPTH; offset++) begin
+      logic [2:0] index;
+      index = u_regs.u_cmd_queue.rptr_r + 3'(offset);
+      if (4'(offset) < u_regs.u_cmd_queue.level_r &&
+          u_regs.u_cmd_queue.mem[index] != u_copy.u_cmd_queue.mem[index])
+        inv_queues = 1'b0;
+    end
+    for (int offset = 0; offset < STATUS_DEPTH; offset++) begin
+      logic [2:0] index;
+      index = u_regs.u_status_queue.rptr_r + 3'(offset);
+      if (4'(offset) < u_regs.u_status_queue.level_r &&
+          (u_regs.u_status_queue.mem[index] != u_copy.u_status_queue.mem[index] ||
+           u_regs.u_capture_notes.mem[index] != u_copy.u_capture_notes.mem[index]))
+        inv_queues = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (reset_seen_r) begin
+      assert (inv_registers);
+      assert (inv_preparer);
+      assert (inv_queues);
+    end
+  end
+`endif
+`endif
+
+`ifdef SBR_APB_ZONE_HELPERS
+  // Helper invariants
+  // A waiting zone-table access can only be held by a zone load, which reads
+  // one word a cycle, and the checker's wait count stays within the words the
+  // load has read. They are proved along with the rule.
+  logic access;
+  logic [7:0] last_word;
+  logic zone_waiting;
+  logic inv_wait;
+  logic inv_load;
+
+  assign access       = i_psel && i_penable;
+  assign last_word    = u_regs.u_prep.LAST_WORD;
+  assign zone_waiting = access && !u_regs.pready_r && u_regs.zone_access;
+
+  always_comb begin
+    inv_wait = 1'b1;
+    if (u_check.wait_r != '0 && !u_check.past_waiting) inv_wait = 1'b0;
+    if (u_regs.pready_r && !(u_check.past_rst_n_r && u_check.past_psel_r &&
+        u_check.past_penable_r && !u_check.past_pready_r))
+      inv_wait = 1'b0;
+    if (access && !u_regs.pready_r && !u_regs.zone_access && u_check.wait_r != '0) inv_wait = 1'b0;
+    if (zone_waiting && u_regs.u_prep.reading_r && (!u_regs.u_prep.load_read_r ||
+        32'(u_check.wait_r) > 32'(u_regs.u_prep.read_index_r)))
+      inv_wait = 1'b0;
+    if (zone_waiting && !u_regs.u_prep.reading_r &&
+        (!u_regs.zone_read_due_r || 32'(u_check.wait_r) > 32'(last_word) + 1))
+      inv_wait = 1'b0;
+  end
+
+  always_comb begin
+    inv_load = 1'b1;
+    if (u_regs.u_prep.reading_r && (u_regs.u_prep.state_r != 2'd1 ||
+        u_regs.u_prep.read_index_r > last_word))
+      inv_load = 1'b0;
+    if (u_regs.u_prep.load_read_r && !u_regs.u_prep.reading_r) inv_load = 1'b0;
+    if (u_regs.u_prep.reading_r && !u_regs.u_prep.load_read_r && !u_regs.u_prep.ram_write_r)
+      inv_load = 1'b0;
+    if (u_regs.u_prep.ram_write_r && !u_regs.pready_r && !(u_check.past_psel_r &&
+        u_check.past_penable_r && u_check.past_pready_r))
+      inv_load = 1'b0;
+  end
+
+  always_comb begin
+    if (!u_check.init_r) begin
+      assert (inv_wait);
+      assert (inv_load);
+    end
+  end
 `endif
 
 endmodule
