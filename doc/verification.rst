@@ -1474,15 +1474,16 @@ A step below is a solver step of that bounded run.
    * - ``sbr_capture_write`` issues a write burst while 4 are outstanding
      - ``axi-write-limit``
      - induction step fails on ``inv_write_flight``, the rule alone passes a
-       bounded run of 30 steps
+       bounded run of 30 steps, and a run to 64 steps was stopped at step 45
+       after 30 minutes
    * - ``sbr_capture_write`` reports its bursts done with one still
        outstanding, so a drain ends with a response owed
      - ``axi-write-limit``
      - induction step fails on ``inv_capture``, the rule alone fails at step 9
    * - ``sbr_regs_prep`` loads 161 zone words instead of 160
      - ``apb-zone-wait``
-     - induction step fails on the wait bound, the rule alone passes a
-       bounded run of 166 steps
+     - induction step fails on the wait bound, the rule alone fails at step
+       170 (a bounded run of 166 steps passes)
    * - ``sbr_regs`` leaves ``enable_r`` out of its reset
      - ``apb-read-defined``
      - base case fails at step 1 on ``inv_registers``, the rule alone fails
