@@ -296,16 +296,9 @@ Verification gaps
   pairwise bound and the spread are checked in simulation only, by the ACS's
   assertions.
 
-* Nine bus-protocol runs do not close by k-induction and stay in
-  ``make formal-open``: seven of the AXI manager (``AWVALID`` and ``WVALID``
-  held, write cache and protection, the 4 KB and write-burst-length rule,
-  the AR rate, ``WLAST``, and the read and write bursts in flight) and two
-  of the APB port (at most 161 wait states, and read data that does not
-  depend on state left unset by reset). Their induction steps fail at depth
-  16, so these rules are shown only by their base cases (16 cycles from
-  reset), by bounded runs of the 4 KB rule (40 cycles) and the wait bound
-  (170 cycles), and where simulation asserts them. Closing them needs helper
-  invariants on the units' registers.
+* The helper invariants of ``formal-apb-read-defined`` list the register
+  block's registers by name, so a register added to ``sbr_regs`` with a
+  reset must be added there too (:doc:`verification`).
 
 * The deadlock proof covers window issue and the LLR retirement, with the
   scheduler's side as assumptions and the LLR values abstracted. That the

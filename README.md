@@ -128,8 +128,8 @@ gate-level targets need `FLOW_HOME` set to the OpenROAD flow directory.
 | `make coverage` | the `make test` tier once on builds with Verilator line, branch and cover-point counters, then the merged report: line and branch figures of `rtl/` (target 90 % each) and each test-plan cover point hit or missed; fails on a failed test, a figure under target or a missed point |
 | `make test-long` | the long top-level runs and the full accuracy sweep (outside CI) |
 | `make elab` | Yosys elaboration of the full-size design unit by unit with the hierarchy kept, and of the reduced build flat, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | k-induction proofs of the scheduler's window order and issue progress, the buffer segment ownership, the LLR retirement's window order and progress under decoder backpressure, the ACS metric spread on a 4-state one-track and an 8-state two-track trellis, and the AXI and APB protocol rules that close, at reduced size, each with a time limit; an undecided or timed-out run fails |
-| `make formal-open` | the k-induction proofs of the ACS metric spread at the full 16 states and the bus-protocol rules that do not close yet (outside CI) |
+| `make formal` | k-induction proofs of the scheduler's window order and issue progress, the buffer segment ownership, the LLR retirement's window order and progress under decoder backpressure, the ACS metric spread on a 4-state one-track and an 8-state two-track trellis, and the AXI and APB protocol rules, at reduced size, each with a time limit; an undecided or timed-out run fails |
+| `make formal-open` | the k-induction proofs of the ACS metric spread at the full 16 states (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the committed `rtl/` and runs its test, proves the rows of `dv/mutants/equivalent.tsv` equivalent with eqy, and fails unless every row is killed or proved equivalent (`MUTANT_JOBS` runs side by side, half the cores by default) |
 | `make latency` | latency of a 4 KB one-track sector, prints the measured figure |
 | `make throughput` | engine occupancy of 200 back-to-back 4 KB two-track sectors with one global iteration, with the decoder at the contract's bounds and with a random decoder, prints the measured figures (about 45 minutes of simulation a run at full size on a shared machine, and the model comparisons, outside CI) |
@@ -200,8 +200,8 @@ Some runs on this release's RTL came before a later change of it, and
 | AXI manager: valid outputs and `RREADY`, `BREADY` low in reset and both ready outputs high from the second cycle after; `ARVALID` and the AR, AW and W payloads held until the handshake; burst ID, INCR, 16-byte beats, no lock, read cache and protection from `AXI_CFG` (`SBR_SMALL`) | `make formal` (`formal-axi-reset`, `-hold`, `-attributes`) | this release's | unbounded (k-induction, depth 2, Bitwuzla), passes, 1.6, 1.7 and 1.4 s of CPU |
 | APB port: one wait state outside the zone table, `PSLVERR` only in the access phase and as the register map gives it | `make formal` (`formal-apb-wait-states`, `-slverr`) | this release's | unbounded (k-induction, depth 4, Bitwuzla), passes, 1.3 and 2.1 s of CPU |
 | APB port: `PREADY` low from the first clock edge with `i_rst_n` low through the cycle after the last one | `make formal` (`formal-apb-reset`) | this release's | unbounded (k-induction, depth 4, Bitwuzla), passes |
-| AXI manager: `AWVALID` and `WVALID` held, write cache and protection, no burst across 4 KB and write bursts of at most 16 beats, one AR every two cycles, `WLAST` against its AW, read and write bursts in flight, nothing owed once drained | `make formal-open` (seven runs) | this release's | not closed, each induction step fails at depth 16 (19 to 26 s of CPU each); the base cases pass 16 cycles from reset, and the 4 KB rule a bounded run of 40 |
-| APB port: at most 161 wait states, and read data that does not depend on state left unset by reset (two copies, zone table left out) | `make formal-open` (`formal-apb-zone-wait`, `-read-defined`) | this release's | not closed, the induction steps fail at depth 16 (10 and 144 s of CPU); the base cases pass 16 cycles, and the wait bound a bounded run of 170 |
+| AXI manager: `AWVALID` and `WVALID` held, write cache and protection, no burst across 4 KB and write bursts of at most 16 beats, one AR every two cycles, `WLAST` against its AW, read and write bursts in flight, nothing owed once drained (`SBR_SMALL`) | `make formal` (`formal-axi-valid-hold`, `-write-cache`, `-boundary`, `-read-rate`, `-write-data`, `-read-limit`, `-write-limit`) | this release's | unbounded (k-induction, depth 2, Bitwuzla, with helper invariants on the unit's registers), passes, 2.1 to 32 s of CPU each |
+| APB port: at most 161 wait states, and read data that does not depend on state left unset by reset (two copies, zone table left out) | `make formal` (`formal-apb-zone-wait`, `-read-defined`) | this release's | unbounded (k-induction, depth 2, Bitwuzla, with helper invariants), passes, 0.9 and 74 s of CPU |
 
 ### Gate level
 
