@@ -703,62 +703,95 @@ configuration (``syn/pnr_config.mk``) and the same constraints
    * - ``syn/pnr_config.mk``
      - Flow configuration, on top of that of ``make synth-unit``
    * - ``syn/pnr.sdc``
-     - Clock, port delays and uncertainty
+     - Clocks and uncertainty, port delays until CTS
    * - ``syn/pnr_floorplan_pre.tcl``, ``syn/pnr_floorplan_post.tcl``
      - The reset's exception during the floorplan
    * - ``syn/pnr_cts_post.tcl``
-     - Latency of the port clock after CTS, then the timing repair of CTS
+     - Port delays onto a flip-flop's clock pin after CTS, then the timing
+       repair of CTS
    * - ``syn/pnr_signoff.tcl``
      - Timing of the routed unit with extracted parasitics, cell and net counts
    * - ``syn/pnr_clock.tcl``
-     - Mean clock arrival at the unit's registers, for the CTS hook and sign-off
+     - Port delays, mean clock arrival and the reference pin, for the
+       constraints, the CTS hook and sign-off
    * - ``syn/pnr_report.py``
      - Sign-off table, fails on any violation or missing figure
 
-The clock is 1,876 ps with 20 ps of uncertainty. Every input and output,
-the reset included, has a maximum delay of a quarter of the period (469 ps)
-and a minimum delay of 20 ps. These delays refer to a virtual clock
-(``io_clock``) that stands for the flip-flops of the neighboring units. They
-hang on the same block clock tree as the unit's own, so once the tree is
-built, ``syn/pnr_cts_post.tcl`` gives the virtual clock the mean insertion
-delay of the unit's flip-flops as its latency. Before that it has no latency,
-like the ideal core clock. On the defect unit this latency is 144 ps.
+The clock is 1,876 ps with 20 ps of uncertainty. Every data port, the reset
+included, has the delays below. They stand for the logic of the neighboring
+unit on the other side of the port.
 
-The insertion delay differs between the corners, and it changes from the
-tree before routing to the routed one. On the register unit the routed tree
-has a mean of 276 ps at the slow corner and 155 ps at the fast one. The flow
-works with one constraint set for both corners, so the hook gives the
-virtual clock two source latencies from the tree at CTS: the mean of the
-earliest clock arrivals (the fast corner's) as its early latency and the mean
-of the latest (the slow corner's) as its late latency. An input's hold check
-launches on the early latency and its setup check on the late one. The tree
-before routing arrives about 50 ps later than the routed one at both corners
-(on the defect unit 144 and 234 ps at CTS, 98 and 181 ps routed), so the
-early latency is taken 50 ps before the mean, and the repair sees each input
-no later than sign-off will at the corner that limits the check.
-An output's setup check captures on the early latency and its hold check on
-the late one, which is pessimistic by the difference between the corners
-(87 ps on the timing unit, 135 and 222 ps). We accept that because outputs
-have a quarter of the period of budget and few of them are short paths.
-Sign-off then sets each corner's latency to that corner's own mean on the
-routed tree before it takes the corner's slacks.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
 
-An earlier hook gave the virtual clock one figure for both corners. On the
-register unit that figure was 237 ps, about 80 ps later than the fast
-corner's routed mean, so the repair saw the inputs launched late, and an
-input into a zone RAM macro failed hold at sign-off by 15.5 ps.
+   * - Delay
+     - Inputs
+     - Outputs
+   * - Maximum
+     - 469 ps (a quarter period)
+     - 469 ps
+   * - Minimum
+     - 20 ps
+     - 0 ps
 
-The latency is set as a source latency because clock tree synthesis marks
-every clock propagated, the virtual one too, and a propagated clock loses its
-ideal latency. An ideal latency of 300 ps, which we had before, therefore
-vanished at CTS. Every input flip-flop then failed hold by its whole
-insertion delay, as in the engine's earlier run against the ideal clock, and
-on the defect unit the hold repair gave up after 2,715 buffers. The flow's own
-repair in the CTS step is switched off (``SKIP_CTS_REPAIR_TIMING``) and run
-in the hook instead, after the latency is set, where the defect unit needs
-536 hold buffers. Note that the flow's own CTS metrics are taken before the
-hook, so they show the hold slack without the latency and without repair. That a neighbor's clock arrives with ours is an assumption
-that the block-level layout has to confirm.
+The minimum delays count the hold uncertainty once across a port, where the
+flow lays out both units. An output has no minimum delay, so its hold check
+asks for data that holds until 20 ps after the clock edge. The input on the
+other side may therefore take its data as changing 20 ps after the edge, and
+its own check adds the uncertainty of the capturing flip-flop. The driving
+unit pays for its share with a flip-flop's clock-to-Q, 47 ps at the fast
+corner for the register unit's ``DFFHQx4``. Before this split both minimum
+delays were 20 ps, which left the uncertainty out of the port altogether.
+
+Until the clock tree is built the delays refer to a virtual clock
+(``io_clock``) that stands for the neighbors' flip-flops, ideal like the
+core clock. The neighbors hang on the same block clock tree as the unit, so
+their clock is taken to arrive when the unit's own does on average. After
+CTS, ``syn/pnr_cts_post.tcl`` picks the flip-flop whose clock arrival is
+nearest the mean of the unit's registers at both corners, moves the port
+delays onto its clock pin with ``-reference_pin`` and removes the virtual
+clock. On the register unit this is the clock pin of
+``u_prep.o_fetch_valid``, which the tree at CTS reaches at 265.1 ps at the
+fast corner and 422.4 ps at the slow one, against means of 268 ps and
+421 ps. OpenSTA times a port against the pin's propagated arrival at the
+corner of each check, so the neighbor moves with the tree from corner to
+corner and from the tree at CTS to the routed one. Sign-off reads the same
+pin from the final constraints.
+
+The earlier hooks gave the virtual clock a source latency instead, and a
+latency is one figure for every corner. The last of them took the fast
+corner's mean less 50 ps as the early latency and the slow corner's mean as
+the late one. On the register unit these were 218 ps and 421 ps, so at the
+slow corner an input's hold check launched 203 ps before the neighbor would,
+and at the fast corner an output's hold check captured 153 ps after it. The
+repair of ``make -f syn/pnr.mk pnr-unit UNIT=sbr_regs PNR_TARGET=cts`` found
+5,839 endpoints under 20 ps of hold slack. We sorted them with OpenSTA on
+the tree before the repair, which the flow keeps with ``CTS_SNAPSHOTS=1``.
+They were all 3,765 outputs (worst -103.4 ps at the fast corner), 1,875
+flip-flops behind inputs (worst -182.4 ps at the slow corner, into the
+status queue) and 199 zone RAM macro pins behind their registers. With the
+same port delays against each corner's own mean, no output and no input at
+the slow corner was under 20 ps, and 695 flip-flops behind inputs were at
+the fast corner (worst -15.7 ps). The 50 ps was there because the tree at
+CTS arrives about 50 ps later than the routed one, which the reference pin
+follows by itself.
+
+OpenSTA does not remove the common clock path between the reference pin and
+a capturing flip-flop. The early and late arrivals of a clock pin differ
+within one corner (265.1 ps and 280.4 ps at the register unit's reference
+pin at the fast corner, 400.0 ps and 422.4 ps at the slow one), so an
+input's hold check is pessimistic by the part of that difference that lies
+on the branch the two pins share.
+
+The flow's own repair in the CTS step runs before the hook, against the
+virtual clock without latency, where every input flip-flop fails hold by
+its whole insertion delay (on the defect unit a repair in that state gave
+up after 2,715 buffers). It is therefore switched off (``SKIP_CTS_REPAIR_TIMING``)
+and run in the hook, once the ports have their reference. Note that the
+flow's own CTS metrics are taken before the hook, so they show that state.
+That a neighbor's clock arrives with ours is an assumption that the
+block-level layout has to confirm.
 
 The flow's floorplan repairs setup before anything is placed, when the reset
 is still one unbuffered net to every flip-flop. The reset is therefore given a
@@ -769,8 +802,11 @@ and timed like any other input.
 After the flow, ``syn/pnr_signoff.tcl`` loads the final database with the
 parasitics that OpenRCX extracted, propagates the clocks and reports the
 worst setup and hold slack at the slow corner (``WC``) and the fast corner
-(``BC``). It also counts the signal nets with two or more pins and those of
-them that carry a routed wire. The report reads these figures and the
+(``BC``). The ports are timed against the reference pin named in the final
+constraints, and the log gives that pin's arrival and the mean of the
+unit's registers at each corner, so a gap between them on the routed tree
+can be seen. It also counts the signal nets with two or more pins and those
+of them that carry a routed wire. The report reads these figures and the
 router's final violation list (``5_route_drc.rpt``), and a unit passes only
 with every net routed, no DRC violation, and no negative setup or hold slack
 at either corner. A missing file or figure is a failure. The unit's time is
@@ -863,6 +899,10 @@ at the slow corner and the worst hold slack at the fast corner.
      - -15.5
      - 3,650
 
+Every unit in the table was laid out and signed off before the ports moved
+to a reference pin, with a minimum delay of 20 ps on outputs as well as
+inputs.
+
 ``sbr_defect`` and ``sbr_timing`` pass sign-off, both laid out with the
 hook's early and late port clock latencies but before its 50 ps early
 margin. On the defect unit the hook found 144 ps early and 234 ps late and
@@ -906,6 +946,22 @@ The register unit routes cleanly but fails hold at the fast corner by
 15.5 ps, from ``i_pwdata`` into a zone RAM macro whose clock arrives 70 ps
 after the mean. Its detailed routing also resumed from the global route,
 took 1,890 s and peaked at 11.6 GB.
+
+On this release's RTL the register unit was laid out up to the end of CTS
+with the ports on the reference pin (``make -f syn/pnr.mk pnr-unit
+UNIT=sbr_regs PNR_TARGET=cts PNR_CORES=2``, 30 % utilization). The repair
+found 978 endpoints under 20 ps of hold slack, against 5,839 with the
+earlier hook at the same utilization, and closed them with 528 hold
+buffers and 12 resized cells (0.5 % more area). Of these endpoints, 199 are
+zone RAM macro pins behind their registers (worst -84.8 ps) and 779 are
+flip-flops behind inputs, 773 of them in the status queue, whose leaf of the
+tree arrives about 43 ps after the reference pin. Detailed placement after
+the repair passed. We timed the result with OpenSTA and placement
+parasitics, as sign-off times a routed unit, and found +18.9 ps of hold at
+the fast corner and +40.9 ps at the slow one, and +814.7 ps and +429.2 ps
+of setup. With the earlier hook, detailed placement had failed after the
+repair at 30 % and at 45 % (4,822 buffers at 45 %).
+The unit has not been routed with the reference pin.
 
 Before this release the SOVA engine had not been routed. Its earlier run placed 42,999 standard
 cells and 8 macros at 45 % utilization, and after detailed placement the
@@ -988,7 +1044,7 @@ alone, as the flow does after global placement.
 The die is square at 45 % utilization. The hold figures of the scheduler and
 the LLR unit are paths into macros, from a bank address register and from
 ``i_engine_out`` into a side-queue macro. Hold is repaired only in the CTS
-hook, once the port clock has its latency.
+hook, once the ports have their reference pin.
 
 The LLR unit used to fail setup after the floorplan, by 32.4 ps after the
 floorplan's repair and by 89.2 ps before it, on the path from

@@ -32,11 +32,11 @@ PNR_PARAMS_sbr_fifo := WIDTH 365 DEPTH 8
 PNR_UTILIZATION_sbr_defect := 20
 PNR_UTILIZATION_sbr_timing := 25
 
-# The register unit's hold repair buffers thousands of port paths (4,822
-# buffers at 45 %, the last on the command snapshot outputs, and 5,839
-# failing endpoints at 30 %, from -182 ps at the status queue's inputs).
-# Detailed placement failed after the repair at both, so the unit is not
-# signed off (see the README).
+# The register unit has about 4,050 port bits. With the earlier port clock
+# latencies its hold repair added 4,822 buffers at 45 %, and detailed
+# placement failed after it at 45 % and at 30 %. With the ports on a
+# reference pin the repair at 30 % adds 528 buffers and detailed placement
+# passes. The unit has not been routed since.
 PNR_UTILIZATION_sbr_regs := 30
 
 # The scheduler's hold repair put 15.9 % more area near the decision store's

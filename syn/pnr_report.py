@@ -102,7 +102,7 @@ def unit_figures(work, unit):
     parasitics = field(signoff, "PNR_PARASITICS", 1, "signoff.log")[0]
     corners = {}
     for name in ("WC", "BC"):
-        # The port clock's latency of the corner, set before its slacks
+        # The port reference pin's clock arrival at the corner
         number(field(signoff, f"PNR_IO_LATENCY {name}", 1, "signoff.log")[0], "signoff.log")
         setup, hold = field(signoff, f"PNR_CORNER {name}", 2, "signoff.log")
         corners[name] = (number(setup, "signoff.log"), number(hold, "signoff.log"))

@@ -41,24 +41,27 @@ foreach net [$block getNets] {
 }
 puts "PNR_NETS $nets $routed"
 
-# The virtual clock of the port delays stands for the neighbors' flip-flops on
-# the same block clock tree, so at each corner it arrives when the unit's own
-# flip-flops' clock does on average. pnr_cts_post.tcl set one figure for both
-# corners from the tree before routing; here the routed tree gives one a
-# corner. A clock pin's earliest arrival over the corners is the fast
-# corner's (BC) and its latest the slow corner's (WC).
-set io_latency(WC) [mean_clock_arrival arrival_max_rise]
-set io_latency(BC) [mean_clock_arrival arrival_min_rise]
+# The ports refer to the clock pin that the CTS hook chose, so each corner
+# times them against that pin's arrival on the routed tree. Its arrival and
+# the mean over the unit's registers are given for the record. A clock pin's
+# earliest arrival over the corners is the fast corner's (BC) and its latest
+# the slow corner's (WC).
+set reference [sdc_reference_pin $::env(RESULTS_DIR)/6_final.sdc]
+puts "PNR_IO_REFERENCE [get_full_name $reference]"
+set io_property(WC) arrival_max_rise
+set io_property(BC) arrival_min_rise
 
 foreach name $::env(CORNERS) {
-  if {![info exists io_latency($name)]} {
-    error "no port clock latency for corner $name"
+  if {![info exists io_property($name)]} {
+    error "no port clock arrival for corner $name"
   }
-  set_clock_latency -source $io_latency($name) [get_clocks io_clock]
+  set latency [get_property $reference $io_property($name)]
+  set mean [mean_clock_arrival $io_property($name)]
   set scene [sta::find_scene $name]
   set setup [sta::format_time [sta::worst_slack_scene $scene max] 1]
   set hold [sta::format_time [sta::worst_slack_scene $scene min] 1]
-  puts "PNR_IO_LATENCY $name $io_latency($name)"
+  puts [format "PNR_IO_LATENCY %s %.1f" $name $latency]
+  puts "PNR_IO_MEAN $name $mean"
   puts "PNR_CORNER $name $setup $hold"
   if {$name eq "WC"} {
     report_checks -path_delay max -scenes WC -fields {fanout} -digits 1
