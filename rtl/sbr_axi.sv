@@ -165,7 +165,7 @@ module sbr_axi
   logic [OUTSTANDING_W-1:0] outstanding_limit;
 
   // Read data
-  burst_t burst_head;
+  burst_t burst_head_r;
   burst_t queue_head;
   logic head_valid_r;
   logic [BEAT_W-1:0] head_index_r;
@@ -307,8 +307,8 @@ module sbr_axi
   // the load cycle is already counted.
   always_ff @(posedge i_clk) begin
     if (head_load) begin
-      burst_head <= queue_head;
-      head_index_r <= (beat_keep && burst_head.slot == queue_head.slot) ?
+      burst_head_r <= queue_head;
+      head_index_r <= (beat_keep && burst_head_r.slot == queue_head.slot) ?
           head_index_r + 1'b1 : beats_r[queue_head.slot];
     end else if (beat_keep) begin
       head_index_r <= head_index_r + 1'b1;
@@ -340,8 +340,8 @@ module sbr_axi
     r_last_r  <= i_axi_rlast;
   end
 
-  assign burst_pop  = r_valid_r && (r_count_r == burst_head.beats - 1'b1);
-  assign beat_keep  = r_valid_r && !i_drain && (burst_head.gen == gen_r[burst_head.slot]);
+  assign burst_pop  = r_valid_r && (r_count_r == burst_head_r.beats - 1'b1);
+  assign beat_keep  = r_valid_r && !i_drain && (burst_head_r.gen == gen_r[burst_head_r.slot]);
   assign beat_index = head_index_r;
 
   // Slot state
@@ -359,7 +359,7 @@ module sbr_axi
     end else begin
       ev_nbr_error_r <= beat_keep && r_error_r;
       error_add_r    <= beat_keep && r_error_r;
-      if (beat_keep) beats_r[burst_head.slot] <= beat_index + 1'b1;
+      if (beat_keep) beats_r[burst_head_r.slot] <= beat_index + 1'b1;
       if (error_add_r && error_gen_r == gen_r[error_slot_r]) begin
         error_bits_r[error_slot_r] <= error_bits_r[error_slot_r] + error_count;
       end
@@ -383,8 +383,8 @@ module sbr_axi
   // from its registered slot and index, to keep the burst queue's head out of
   // the subtract.
   always_ff @(posedge i_clk) begin
-    error_slot_r  <= burst_head.slot;
-    error_gen_r   <= burst_head.gen;
+    error_slot_r  <= burst_head_r.slot;
+    error_gen_r   <= burst_head_r.gen;
     error_index_r <= beat_index;
   end
 
@@ -432,7 +432,7 @@ module sbr_axi
       .i_clear            (i_clear),
       .i_live             (live_r),
       .i_beat_valid       (beat_keep),
-      .i_beat_slot        (burst_head.slot),
+      .i_beat_slot        (burst_head_r.slot),
       .i_beat_index       (beat_index),
       .i_beat_data        (r_data_r),
       .i_beat_error       (r_error_r),
@@ -582,11 +582,11 @@ module sbr_axi
 
   a_head_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   beat_keep |-> head_index_r == beats_r[burst_head.slot]);
+                   beat_keep |-> head_index_r == beats_r[burst_head_r.slot]);
 
   a_beat_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   beat_keep |-> beat_index < total_r[burst_head.slot]);
+                   beat_keep |-> beat_index < total_r[burst_head_r.slot]);
 
   a_fetch_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
