@@ -14,8 +14,9 @@ When a command with ``nbr_enable`` set takes a sector slot, the register block
 sends a fetch request (slot, ``nbr_addr``, ``data_len``) to the AXI manager.
 The fetch reads ``ceil(data_len / 128)`` beats from ``nbr_addr`` up. Data bit
 i of K is bit ``i mod 8`` of byte ``nbr_addr + i / 8``, so beat b carries data
-bits 128 b to 128 b + 127 in ``RDATA[127:0]`` in that order. ``nbr_addr``
-must be a multiple of 16, and its bits 3:0 are ignored.
+bits 128 b to 128 b + 127 in ``RDATA[127:0]`` in that order. The manager
+ignores bits 3:0 of ``nbr_addr``, which are 0 in every command that the
+register block accepts.
 
 Fetch requests wait in a queue of four, one per slot, and are served in
 order. Each fetch is cut into bursts with these attributes:

@@ -37,9 +37,10 @@ whole of ``PWDATA``, whatever ``PSTRB`` is.
 * a write to a read-only register (``BLOCK_STATUS``, ``IRQ_STATUS``,
   ``CAPTURE_STATUS``, ``CAPTURE_WRITTEN``, the status words),
 * a write to ``CMD_PUSH`` while the command queue is full or a soft reset is
-  in progress,
+  in progress, or when the staged command has a field out of range (see
+  sector commands below),
 * a write to ``RETRY`` while an earlier retry is still waiting for the
-  scheduler or a soft reset is in progress,
+  scheduler or a soft reset is in progress, or with ``mode`` 3,
 * a write to ``STATUS_POP`` while the status queue is empty.
 
 Reads of write-only registers return 0 without an error. Bits not named in the
@@ -334,9 +335,19 @@ registers, so it follows a change in the same cycle as ``IRQ_STATUS``.
    * - 9
      - soft reset done
      - Set when a soft reset finishes. Cleared through ``IRQ_CLEAR``.
+   * - 10
+     - command out of range
+     - Set when a ``CMD_PUSH`` write is refused because the staged command has
+       a field out of range. Cleared through ``IRQ_CLEAR``.
+   * - 11
+     - retry out of range
+     - Set when a ``RETRY`` write is refused because its ``mode`` is 3.
+       Cleared through ``IRQ_CLEAR``.
 
-``IRQ_ENABLE`` holds the same ten bits and resets to 0. When an event arrives
-in the cycle in which ``IRQ_CLEAR`` clears its bit, the bit stays set.
+Bits 10 and 11 are set at the end of the cycle in which the refused write
+completes, so the next access sees them. ``IRQ_ENABLE`` holds the same twelve
+bits and resets to 0. When an event arrives in the cycle in which
+``IRQ_CLEAR`` clears its bit, the bit stays set.
 
 Error counters
 ~~~~~~~~~~~~~~
@@ -433,17 +444,27 @@ queue holds 8 commands. The command that has taken a slot has left the queue.
    * - ``CMD_WORD2``
      - 31:0
      - nbr_addr[31:0]
-     - Byte address of K's data bit 0
+     - Byte address of K's data bit 0, a multiple of 16 when ``nbr_enable``
+       is set
    * - ``CMD_WORD3``
      - 7:0
      - nbr_addr[39:32]
      -
 
-The fields are passed on as written. The register block checks none of them,
-so a field outside its range gives undefined results. For example, in a
-formal run of the AXI manager a fetch of 65,409 bits (``data_len`` 0xFF81)
-at byte address 0x10 went out as a first burst of 256 beats, which crosses
-a 4 KB boundary.
+The register block checks the staged command when ``CMD_PUSH`` is written.
+If ``data_len`` or ``nbr_addr`` is outside the range in the table, or
+``mode`` is 3, the write ends with ``PSLVERR`` and the command is dropped.
+The queue and the staging words are unchanged, ``CMD_DROPPED`` counts the
+push and ``IRQ_STATUS`` bit 10 is set. The check is made whatever the queue's
+state, so a command out of range sets the bit also when the queue is full or a
+soft reset is in progress. ``nbr_addr`` is checked only while ``nbr_enable`` is
+set, because it is not used otherwise. Every value of the other fields is in
+range.
+
+We refuse such a command because the rest of the block relies on these
+ranges. For example, a fetch of 65,409 bits (``data_len`` 0xFF81) at byte
+address 0x10 would go out as a first burst of 256 beats, which crosses a
+4 KB boundary.
 
 A command is prepared when it is at the head of the queue, ``CTRL.enable`` is
 set, no soft reset is in progress, no other command is being prepared or
@@ -463,9 +484,12 @@ the scheduler accepts it (``BLOCK_STATUS.retry_pending``). A held sector runs
 the retries that its zone's retry policy allows (zone words 8 and 9), and the
 policy's action for the retry decides its mode, LLR scale and a-priori input.
 The ``mode``, ``llr_scale`` and ``apriori`` fields below are used only when
-that action is ``RETRY_COMMANDED``. The scheduler rejects a retry for a tag
-that is not held, or for a held sector with no retry left, and raises
-``EV_RETRY_REJECT``. The rules are in :doc:`scheduler`.
+that action is ``RETRY_COMMANDED``. A ``RETRY`` write with ``mode`` 3 is
+refused all the same, with ``PSLVERR`` and ``IRQ_STATUS`` bit 11, whatever the
+zone's policy, because the register block does not know which action the
+retry will take. The scheduler rejects a retry for a tag that is not held, or
+for a held sector with no retry left, and raises ``EV_RETRY_REJECT``. The
+rules are in :doc:`scheduler`.
 
 .. list-table::
    :header-rows: 1
@@ -479,7 +503,7 @@ that is not held, or for a held sector with no retry left, and raises
      - Tag of the held sector
    * - 9:8
      - mode
-     - Mode of the retry pass
+     - Mode of the retry pass, 0 to 2 as in the sector command
    * - 15:12
      - llr_scale
      - LLR scale of the retry pass
@@ -846,6 +870,8 @@ Where requests meet
    * - ``CMD_PUSH`` while the command queue holds 8 commands
      - ``PSLVERR``, the command is dropped and ``CMD_DROPPED`` counts it. The
        queue and the staging words are unchanged.
+   * - ``CMD_PUSH`` with a staged field out of range
+     - As for a full queue, and ``IRQ_STATUS`` bit 10 is set.
    * - ``STATUS_POP`` in the cycle the sequencer pushes a record
      - Both happen and the level is unchanged. A full queue refuses the push
        (``o_status_ready`` is low) even in the cycle of a pop, so the record
@@ -858,6 +884,8 @@ Where requests meet
        ``ERR_COUNT6``.
    * - ``RETRY`` while an earlier retry is pending
      - ``PSLVERR``, the new retry is dropped and not counted.
+   * - ``RETRY`` with ``mode`` 3
+     - ``PSLVERR``, the retry is dropped and ``IRQ_STATUS`` bit 11 is set.
    * - Zone write while a sector that uses the zone is prepared or active
      - The RAM is written, and the sector keeps its snapshot.
    * - Zone access during a zone load

@@ -63,7 +63,10 @@ module sbr_regs
   localparam int COUNT_W = 16;
   localparam int CMD_LEVEL_W = $clog2(CMD_DEPTH + 1);
   localparam int STATUS_LEVEL_W = $clog2(STATUS_DEPTH + 1);
-  localparam int NUM_IRQ = NUM_EVENTS + 2;
+  localparam int NUM_IRQ = NUM_EVENTS + 4;
+  localparam int LEN_ALIGN_W = $clog2(WORD_STEPS);
+  localparam int ADDR_ALIGN_W = $clog2(AXI_DATA_W / 8);
+  localparam logic [1:0] MODE_UNUSED = 2'd3;
 
   // Register word indices (byte offset / 4)
   localparam logic [REG_INDEX_W-1:0] REG_CTRL = 'h00;
@@ -128,6 +131,10 @@ module sbr_regs
   logic [APB_DATA_W-1:0] read_data;
   logic decode_error;
   logic write_ok;
+  logic staged_invalid;
+  logic retry_invalid;
+  logic cmd_range_error;
+  logic retry_range_error;
 
   // Registers
   logic enable_r;
@@ -289,9 +296,9 @@ module sbr_regs
         REG_IRQ_CLEAR: ;
         REG_CMD_WORD0, REG_CMD_WORD1, REG_CMD_WORD2, REG_CMD_WORD3:
         read_data = cmd_word_r[reg_index[1:0]];
-        REG_CMD_PUSH: decode_error = i_pwrite && (cmd_full || reset_busy);
+        REG_CMD_PUSH: decode_error = i_pwrite && (cmd_full || reset_busy || staged_invalid);
         REG_CMD_DROPPED: read_data[COUNT_W-1:0] = cmd_dropped_r;
-        REG_RETRY: decode_error = i_pwrite && (retry_valid_r || reset_busy);
+        REG_RETRY: decode_error = i_pwrite && (retry_valid_r || reset_busy || retry_invalid);
         REG_STATUS_POP: decode_error = i_pwrite && status_empty;
         default: begin
           if (reg_index >= REG_STATUS_WORD0 && reg_index <= REG_STATUS_WORD5) begin
@@ -427,6 +434,22 @@ module sbr_regs
     staged_cmd.nbr_addr   = {cmd_word_r[3][AXI_ADDR_W-33:0], cmd_word_r[2]};
   end
 
+  // Command range check
+  // A push or retry with a field out of range is refused, because the AXI
+  // manager and the datapath rely on these ranges. The staging words change
+  // only through APB writes, so the check holds still for the whole transfer.
+  assign staged_invalid = staged_cmd.data_len == '0
+      || staged_cmd.data_len[LEN_ALIGN_W-1:0] != '0
+      || 32'(staged_cmd.data_len) > MAX_DATA_STEPS
+      || cmd_word_r[0][13:12] == MODE_UNUSED
+      || (staged_cmd.nbr_enable && staged_cmd.nbr_addr[ADDR_ALIGN_W-1:0] != '0);
+  assign retry_invalid = i_pwdata[9:8] == MODE_UNUSED;
+
+  assign cmd_range_error = access_last && i_pwrite && !zone_access && reg_index == REG_CMD_PUSH
+      && staged_invalid;
+  assign retry_range_error = access_last && i_pwrite && !zone_access && reg_index == REG_RETRY
+      && retry_invalid;
+
   // Command queue
   assign cmd_push = reg_write(REG_CMD_PUSH);
 
@@ -558,7 +581,7 @@ module sbr_regs
       irq_sticky_r <= '0;
     end else begin
       irq_sticky_r <= (irq_sticky_r & ~(reg_write(REG_IRQ_CLEAR) ? i_pwdata[NUM_IRQ-1:1] : '0)) |
-          {reset_state_r == RESET_CLEAR, i_events};
+          {retry_range_error, cmd_range_error, reset_state_r == RESET_CLEAR, i_events};
     end
   end
 
@@ -667,6 +690,17 @@ module sbr_regs
                    o_retry_valid && !i_retry_ready |=> o_retry_valid && $stable(
       o_retry
   ));
+
+  a_push_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_push |-> !staged_invalid);
+
+  a_range_error_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cmd_range_error || retry_range_error |-> o_pslverr);
+
+  a_retry_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_retry_valid |-> 2'(o_retry.mode) != MODE_UNUSED);
 
   a_notes_follow_records :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unused_note_level == status_level);

@@ -81,6 +81,8 @@
 #define SBR_IRQ_STATUS_AVAILABLE (1u << 0)
 #define SBR_IRQ_EVENT(e)         (1u << (1 + (e)))
 #define SBR_IRQ_RESET_DONE       (1u << 9)
+#define SBR_IRQ_CMD_RANGE        (1u << 10)
+#define SBR_IRQ_RETRY_RANGE      (1u << 11)
 
 /* Event numbers, for SBR_IRQ_EVENT and SBR_ERR_COUNT */
 #define SBR_EV_CMD_EMPTY    0u
@@ -112,6 +114,12 @@
 #define SBR_CMD1_DATA_LEN(v)    SBR_FIELD(v, 0, 16)
 #define SBR_CMD2_NBR_ADDR_LO(a) ((uint32_t)(a))
 #define SBR_CMD3_NBR_ADDR_HI(a) SBR_FIELD((uint64_t)(a) >> 32, 0, 8)
+
+/* Ranges that CMD_PUSH checks, nbr_addr only with SBR_CMD0_NBR_ENABLE */
+#define SBR_DATA_LEN_MIN   16u
+#define SBR_DATA_LEN_MAX   36864u
+#define SBR_DATA_LEN_ALIGN 16u
+#define SBR_NBR_ADDR_ALIGN 16u
 
 /* RETRY */
 #define SBR_RETRY_TAG(v)       SBR_FIELD(v, 0, 8)

@@ -181,7 +181,7 @@ module sbr_regs_tb
   // next setup phase. Each transfer takes exactly three cycles.
   task automatic check_back_to_back();
     logic [15:0] addrs [5] = '{CAPTURE_BEATS, CAPTURE_ADDR_LO, CAPTURE_CFG, IRQ_ENABLE, 16'h001C};
-    logic [31:0] masks [5] = '{32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_0033, 32'h0000_03FF, 32'h0};
+    logic [31:0] masks [5] = '{32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_0033, 32'h0000_0FFF, 32'h0};
     logic [31:0] values[5];
     for (int i = 0; i < 5; i++) values[i] = $urandom;
     psel = 1'b1;
@@ -451,12 +451,8 @@ module sbr_regs_tb
     end
   end
 
-  function automatic cmd_t random_command(output logic [31:0] words[4]);
+  function automatic cmd_t command_of(input logic [31:0] words[4]);
     cmd_t value;
-    words[0]         = $urandom & 32'h0F73_37FF;
-    words[1]         = $urandom & 32'hFFFF;
-    words[2]         = $urandom & 32'hFFFF_FFF0;
-    words[3]         = $urandom & 32'hFF;
     value            = '0;
     value.tag        = words[0][7:0];
     value.zone       = words[0][10:8];
@@ -469,6 +465,16 @@ module sbr_regs_tb
     value.data_len   = words[1][15:0];
     value.nbr_addr   = {words[3][7:0], words[2]};
     return value;
+  endfunction
+
+  // A random command with every field in range
+  function automatic cmd_t random_command(output logic [31:0] words[4]);
+    words[0]        = $urandom & 32'h0F73_37FF;
+    words[0][13:12] = 2'($urandom_range(2));
+    words[1]        = 32'(WORD_STEPS * $urandom_range(1, MAX_DATA_STEPS / WORD_STEPS));
+    words[2]        = $urandom & 32'hFFFF_FFF0;
+    words[3]        = $urandom & 32'hFF;
+    return command_of(words);
   endfunction
 
   task automatic check_commands();
@@ -663,6 +669,150 @@ module sbr_regs_tb
         zone_write_at_take(offer, full_word[0], $urandom_range(2, ZONE_USED - 1));
       end
     end
+  endtask
+
+  // Commands out of range
+  localparam int NUM_BAD_COMMANDS = 10;
+  localparam logic [31:0] IRQ_CMD_RANGE = 32'h400;
+  localparam logic [31:0] IRQ_RETRY_RANGE = 32'h800;
+
+  // Command words of bad case n, from a command in range
+  task automatic make_bad_command(input int n, output logic [31:0] words[4]);
+    void'(random_command(words));
+    case (n)
+      0: words[1] = 0;
+      1: words[1] = 8;
+      2: words[1] = MAX_DATA_STEPS + WORD_STEPS;
+      3: words[1] = 32'hFF81;
+      4: words[1] = 32'hFFF0;
+      5: words[1] = 32'(MAX_DATA_STEPS - 1);
+      6: words[0][13:12] = 2'd3;
+      7: begin
+        words[0][21]  = 1'b1;
+        words[2][3:0] = 4'h8;
+      end
+      8: begin
+        words[0][21] = 1'b1;
+        words[2][0]  = 1'b1;
+      end
+      default: begin
+        words[0][13:12] = 2'd3;
+        words[1]        = 0;
+      end
+    endcase
+  endtask
+
+  task automatic push_good(input logic [31:0] words[4]);
+    pending_t entry;
+    entry.cmd   = command_of(words);
+    entry.zone  = int'(entry.cmd.zone);
+    entry.fixed = 1'b0;
+    for (int w = 0; w < 4; w++) write(CMD_WORD0 + 16'(4 * w), words[w]);
+    write(CMD_PUSH, 0);
+    pending.push_back(entry);
+    directed++;
+  endtask
+
+  // A refused push keeps the queue and the staging words, counts in
+  // CMD_DROPPED and sets IRQ_STATUS bit 10
+  task automatic push_bad(input int n, input int level, input int dropped);
+    logic [31:0] words[4];
+    make_bad_command(n, words);
+    for (int w = 0; w < 4; w++) write(CMD_WORD0 + 16'(4 * w), words[w]);
+    expect_read(IRQ_STATUS, 0, IRQ_CMD_RANGE);
+    write(CMD_PUSH, 0, 4'hF, 1'b1);
+    expect_read(IRQ_STATUS, IRQ_CMD_RANGE, IRQ_CMD_RANGE | IRQ_RETRY_RANGE);
+    expect_read(BLOCK_STATUS, 32'(level) << 4, 32'hF0);
+    expect_read(CMD_DROPPED, dropped);
+    for (int w = 0; w < 4; w++) expect_read(CMD_WORD0 + 16'(4 * w), words[w]);
+    if (!irq) fail($sformatf("bad command %0d: no interrupt", n));
+    write(IRQ_CLEAR, IRQ_CMD_RANGE);
+    expect_read(IRQ_STATUS, 0, IRQ_CMD_RANGE);
+    if (irq) fail($sformatf("bad command %0d: interrupt after clear", n));
+  endtask
+
+  task automatic check_command_ranges();
+    logic [31:0] words[4];
+    int dropped;
+    int level;
+    write(CTRL, 0);
+    write(CMD_DROPPED, 0);
+    write(IRQ_CLEAR, 32'hFFF);
+    write(IRQ_ENABLE, IRQ_CMD_RANGE);
+    dropped = 0;
+    level   = 0;
+
+    // Bad commands between good ones, the queue half full at the end
+    for (int n = 0; n < NUM_BAD_COMMANDS; n++) begin
+      if (n % 2 == 0 && level < CMD_DEPTH - 4) begin
+        void'(random_command(words));
+        push_good(words);
+        level++;
+      end
+      dropped++;
+      push_bad(n, level, dropped);
+    end
+
+    // The edges of each range are accepted, and an unaligned neighbor
+    // address without a fetch is not checked
+    void'(random_command(words));
+    words[1] = WORD_STEPS;
+    push_good(words);
+    words[1]        = MAX_DATA_STEPS;
+    words[0][13:12] = 2'd2;
+    push_good(words);
+    words[0][21]  = 1'b0;
+    words[2][3:0] = 4'hB;
+    push_good(words);
+    words[0][21]  = 1'b1;
+    words[2][3:0] = 4'h0;
+    words[3]      = 32'hFF;
+    push_good(words);
+    level += 4;
+    expect_read(BLOCK_STATUS, 32'(CMD_DEPTH) << 4, 32'hF0);
+    expect_read(IRQ_STATUS, 0, IRQ_CMD_RANGE);
+
+    // A full queue refuses any push, and a bad one also sets the bit
+    write(CMD_PUSH, 0, 4'hF, 1'b1);
+    dropped++;
+    expect_read(IRQ_STATUS, 0, IRQ_CMD_RANGE);
+    dropped++;
+    push_bad(0, level, dropped);
+
+    // Only the good commands come out, with a fetch where they ask for one
+    slots_on = 1'b1;
+    write(CTRL, 1);
+    for (int guard = 0; guard < 20000 && pending.size() != 0; guard++) step();
+    if (pending.size() != 0) fail($sformatf("%0d commands never prepared", pending.size()));
+    write(CTRL, 0);
+    slots_on = 1'b0;
+    write(CMD_DROPPED, 0);
+
+    // A retry with mode 3 is refused, also with release_hold, and sets bit 11
+    expect_read(IRQ_STATUS, 0, IRQ_RETRY_RANGE);
+    write(RETRY, 32'h0000_0312, 4'hF, 1'b1);
+    if (retry_valid) fail("retry with mode 3 sent");
+    expect_read(BLOCK_STATUS, 0, 1 << 14);
+    expect_read(IRQ_STATUS, IRQ_RETRY_RANGE, IRQ_CMD_RANGE | IRQ_RETRY_RANGE);
+    write(IRQ_CLEAR, IRQ_RETRY_RANGE);
+    write(RETRY, 32'h0001_F334, 4'hF, 1'b1);
+    if (retry_valid) fail("release with mode 3 sent");
+    expect_read(IRQ_STATUS, IRQ_RETRY_RANGE, IRQ_RETRY_RANGE);
+    write(IRQ_CLEAR, IRQ_RETRY_RANGE);
+    expect_read(IRQ_STATUS, 0, IRQ_RETRY_RANGE);
+    expect_read(CMD_DROPPED, 0);
+    write(RETRY, 32'h0000_8256);
+    if (!retry_valid || retry.tag != 8'h56 || retry.mode != MODE_THREE || retry.llr_scale != 4'h8)
+      fail("retry in range");
+    retry_ready = 1'b1;
+    step();
+    retry_ready = 1'b0;
+    expect_read(IRQ_STATUS, 0, IRQ_CMD_RANGE | IRQ_RETRY_RANGE);
+    write(IRQ_ENABLE, 0);
+
+    // Leave a command in range staged for the soft reset check
+    void'(random_command(words));
+    for (int w = 0; w < 4; w++) write(CMD_WORD0 + 16'(4 * w), words[w]);
   endtask
 
   // Status records
@@ -921,6 +1071,7 @@ module sbr_regs_tb
     check_zone_back_to_back();
     check_commands();
     check_zone_takes();
+    check_command_ranges();
     check_status();
     check_events();
     check_retry();
