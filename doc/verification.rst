@@ -163,7 +163,8 @@ in the LLR unit harness, stops the run after 100,000 cycles.
      - The sector-level model on sectors from its own media model: noiseless
        sectors of every mode decoded without error, two-track packet order,
        global iterations (extrinsic signs with agreeing and with saturated
-       wrong-sign a-priori), aborted sectors and the a-priori order rule.
+       wrong-sign a-priori), aborted sectors and the a-priori order rule, and
+       the register model's refusal of commands and retries out of range.
    * - ``test_model_sample_path.py``
      - The sample-path model alone: the soft mark search against the
        correlation examples of :doc:`sync` and against the hard search on
@@ -215,7 +216,8 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        command's take), commands through the preparer, status records,
        counters and interrupts, retry, soft reset and a reset in
        mid-transfer, on three seeds, and back-to-back transfers with PSEL
-       held high.
+       held high. Commands and retries out of range go between good ones,
+       and only the good ones may reach the preparer and the scheduler.
    * - ``test_axi.py``
      - AXI manager: fetch bursts (attributes, 4 KB boundaries, the
        outstanding limit), error bits and written bounds, the lanes' buffer
@@ -266,6 +268,9 @@ watch every port. A cycle watchdog fails a run that hangs.
      - Reset values, read and write, PSTRB, PSLVERR, back-to-back transfers,
        queue full and empty, status order, counters and interrupts, soft reset,
        hardware reset in mid-traffic with an access in the first cycle after.
+       Each kind of command out of range pushed between good sectors, which
+       must run bit-exact with the model while the bad ones never fetch or
+       start.
    * - ``test_top_media.py``
      - The head, media and AFE models against the interface contract.
    * - ``test_top_onetrack.py``
@@ -335,7 +340,8 @@ watch every port. A cycle watchdog fails a run that hangs.
        policy (three-track pass, other LLR scale, a-priori from the decoder,
        release by the policy), a retry for a sector not held, held sectors
        filling the buffer until the next sector overflows, a soft reset with a
-       sector held. Two held 4 KB sectors leave two segments, so the next
+       sector held, a retry and a release with mode 3 refused ahead of a good
+       retry. Two held 4 KB sectors leave two segments, so the next
        sector must end with its overflow at exactly step 4,096.
    * - ``test_top_random.py``
      - Constrained-random runs, one plan a seed: groups of up to four

@@ -728,7 +728,8 @@ def unit_differences(records, package=None):
     from sbr_model import sample_path
     package = package or _package()
     recording = model_records.load(records.folder)
-    commands, ctrl, _ = model_records.decode_apb(recording.apb)
+    commands, ctrl, _ = model_records.decode_apb(recording.apb, package,
+                                                 model_records.reset_cycles(recording.adc))
     path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package,
                            recording.clear, sample_path.reader_fail_clears(recording.apb),
                            axi_ar=recording.axi_ar)

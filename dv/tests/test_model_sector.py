@@ -4,7 +4,7 @@ iterations, aborts and the a-priori stream."""
 import numpy as np
 import pytest
 
-from sbr_model import apriori, llr, sector, top, windows
+from sbr_model import apriori, llr, records, sector, top, windows
 from sbr_model.params import FULL
 
 DATA_LEN = 2400
@@ -194,6 +194,51 @@ def test_model_retry_pass(clean_pair):
     (only,) = top.retry_writes(apb)
     assert (only.cycle, only.tag, only.mode, only.llr_scale, only.release_hold) == (
         100, 0x61, 2, 5, 1)
+
+
+def test_model_command_range():
+    """The model refuses the pushes and retries that the register block must
+    refuse, whatever PSLVERR the recording shows, and keeps IRQ_STATUS bits
+    10 and 11 as the block must."""
+    def write(cycle, addr, data, slverr=0):
+        return [str(cycle), "W", f"{addr:08x}", f"{data:08x}", "f", str(slverr)]
+
+    def push(cycle, tag, data_len, mode=0, nbr=None, slverr=0):
+        word0 = tag | mode << 12 | (1 << 21 if nbr is not None else 0)
+        address = nbr or 0
+        return [write(cycle, 0x40, word0), write(cycle + 3, 0x44, data_len),
+                write(cycle + 6, 0x48, address & 0xFFFFFFFF), write(cycle + 9, 0x4C, address >> 32),
+                write(cycle + 12, 0x50, 1, slverr)]
+
+    def irq_read(cycle):
+        return [str(cycle), "R", "00000020", "00000000", "0", "0"]
+
+    apb = (push(100, 0x01, 256) + push(200, 0x02, 0) + push(300, 0x03, 8)
+           + push(400, 0x04, 36880) + push(500, 0x05, 0xFF81, slverr=1)
+           + push(600, 0x06, 256, mode=3) + push(700, 0x07, 256, nbr=0x1008)
+           + push(800, 0x08, 36864, mode=2, nbr=0xFF_FFFF_F000)
+           + [irq_read(900), write(910, 0x28, 0x400), irq_read(920)]
+           + push(1000, 0x09, 16) + [write(1100, 0x60, 0x0312, 1), irq_read(1110),
+                                     write(1120, 0x60, 0x0211)]
+           + push(1200, 0x0A, 0) + [irq_read(1300), irq_read(1400)])
+    commands, _, _ = records.decode_apb(apb)
+    assert [c.tag for c in commands] == [0x01, 0x08, 0x09]
+    refusals, reads = records.range_checks(apb)
+    assert [(r.cycle, r.register, r.reason, r.slverr) for r in refusals] == [
+        (212, "CMD_PUSH", "data_len 0", 0), (312, "CMD_PUSH", "data_len 8", 0),
+        (412, "CMD_PUSH", "data_len 36880", 0), (512, "CMD_PUSH", "data_len 65409", 1),
+        (612, "CMD_PUSH", "mode 3", 0), (712, "CMD_PUSH", "nbr_addr 0x1008", 0),
+        (1100, "RETRY", "mode 3", 1), (1212, "CMD_PUSH", "data_len 0", 0)]
+    assert reads == [(900, 0x400), (920, 0), (1110, 0x800), (1300, 0xC00), (1400, 0xC00)]
+    assert [(r.cycle, r.mode) for r in top.retry_writes(apb)] == [(1120, 2)]
+
+    # A hardware reset clears the staging words and the bits
+    _, reads = records.range_checks(apb, resets=[1205])
+    assert reads[-2:] == [(1300, 0x400), (1400, 0x400)]
+    commands, _, _ = records.decode_apb(push(100, 0x01, 256) + [write(200, 0x40, 0x02),
+                                                                  write(212, 0x50, 1)],
+                                        resets=[150])
+    assert [c.tag for c in commands] == [0x01]
 
 
 def test_model_status_emptied_by_clear():

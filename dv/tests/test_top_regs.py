@@ -7,11 +7,14 @@ from conftest import ROOT
 
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 import tb_run  # noqa: E402
+import test_top_onetrack as onetrack  # noqa: E402
+from sbr_model import records as model_records  # noqa: E402
 from tb_run import Script  # noqa: E402
 from tb_regs import (AXI_CFG, BLOCK_STATUS, CAPTURE_ADDR_HI, CAPTURE_ADDR_LO,  # noqa: E402
                      CAPTURE_BEATS, CAPTURE_CFG, CAPTURE_STATUS, CAPTURE_WRITTEN, CMD_DROPPED,
                      CMD_PUSH, CMD_WORD, CTRL, ERR_COUNT, IRQ_CLEAR, IRQ_ENABLE, IRQ_STATUS,
-                     READER_FAIL, RETRY, STATUS_POP, STATUS_WORD)
+                     IRQ_CMD_RANGE, IRQ_RETRY_RANGE, NBR_ENABLE, PREPARED, READER_FAIL, RETRY,
+                     STATUS_POP, STATUS_WORD)
 
 ZONE = 0x2000
 
@@ -306,3 +309,81 @@ def write_zone(s, zone, preamble_len=128, sync_pattern=0xA3B5, sync_len=16, sync
     table.update(words or {})
     for word, value in table.items():
         s.write_expect(zone_addr(zone, word), value)
+
+
+# Commands out of range, as (the model's reason, word 0 flags and mode,
+# data_len, offset of nbr_addr from the tag's aligned address). Each asks for
+# a fetch, so a command that got through would show as an AR.
+BAD_COMMANDS = [
+    ("data_len 0", NBR_ENABLE, 0, 0),
+    ("data_len 8", NBR_ENABLE, 8, 0),
+    ("data_len 36880", NBR_ENABLE, 36880, 0),
+    ("data_len 65409", NBR_ENABLE, 0xFF81, 0),
+    ("mode 3", NBR_ENABLE | 3 << 12, 256, 0),
+    ("nbr_addr", NBR_ENABLE, 256, 8),
+]
+CMD_LEVEL = 0xF << CMD_LEVEL_SHIFT
+
+
+def push_bad(s, tag, flags, data_len, offset):
+    """Stage and push a command out of range, which must be refused, then
+    see the sticky bit and clear it."""
+    address = onetrack.nbr_addr(tag) + offset
+    s.write_expect(CMD_WORD[0], tag | flags)
+    s.write_expect(CMD_WORD[1], data_len)
+    s.write_expect(CMD_WORD[2], address & 0xFFFFFFFF)
+    s.write_expect(CMD_WORD[3], address >> 32)
+    s.write_expect(CMD_PUSH, 1, slverr=1)
+    s.expect(IRQ_STATUS, IRQ_CMD_RANGE, IRQ_CMD_RANGE | IRQ_RETRY_RANGE)
+    s.write_expect(IRQ_CLEAR, IRQ_CMD_RANGE)
+
+
+def test_top_regs_cmd_range():
+    # Good one-track sectors queued back to back with two bad commands after
+    # each of the first three. Only the good ones may fetch, start and send,
+    # bit-exact with the model, which refuses the same pushes.
+    good = [(0x61, 256), (0x62, 128), (0x63, 256), (0x64, 64)]
+    bad_tags = [0xB0 + index for index in range(len(BAD_COMMANDS))]
+    # Seven transfers a bad command, and two reads before the enable
+    bad_writes = 7 * len(BAD_COMMANDS) + 2
+    s = onetrack.setup(data_len=256)
+    s.write_expect(IRQ_ENABLE, IRQ_CMD_RANGE)
+    tb_run.lay_sectors(s, [(length, onetrack.nbr_addr(tag)) for tag, length in good],
+                       push_writes=5 + -(-bad_writes // (len(good) - 1)))
+    bad = iter(zip(bad_tags, BAD_COMMANDS))
+    for index, (tag, length) in enumerate(good):
+        onetrack.push_sector_command(s, tag, length)
+        for _ in range(2 if index < 3 else 0):
+            bad_tag, (_, flags, data_len, offset) = next(bad)
+            push_bad(s, bad_tag, flags, data_len, offset)
+    s.expect(BLOCK_STATUS, len(good) << CMD_LEVEL_SHIFT, CMD_LEVEL)
+    s.expect(CMD_DROPPED, len(BAD_COMMANDS))
+    s.add("irq_expect", 0)
+    s.write_expect(CTRL, 0x1)
+    s.poll(BLOCK_STATUS, PREPARED, PREPARED)
+    onetrack.finish_sectors(s, sum(length for _, length in good) // 16, len(good))
+    s.expect(BLOCK_STATUS, 0, CMD_LEVEL | PREPARED)
+    s.read(IRQ_STATUS)
+    records = tb_run.run(s, "regs_cmd_range")
+
+    # The model refuses exactly the pushes the block refused
+    refusals, irq_reads = model_records.range_checks(
+        model_records.rows(records.folder / "apb.txt"))
+    pushes = [r for r in records.apb() if r.write and r.addr == CMD_PUSH]
+    reasons = [r.reason for r in refusals]
+    assert len(reasons) == len(BAD_COMMANDS), reasons
+    assert all(got.startswith(want) for got, (want, *_) in zip(reasons, BAD_COMMANDS)), reasons
+    assert [r.cycle for r in pushes if r.slverr] == [r.cycle for r in refusals]
+    got_irq = [(r.cycle, r.data & (IRQ_CMD_RANGE | IRQ_RETRY_RANGE))
+               for r in records.reads(IRQ_STATUS)]
+    assert got_irq == irq_reads, f"IRQ_STATUS bits 10 and 11: block {got_irq}, model {irq_reads}"
+
+    # No fetch, start, beat or record for a bad command
+    assert sorted(tb_run.start_cycles(records)) == [tag for tag, _ in good]
+    spans = [(onetrack.nbr_addr(tag), onetrack.nbr_addr(tag) + length // 8) for tag, length in good]
+    for row in model_records.rows(records.folder / "axi_ar.txt"):
+        address = int(row[2], 16)
+        assert any(first <= address < last for first, last in spans), f"AR at {address:#x}"
+    assert {b.tag for b in records.llr()} == {tag for tag, _ in good}
+    assert sorted(r[0] & 0xFF for r in tb_run.status_records(records)) == [t for t, _ in good]
+    onetrack.compare_with_model(records)

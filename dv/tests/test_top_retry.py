@@ -4,8 +4,10 @@ from collections import defaultdict
 
 from test_top_onetrack import lay_sector, long_run, tb_run
 from tb_run import Format, Script
-from tb_regs import (ABORT_OVERFLOW, BLOCK_STATUS, CTRL, ERR_COUNT, HOLD, IRQ_STATUS, NBR_ENABLE,
-                     RETRY, RETRY_PENDING, STATUS_LEVEL)
+from sbr_model import records as model_records
+from tb_regs import (ABORT_OVERFLOW, BLOCK_STATUS, CTRL, ERR_COUNT, HOLD, IRQ_CLEAR, IRQ_CMD_RANGE,
+                     IRQ_ENABLE, IRQ_RETRY_RANGE, IRQ_STATUS, NBR_ENABLE, RETRY, RETRY_PENDING,
+                     STATUS_LEVEL)
 
 SOFT_RESET = 0x2
 EV_APR_DISCARD, EV_RETRY_REJECT = 5, 6
@@ -251,3 +253,42 @@ def test_top_retry_soft_reset():
     result = compare(records)
     assert len(result.retry_rejects) == 1
     assert counters(records)[EV_RETRY_REJECT] == 1
+
+
+MODE_OUT_OF_RANGE = 3
+SHORT_SECTOR = 256
+
+
+def test_top_retry_mode_range():
+    # A retry and a release with mode 3 are refused, so the held sector keeps
+    # its one retry for the good command after them, which runs bit-exact
+    tag = 0x7B
+    beats = SHORT_SECTOR // 16
+    s = setup({0: policy_words(ONE_TRACK)}, data_len=SHORT_SECTOR)
+    s.write_expect(IRQ_ENABLE, IRQ_RETRY_RANGE)
+    held_sector(s, tag, SHORT_SECTOR)
+    wait_record(s, beats, tag)
+    for release in (0, 1):
+        s.add("irq_expect", 0)
+        s.write_expect(RETRY, tag | MODE_OUT_OF_RANGE << 8 | 12 << 12 | release << 16, slverr=1)
+        s.expect(BLOCK_STATUS, 0, RETRY_PENDING)
+        s.expect(IRQ_STATUS, IRQ_RETRY_RANGE, IRQ_RETRY_RANGE | IRQ_CMD_RANGE)
+        s.add("irq_expect", 1)
+        s.write_expect(IRQ_CLEAR, IRQ_RETRY_RANGE)
+    retry(s, tag, mode=ONE_TRACK, llr_scale=12)
+    wait_record(s, 2 * beats, tag)
+    read_counters(s)
+    records = tb_run.run(s, "retry_mode_range")
+
+    assert passes(records, tag) == [(PASS_FIRST, 0), (PASS_RETRY, 1)]
+    result = compare(records)
+    assert result.retry_rejects == []
+    assert counters(records)[EV_RETRY_REJECT] == 0
+    refusals, irq_reads = model_records.range_checks(
+        model_records.rows(records.folder / "apb.txt"))
+    retries = [r for r in records.apb() if r.write and r.addr == RETRY]
+    assert [r.cycle for r in refusals] == [r.cycle for r in retries if r.slverr]
+    assert len(refusals) == 2
+    got_irq = [(r.cycle, r.data & (IRQ_CMD_RANGE | IRQ_RETRY_RANGE))
+               for r in records.reads(IRQ_STATUS)]
+    assert got_irq == irq_reads, f"IRQ_STATUS bits 10 and 11: block {got_irq}, model {irq_reads}"

@@ -5,14 +5,22 @@ from pathlib import Path
 
 import numpy as np
 
+from .params import FULL
+
 ZONE_BASE = 0x2000
 ZONE_WORDS = 256
 CTRL = 0x0000
+IRQ_STATUS = 0x0020
+IRQ_CLEAR = 0x0028
 CMD_WORD0 = 0x0040
 CMD_PUSH = 0x0050
+RETRY = 0x0060
 STATUS_WORD0 = 0x0080
 STATUS_POP = 0x0098
 MAX_FIR_TAPS = 7
+MODE_UNUSED = 3
+IRQ_CMD_RANGE = 1 << 10
+IRQ_RETRY_RANGE = 1 << 11
 
 
 def rows(path):
@@ -108,18 +116,94 @@ def _merge(old, data, strb):
     return (old & ~mask) | (data & mask)
 
 
-def decode_apb(lines):
+def command_fault(staged, package=FULL):
+    """Why CMD_PUSH refuses the four staged words, or None for a command in
+    range. The neighbor address is checked only when K is fetched."""
+    word0 = staged[0]
+    length = field_of(staged[1], 0, 16)
+    if length == 0 or length % package.WORD_STEPS or length > package.MAX_DATA_STEPS:
+        return f"data_len {length}"
+    if field_of(word0, 12, 2) == MODE_UNUSED:
+        return "mode 3"
+    address = staged[2] | field_of(staged[3], 0, 8) << 32
+    if field_of(word0, 21, 1) and address % (package.AXI_DATA_W // 8):
+        return f"nbr_addr {address:#x}"
+    return None
+
+
+def retry_fault(value):
+    """Why RETRY refuses a written word, or None."""
+    return "mode 3" if field_of(value, 8, 2) == MODE_UNUSED else None
+
+
+def _staging(lines, resets):
+    """APB records in order, each with the staged command words as they stand
+    when it completes. A hardware reset clears the staging words."""
+    resets = sorted(resets)
+    staged = [0, 0, 0, 0]
+    position = 0
+    for line in lines:
+        cycle = int(line[0])
+        while position < len(resets) and resets[position] < cycle:
+            staged = [0, 0, 0, 0]
+            position += 1
+        kind, addr = line[1], int(line[2], 16) & ~3
+        if kind == "W" and not int(line[5]) and CMD_WORD0 <= addr < CMD_WORD0 + 16:
+            slot = (addr - CMD_WORD0) // 4
+            staged[slot] = _merge(staged[slot], int(line[3], 16), int(line[4], 16))
+        yield line, staged, position
+
+
+@dataclass
+class Refusal:
+    cycle: int
+    register: str
+    reason: str
+    slverr: int            # PSLVERR of the recorded write
+
+
+def range_checks(lines, package=FULL, resets=()):
+    """The CMD_PUSH and RETRY writes of a recording that the range check must
+    refuse, and the bits 10 and 11 that each IRQ_STATUS read must show, as
+    (cycle, bits). A refused write sets its bit at its last cycle, IRQ_CLEAR
+    clears the bits written, and a hardware reset clears both."""
+    refusals, reads = [], []
+    sticky, reset_count = 0, 0
+    for (cycle, kind, addr, data, _, slverr), staged, position in _staging(lines, resets):
+        if position != reset_count:
+            sticky, reset_count = 0, position
+        cycle, addr, data = int(cycle), int(addr, 16) & ~3, int(data, 16)
+        if kind == "R":
+            if addr == IRQ_STATUS:
+                reads.append((cycle, sticky))
+            continue
+        if addr == CMD_PUSH:
+            reason, bit, name = command_fault(staged, package), IRQ_CMD_RANGE, "CMD_PUSH"
+        elif addr == RETRY:
+            reason, bit, name = retry_fault(data), IRQ_RETRY_RANGE, "RETRY"
+        else:
+            if addr == IRQ_CLEAR:
+                sticky &= ~data
+            continue
+        if reason:
+            refusals.append(Refusal(cycle, name, reason, int(slverr)))
+            sticky |= bit
+    return refusals, reads
+
+
+def decode_apb(lines, package=FULL, resets=()):
     """Commands with their zone snapshots, the CTRL writes and the status reads.
 
     A command's zone is taken as the table at its push. The tests write every
     zone before pushing, so this equals the snapshot of the later zone load.
+    A push that the block refused, or whose staged command is out of range, is
+    left out whatever the block answered.
     """
     table = {}
-    staged = [0, 0, 0, 0]
     commands = []
     ctrl = []
     status_reads = []
-    for cycle, kind, addr, data, strb, slverr in lines:
+    for (cycle, kind, addr, data, strb, slverr), staged, _ in _staging(lines, resets):
         cycle, addr, data, strb = int(cycle), int(addr, 16) & ~3, int(data, 16), int(strb, 16)
         if kind == "R":
             if STATUS_WORD0 <= addr < STATUS_WORD0 + 24:
@@ -130,10 +214,7 @@ def decode_apb(lines):
         if ZONE_BASE <= addr < ZONE_BASE + 8 * ZONE_WORDS * 4:
             index = (addr - ZONE_BASE) // 4
             table[index] = _merge(table.get(index, 0), data, strb)
-        elif CMD_WORD0 <= addr < CMD_WORD0 + 16:
-            slot = (addr - CMD_WORD0) // 4
-            staged[slot] = _merge(staged[slot], data, strb)
-        elif addr == CMD_PUSH:
+        elif addr == CMD_PUSH and not command_fault(staged, package):
             word0 = staged[0]
             zone_index = field_of(word0, 8, 3)
             base = zone_index * ZONE_WORDS
@@ -146,6 +227,11 @@ def decode_apb(lines):
         elif addr == CTRL:
             ctrl.append((cycle, _merge(ctrl[-1][1] if ctrl else 0, data, strb)))
     return commands, ctrl, status_reads
+
+
+def reset_cycles(adc):
+    """Cycles with the hardware reset low, from the ADC record."""
+    return [int(cycle) for cycle in adc[adc[:, 1] == 0, 0]] if len(adc) else []
 
 
 @dataclass

@@ -252,7 +252,8 @@ def run(folder, package=None, beat_tags=None):
     if package is None:
         package = SMALL if os.environ.get("SBR_TB_SMALL") == "1" else FULL
     recording = records.load(folder)
-    commands, ctrl, status_reads = records.decode_apb(recording.apb)
+    commands, ctrl, status_reads = records.decode_apb(recording.apb, package,
+                                                      records.reset_cycles(recording.adc))
     seen = record_reads(status_reads)
     clears = list(recording.clear)
     # Firmware clears of failed readers, where the sample-path model takes them
@@ -428,12 +429,15 @@ class Retry:
 
 
 def retry_writes(apb):
-    """RETRY writes that the register block accepted, in order."""
+    """RETRY writes that the register block accepted, in order. A write with a
+    field out of range is left out whatever the block answered."""
     retries = []
     for cycle, kind, addr, data, _, slverr in apb:
         if kind != "W" or int(addr, 16) & ~3 != RETRY or int(slverr):
             continue
         value = int(data, 16)
+        if records.retry_fault(value):
+            continue
         retries.append(Retry(int(cycle), value & 0xFF, (value >> 8) & 3, (value >> 12) & 0xF,
                              (value >> 16) & 1, (value >> 17) & 1))
     return retries
