@@ -323,6 +323,7 @@ BAD_COMMANDS = [
     ("nbr_addr", NBR_ENABLE, 256, 8),
 ]
 CMD_LEVEL = 0xF << CMD_LEVEL_SHIFT
+APB_TRANSFER_CYCLES = 4
 
 
 def push_bad(s, tag, flags, data_len, offset):
@@ -344,12 +345,16 @@ def test_top_regs_cmd_range():
     # bit-exact with the model, which refuses the same pushes.
     good = [(0x61, 256), (0x62, 128), (0x63, 256), (0x64, 64)]
     bad_tags = [0xB0 + index for index in range(len(BAD_COMMANDS))]
-    # Seven transfers a bad command, and two reads before the enable
-    bad_writes = 7 * len(BAD_COMMANDS) + 2
+    # The first gap covers every transfer after the first push up to the
+    # enable: five a good push, seven a bad one and two reads. Each takes four
+    # cycles (setup, two access cycles and the idle cycle), and lay_sectors
+    # counts three, so we give it two writes a push to spare.
+    later = 5 * (len(good) - 1) + 7 * len(BAD_COMMANDS) + 2
+    push_writes = -(-APB_TRANSFER_CYCLES * later // (tb_run.APB_CYCLES * (len(good) - 1))) + 2
     s = onetrack.setup(data_len=256)
     s.write_expect(IRQ_ENABLE, IRQ_CMD_RANGE)
     tb_run.lay_sectors(s, [(length, onetrack.nbr_addr(tag)) for tag, length in good],
-                       push_writes=5 + -(-bad_writes // (len(good) - 1)))
+                       push_writes=push_writes)
     bad = iter(zip(bad_tags, BAD_COMMANDS))
     for index, (tag, length) in enumerate(good):
         onetrack.push_sector_command(s, tag, length)
@@ -386,4 +391,6 @@ def test_top_regs_cmd_range():
         assert any(first <= address < last for first, last in spans), f"AR at {address:#x}"
     assert {b.tag for b in records.llr()} == {tag for tag, _ in good}
     assert sorted(r[0] & 0xFF for r in tb_run.status_records(records)) == [t for t, _ in good]
+    for index, (tag, length) in enumerate(good):
+        onetrack.check_sector(records, index, tag, length)
     onetrack.compare_with_model(records)
