@@ -457,9 +457,7 @@ If ``data_len`` or ``nbr_addr`` is outside the range in the table, or
 The queue and the staging words are unchanged, ``CMD_DROPPED`` counts the
 push and ``IRQ_STATUS`` bit 10 is set. The check is made whatever the queue's
 state, so a command out of range sets the bit also when the queue is full or a
-soft reset is in progress. ``nbr_addr`` is checked only while ``nbr_enable`` is
-set, because it is not used otherwise. Every value of the other fields is in
-range.
+soft reset is in progress. Every value of the other fields is in range.
 
 We refuse such a command because the rest of the block relies on these
 ranges. For example, a fetch of 65,409 bits (``data_len`` 0xFF81) at byte
