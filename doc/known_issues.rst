@@ -311,12 +311,11 @@ Verification gaps
   combinational loop that closes through the ports of two modules is found
   only in the reduced build, which is checked flat.
 
-* The register block passes command fields on unchecked, as the register map
-  says, so a command outside the documented ranges gives undefined results.
-  A fetch of 65,409 bits (``data_len`` 0xFF81, above the 36,864 of the
-  largest sector) at byte address 0x10 went out as a first burst of 256
-  beats across a 4 KB boundary in a formal run of the AXI manager, which
-  breaks the AXI rule. The bus proofs constrain the length to its range.
+* The register block refuses a sector command or retry with a field out of
+  its documented range (PSLVERR, ``IRQ_STATUS`` bits 10 and 11), but it
+  does not check that a neighbor fetch ends below the top of the 40-bit
+  address space. Such a fetch wraps to address 0 in bursts that still keep
+  to the 4 KB rule, which was read from the RTL and not simulated.
 
 * The front-end DC and AGC loops are blind (not decision-directed), and LMS
   updates from one lane in four. The plan had the DC and AGC loops work on
