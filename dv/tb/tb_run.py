@@ -728,7 +728,8 @@ def model_sample_path(records, package=None):
     from sbr_model import sample_path
     package = package or _package()
     recording = model_records.load(records.folder)
-    commands, ctrl, _ = model_records.decode_apb(recording.apb)
+    resets = [int(row[0]) for row in recording.adc if not row[1]]
+    commands, ctrl, _ = model_records.decode_apb(recording.apb, resets)
     return sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package,
                            recording.clear, sample_path.reader_fail_clears(recording.apb),
                            axi_ar=recording.axi_ar)

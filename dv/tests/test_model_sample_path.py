@@ -218,3 +218,36 @@ def test_replay_states_stay_bounded():
         assert len(values) >= 10, name
         settled = values[2:]
         assert max(settled) - min(settled) < 2048, f"{name} state grows: {values}"
+
+
+@pytest.mark.parametrize("second_push", ["before", "after"])
+def test_hardware_reset_drops_sector(second_push):
+    # A reset in the middle of the first sector's writes ends it with no end
+    # record or pulse, and empties the command queue. A command pushed before
+    # the reset never starts. One pushed after the first read gate has fallen
+    # runs on the second gate as it would without the reset.
+    cycles, commands = stimulus.sync_run(np.random.default_rng(9),
+                                         [plan(tag=1), plan(tag=2, gap=200)])
+    clean = sync.run_sync(cycles, copy.deepcopy(commands))
+    assert [line[2] for line in clean["start"]] == [1, 2] and len(clean["end"]) == 2
+    first_writes = [line[0] for line in clean["write"] if line[0] < clean["end"][0][0]]
+    reset = first_writes[len(first_writes) // 2]
+    for cycle in range(reset, reset + 5):
+        cycles[cycle]["rst_n"] = 0
+    first_end = clean["end"][0][0]
+    commands[0].push = 10
+    commands[1].push = 10 if second_push == "before" else first_end
+    lines = sync.run_sync(cycles, copy.deepcopy(commands))
+
+    assert lines["start"][0] == clean["start"][0]
+    assert [line for line in lines["write"] if line[0] <= reset] == \
+        [line for line in clean["write"] if line[0] <= reset]
+    assert not [line for line in lines["write"] if reset < line[0] <= first_end]
+    active = pulses(lines, "active")
+    assert reset in active and not [c for c in active if reset < c <= first_end]
+    assert not [c for c in pulses(lines, "end_pulse") if c <= first_end]
+    if second_push == "before":
+        assert len(lines["start"]) == 1 and not lines["end"]
+        assert [c for c in pulses(lines, "ev_cmd_empty") if c > first_end]
+    else:
+        assert lines["start"][1:] == clean["start"][1:] and lines["end"] == clean["end"][1:]

@@ -173,6 +173,38 @@ def test_model_apriori_stream_order():
     assert stream.take(7, 1, tracks, data_len, steps) is None
 
 
+def test_model_apriori_ring_emptied():
+    """Beats taken up to a reset or clear before the sector started are gone
+    with the ring, even with the sector's tag and epoch."""
+    data_len, tracks = 32, 1
+    rows = [beat_row(100 + word, 7, 0, 0, 16 * word, int(word == 1), np.full(16, 3))
+            for word in range(2)]
+    rows += [beat_row(300 + word, 7, 0, 0, 16 * word, int(word == 1), np.full(16, -4))
+             for word in range(2)]
+    steps = FULL.STEP_BIAS + data_len + 256
+    taken, cycle = apriori.Stream(rows).take(7, 0, tracks, data_len, steps, since=200)
+    assert cycle == 301 and (taken[0, FULL.STEP_BIAS:FULL.STEP_BIAS + data_len] == -4).all()
+    assert apriori.Stream(rows[:2]).take(7, 0, tracks, data_len, steps, since=200) is None
+
+
+def test_model_registers_at_hardware_reset():
+    """A hardware reset returns CTRL and the staging words to 0 and keeps the
+    zone table, and a clear keeps them all."""
+    from sbr_model import records
+
+    apb = [["100", "W", "00002000", "000000a0", "f", "0"],
+           ["110", "W", "00000044", "00000100", "f", "0"],
+           ["120", "W", "00000000", "00000001", "f", "0"],
+           ["300", "W", "00000040", "00000055", "f", "0"],
+           ["310", "W", "00000050", "00000001", "f", "0"]]
+    commands, ctrl, _ = records.decode_apb(apb, list(range(200, 205)))
+    assert ctrl == [(120, 1), (200, 0)]
+    (command,) = commands
+    assert (command.tag, command.data_len, command.zone["preamble_len"]) == (0x55, 0, 0xA0)
+    commands, ctrl, _ = records.decode_apb(apb)
+    assert ctrl == [(120, 1)] and commands[0].data_len == 0x100
+
+
 def test_model_retry_pass(clean_pair):
     """A retry pass uses the end variances and no a-priori input, so it equals
     an iteration with zero a-priori, and only accepted RETRY writes count."""

@@ -121,56 +121,55 @@ def check_status(record, tag, data_len, sync_fail=False):
         assert record[1] & 0xFFFF == tb_run.STEP_BIAS + data_len + 32
 
 
-def compare_with_model(records, epoch=None, status_mask=None, tags=None):
+def compare_with_model(records, epoch=None, status_mask=None):
     """Every LLR beat, AFE code and status word against the reference model. On
     a mismatch the sample path's unit boundaries show where block and model part.
     Returns the model's result.
 
     With an epoch, only that epoch's beats are compared. The model leaves out
     a sector cut off by a soft reset, because where it is cut is the block's
-    timing. It does not know that a hardware reset empties the status queue,
-    so a test with one compares the tags of the sectors after it alone, beats
-    and records. status_mask (six words) leaves out status fields that a test
-    checks itself.
+    timing. Of a sector cut by a hardware reset, every track and pass the
+    block sent must begin the model's beats of the sector run to its end.
+    status_mask (six words) leaves out status fields that a test checks itself.
     """
     try:
-        return compare_ports(records, epoch, status_mask, tags)
+        return compare_ports(records, epoch, status_mask)
     except AssertionError as error:
         raise AssertionError(f"{error}\n{tb_run.describe_differences(records)}") from None
 
 
-def compare_ports(records, epoch=None, status_mask=None, tags=None):
+def compare_ports(records, epoch=None, status_mask=None):
     result = tb_run.model_top().run(records.folder)
 
-    def compared(tag, beat_epoch):
-        return (epoch is None or beat_epoch == epoch) and (tags is None or tag in tags)
+    def beats_by_pass(beats):
+        grouped = defaultdict(list)
+        for beat in beats:
+            if epoch is None or beat[1] == epoch:
+                grouped[tuple(beat[:5])].append(tuple(beat[:10]) + (list(beat[10]),))
+        return grouped
 
-    got = defaultdict(list)
-    for b in records.llr():
-        if not compared(b.tag, b.epoch):
-            continue
-        got[(b.tag, b.epoch, b.track, b.pass_, b.iteration)].append(
-            (b.tag, b.epoch, b.track, b.pass_, b.iteration, b.step, b.first, b.abort, b.final,
-             b.last, list(b.llrs)))
-    want = defaultdict(list)
-    for beat in result.llr:
-        if not compared(beat[0], beat[1]):
-            continue
-        want[tuple(beat[:5])].append(tuple(beat[:10]) + (list(beat[10]),))
-    assert got.keys() == want.keys()
+    got = beats_by_pass((b.tag, b.epoch, b.track, b.pass_, b.iteration, b.step, b.first, b.abort,
+                         b.final, b.last, b.llrs) for b in records.llr())
+    want = beats_by_pass(result.llr)
+    cut = beats_by_pass(result.cut)
+    assert want.keys() <= got.keys(), f"passes the block did not send: {want.keys() - got.keys()}"
+    assert got.keys() <= want.keys() | cut.keys(), \
+        f"passes the model does not expect: {got.keys() - want.keys() - cut.keys()}"
     for key in want:
         for index, (g, w) in enumerate(zip(got[key], want[key])):
             assert g == w, f"{key} beat {index}: block {g}, model {w}"
         assert len(got[key]) == len(want[key]), f"{key}: beat count"
+    for key in got.keys() - want.keys():
+        for index, (g, w) in enumerate(zip(got[key], cut[key])):
+            assert g == w, f"{key} beat {index} before the reset: block {g}, model {w}"
+        assert len(got[key]) <= len(cut[key]), f"{key}: beat count before the reset"
     afe = {c: (p, f) for c, p, f in records.afe()}
     for cycle, phase, freq in result.afe:
         if cycle >= tb_run.FIRST_COMPARED_CYCLE:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
     mask = status_mask or (0xFFFFFFFF,) * 6
-    got_status = [tuple(w & m for w, m in zip(r, mask)) for r in tb_run.status_records(records)
-                  if tags is None or r[0] & 0xFF in tags]
-    want_status = [tuple(w & m for w, m in zip(r, mask)) for r in result.status
-                   if tags is None or r[0] & 0xFF in tags]
+    got_status = [tuple(w & m for w, m in zip(r, mask)) for r in tb_run.status_records(records)]
+    want_status = [tuple(w & m for w, m in zip(r, mask)) for r in result.status]
     assert tb_run.model_top().same_records(got_status, want_status), \
         f"status records: block {got_status}, model {want_status}"
     return result

@@ -234,9 +234,9 @@ def test_top_onetrack_hw_reset_mid_traffic():
     check_status(status[0], 0x92, 1008)
     check_sector_beats(records, after, 1, 1008)
 
-    # The sector the reset cut is left out, because the block's timing decides where
-    # it is cut and the model does not empty the status queue at a hardware reset
-    compare_with_model(records, tags={0x92})
+    # Both sectors against the model, the cut one by the beats it sent before the
+    # reset and the absence of its status record
+    compare_with_model(records)
 
 
 def test_top_onetrack_soft_reset_mid_traffic():

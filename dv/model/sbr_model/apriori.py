@@ -36,9 +36,13 @@ class Stream:
             retry = int(row[7]) if len(row) > 7 else 0
             self.queues[(tag, epoch, retry)].append((cycle, track, step, tlast, row[6]))
 
-    def take(self, tag, epoch, tracks, data_len, steps, package=FULL, retry=0):
+    def take(self, tag, epoch, tracks, data_len, steps, package=FULL, retry=0, since=-1):
         """A-priori LLRs (3, steps) by internal step and the cycle of the last beat,
-        or None when the recording ends before the pass has all its beats."""
+        or None when the recording ends before the pass has all its beats.
+
+        A hardware reset or a datapath clear empties the ring, so beats taken
+        up to cycle `since`, the last one before the sector started, are dropped.
+        """
         queue = self.queues[(tag, epoch, retry)]
         values = np.zeros((3, steps), dtype=np.int64)
         expected = [(16 * word, track) for word in range(data_len // WORD_STEPS)
@@ -49,7 +53,7 @@ class Stream:
             if not queue:
                 return None
             cycle, track, step, _, data = queue.popleft()
-            if (step, track) != expected[position]:
+            if cycle <= since or (step, track) != expected[position]:
                 continue
             first = package.STEP_BIAS + step
             values[track, first:first + WORD_STEPS] = beat_llrs(data)

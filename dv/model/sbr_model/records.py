@@ -108,19 +108,32 @@ def _merge(old, data, strb):
     return (old & ~mask) | (data & mask)
 
 
-def decode_apb(lines):
+def decode_apb(lines, resets=()):
     """Commands with their zone snapshots, the CTRL writes and the status reads.
 
     A command's zone is taken as the table at its push. The tests write every
     zone before pushing, so this equals the snapshot of the later zone load.
+    resets lists the cycles with i_rst_n low. A hardware reset returns CTRL
+    and the staging words to 0 and keeps the zone table, so CTRL gets an
+    entry of 0 at the first reset cycle after a nonzero value.
     """
     table = {}
     staged = [0, 0, 0, 0]
     commands = []
     ctrl = []
     status_reads = []
+    pending = sorted(resets)
     for cycle, kind, addr, data, strb, slverr in lines:
         cycle, addr, data, strb = int(cycle), int(addr, 16) & ~3, int(data, 16), int(strb, 16)
+
+        # Hardware resets before this transfer
+        earlier = [reset for reset in pending if reset < cycle]
+        if earlier:
+            pending = pending[len(earlier):]
+            staged = [0, 0, 0, 0]
+            if ctrl and ctrl[-1][1]:
+                ctrl.append((earlier[0], 0))
+
         if kind == "R":
             if STATUS_WORD0 <= addr < STATUS_WORD0 + 24:
                 status_reads.append((cycle, (addr - STATUS_WORD0) // 4, data))

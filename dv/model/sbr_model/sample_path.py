@@ -166,12 +166,13 @@ def _fail_clear(total, writes):
 
 
 def _drain_and_epoch(total, ctrl, clears, resets):
-    """o_drain from the cycle after a soft-reset write through its clear, and
-    the epoch, which steps at the end of every clear and is 0 after reset."""
+    """o_drain from the cycle after a soft-reset write through its clear, or
+    through a hardware reset that comes first, and the epoch, which steps at
+    the end of every clear and is 0 after reset."""
     drain = np.zeros(total, dtype=np.int64)
     for cycle, value in ctrl:
         if value & SOFT_RESET:
-            later = [clear for clear in clears if clear > cycle]
+            later = [stop for stop in sorted(clears | resets) if stop > cycle]
             drain[cycle + 1:(later[0] + 1 if later else total)] = 1
     epoch = np.zeros(total, dtype=np.int64)
     value = 0

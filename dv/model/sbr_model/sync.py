@@ -50,7 +50,7 @@ class Sector:
     end: int = None           # eq word z
     status: dict = field(default_factory=dict)
     sync_miss: int = 0
-    dropped: int = None       # first cycle of a drain that dropped the sector
+    dropped: int = None       # first cycle without the sector after a drain or reset
     index: int = 0            # position in push order
     push: int = None          # cycle of the CMD_PUSH write, None if queued from the start
     sync_threshold: int = 0   # 0 for the hard mark search
@@ -97,6 +97,7 @@ def run_sync(cycles, commands, package=FULL):
     total = len(cycles)
     queue = list(commands)
     resets = [cycle for cycle, entry in enumerate(cycles) if not entry["rst_n"] or entry["clear"]]
+    hardware = {cycle for cycle, entry in enumerate(cycles) if not entry["rst_n"]}
 
     def reset_release(word):
         before = [cycle for cycle in resets if cycle < word]
@@ -110,8 +111,10 @@ def run_sync(cycles, commands, package=FULL):
         return cycles[source][name]
 
     def blocked(cycle):
-        """From the cycle after i_drain is seen high the unit sends nothing."""
-        return 0 < cycle <= total and bool(cycles[cycle - 1].get("drain", 0))
+        """From the cycle after i_drain is seen high, or after a reset cycle, the
+        unit sends nothing."""
+        return 0 < cycle <= total and (bool(cycles[cycle - 1].get("drain", 0))
+                                       or cycle - 1 in hardware)
 
     def decision(track, step):
         word, lane = divmod(step, 4)
@@ -191,7 +194,7 @@ def _search(sector, rise, cycles, gate, decision, total, package, blocked=lambda
     limit = None
     word = rise + 1
     while word < total:
-        # A drain drops the sector from the cycle that evaluates this word on
+        # A drain or a reset drops the sector from the cycle that evaluates this word on
         if blocked(word + 3):
             sector.dropped = word + 3
             sector.end = word - 1

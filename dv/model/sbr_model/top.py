@@ -3,7 +3,7 @@ and LLR lanes for every pass over a buffered sector."""
 
 import os
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -175,6 +175,9 @@ class Result:
     status: list       # six status words per record, in queue order
     retry_rejects: list = None   # cycles of the RETRY writes the scheduler rejects
     events: dict = None          # event number: cycles in which the model raises it
+    # Beats of the sectors a hardware reset cut, as llr, of which the block
+    # sends a leading part of every track and pass
+    cut: list = field(default_factory=list)
 
 
 def _stores(sector_writes, start, command, fetch, package):
@@ -248,13 +251,21 @@ def run(folder, package=None, beat_tags=None):
     are in the recording. With beat_tags, only the beats of those tags are
     kept, which saves memory on long runs. Every sector is still detected,
     because its status records carry the pass quality.
+
+    A datapath clear and a hardware reset both empty the queues and the
+    a-priori ring and end the sectors in flight. Where that cuts a sector
+    is the block's timing. After a clear the sector is left out. After a
+    hardware reset its beats go to Result.cut, because every beat sent
+    before the reset is one of the sector as it would have run.
     """
     if package is None:
         package = SMALL if os.environ.get("SBR_TB_SMALL") == "1" else FULL
     recording = records.load(folder)
-    commands, ctrl, status_reads = records.decode_apb(recording.apb)
+    resets = sorted(int(row[0]) for row in recording.adc if not row[1])
+    commands, ctrl, status_reads = records.decode_apb(recording.apb, resets)
     seen = record_reads(status_reads)
     clears = list(recording.clear)
+    cuts = sorted(set(clears) | set(resets))
     # Firmware clears of failed readers, where the sample-path model takes them
     fail_clears = getattr(sample_path, "reader_fail_clears", None)
     extra = (fail_clears(recording.apb),) if fail_clears else ()
@@ -264,20 +275,27 @@ def run(folder, package=None, beat_tags=None):
     stream = apriori.Stream(recording.apr)
     retries = retry_writes(recording.apb)
 
-    beats, status = [], []
+    beats, status, cut = [], [], []
     first_pass_done = 0
     for index, start, end in sector_lines(lines):
-        if end is None:
-            continue
-        ready = end[0] + ENDED_DELAY
         command = commands[index]
         slot = start[1]
-        sector_writes = [w for w in lines["write"] if w[1] == slot and start[0] <= w[0] <= end[0]]
         epoch = start[3]
         fetch = path["fetches"].get(index)
+        since = max((c for c in cuts if c < start[0]), default=-1)
+        following = next((c for c in cuts if c >= start[0]), None)
+        reset_cut = following is not None and following not in clears
+        if end is None:
+            if reset_cut and (beat_tags is None or command.tag in beat_tags):
+                writes = [w for w in lines["write"]
+                          if w[1] == slot and start[0] <= w[0] <= following]
+                cut += _cut_first_pass(command, start, writes, fetch, epoch, package)
+            continue
+        ready = end[0] + ENDED_DELAY
+        sector_writes = [w for w in lines["write"] if w[1] == slot and start[0] <= w[0] <= end[0]]
         error_bits = fetch["error_bits"] if fetch else 0
         if end[3]:
-            if not any(start[0] <= clear <= ready for clear in clears):
+            if not any(start[0] <= clear <= ready for clear in cuts):
                 end_step = _table_end_step(end, sector_writes, package)
                 status.append((ready, _status_words(command, start, end, epoch, 0, error_bits,
                                                     end_step)))
@@ -294,7 +312,7 @@ def run(folder, package=None, beat_tags=None):
 
         def source(iteration, passes):
             taken = stream.take(command.tag, epoch, tracks, command.data_len,
-                                store["sample"].shape[1], package)
+                                store["sample"].shape[1], package, since=since)
             if taken is None:
                 return None
             arrivals.append(taken[1])
@@ -327,15 +345,17 @@ def run(folder, package=None, beat_tags=None):
         if command.hold:
             held = records_done[-1][0]
             for sector_pass, words in retry_passes(command, cfg, store, stream, epoch, retries,
-                                                   clears, held, error_bits, start, end,
-                                                   package, seen):
+                                                   cuts, held, error_bits, start, end,
+                                                   package, seen, since):
                 passes.append(sector_pass)
                 records_done.append(words)
                 done = words[0]
 
-        # A datapath clear cuts a sector short at a point only the block's
-        # timing decides, so such a sector is left out of the expectations
-        if any(start[0] <= clear <= done for clear in clears):
+        # A clear or reset cuts a sector short at a point only the block's
+        # timing decides
+        if any(start[0] <= clear <= done for clear in cuts):
+            if reset_cut and (beat_tags is None or command.tag in beat_tags):
+                cut += llr_beats(passes, command, epoch, aborted, package)
             continue
         if beat_tags is None or command.tag in beat_tags:
             beats += llr_beats(passes, command, epoch, aborted, package)
@@ -345,8 +365,24 @@ def run(folder, package=None, beat_tags=None):
     # completes as soon as the sector has ended
     status.sort(key=lambda entry: entry[0])
     rejected = sorted(entry.cycle for entry in retries if entry.rejected or not entry.used)
-    return Result(beats, path["afe"], records_read(status, recording.apb, clears), rejected,
-                  event_cycles(lines["seq"], path["defect"], rejected))
+    return Result(beats, path["afe"], records_read(status, recording.apb, cuts), rejected,
+                  event_cycles(lines["seq"], path["defect"], rejected), cut)
+
+
+def _cut_first_pass(command, start, writes, fetch, epoch, package):
+    """Beats of the first pass of a sector that a hardware reset cut before
+    its end, over the steps written before the reset. A window sends LLRs
+    only once its steps are written, so the beats the block sent are among
+    those of the sector run to its end."""
+    zone = command.zone
+    cfg = {"data_len": command.data_len, "var_sync": list(start[5:8]),
+           "var_end": list(start[5:8]), "own": np.array(zone["own"]),
+           "iti": np.array(zone["iti"]), "aborted": False, "end_step": 0}
+    store = _stores(writes, start, command, fetch, package)
+    packets = detect_pass(command.mode + 1, cfg, store, PASS_FIRST, False, command.llr_scale,
+                          bool(command.nbr_enable), package)
+    first = Pass(PASS_FIRST, 0, packets, 0)
+    return llr_beats([first], command, epoch, False, package)
 
 
 def event_cycles(seq, defect_lines, rejected):
@@ -395,9 +431,10 @@ def same_records(block, model, partial=False):
 def records_read(status, apb, clears):
     """Status words firmware reads, from (queued cycle, words) in queue order.
 
-    A record leaves the queue with a STATUS_POP write, and a datapath clear
-    empties the queue at the end of its cycle, so a record still queued then
-    is never read. Records left queued at the end of the run are kept.
+    A record leaves the queue with a STATUS_POP write, and a datapath clear or
+    a hardware reset (clears holds both) empties the queue at the end of its
+    cycle, so a record still queued then is never read. Records left queued
+    at the end of the run are kept.
     """
     pops = [int(row[0]) for row in apb
             if row[1] == "W" and int(row[2], 16) & ~3 == records.STATUS_POP and not int(row[5])]
@@ -470,11 +507,12 @@ def record_reads(status_reads):
 
 
 def retry_passes(command, cfg, store, stream, epoch, retries, clears, held, error_bits, start,
-                 end, package, seen=None):
+                 end, package, seen=None, since=-1):
     """Retry passes of a held sector and their (done cycle, status words).
 
     The sector is held from `held`, the cycle its last commanded record is
-    made. Each RETRY write of its tag after that, up to a clear, is taken in
+    made. Each RETRY write of its tag after that, up to a clear or a hardware
+    reset (clears holds both), is taken in
     turn: a release ends the hold, a retry with none of the policy's retries
     left is rejected, and any other runs retry n. After retry n the hold ends
     unless retries are left or the policy keeps the sector. A RETRY write that
@@ -503,7 +541,7 @@ def retry_passes(command, cfg, store, stream, epoch, retries, clears, held, erro
         pass_store, ready = store, entry.cycle
         if take_apriori:
             taken = stream.take(command.tag, epoch, tracks, command.data_len,
-                                store["sample"].shape[1], package, retry=number)
+                                store["sample"].shape[1], package, retry=number, since=since)
             if taken is None:
                 break
             pass_store = dict(store, apr=taken[0])
