@@ -293,8 +293,11 @@ watch every port. A cycle watchdog fails a run that hangs.
        land after at least 8 and before all 63 beats of the sector, and the
        soft reset's closing beat must follow the rule of :doc:`llr`. The
        sector after either reset must equal the model. The sector that the
-       reset cuts is left out of the comparison, because the block's timing
-       decides where it is cut.
+       soft reset cuts is left out of the model comparison, because the
+       block's timing decides where the drain cuts it. Of the sector that the
+       hardware reset cuts, the beats sent before the reset must be the first
+       beats the model gives for that sector run to its end, and it must
+       leave no status record.
    * - ``test_top_twotrack.py``
      - Two-track sectors: noiseless (512 bits and 4 KB), noisy and bit-exact,
        back to back, a one-, two-, one-track mode change.
