@@ -352,10 +352,17 @@ def run(folder, package=None, beat_tags=None):
                 done = words[0]
 
         # A clear or reset cuts a sector short at a point only the block's
-        # timing decides
-        if any(start[0] <= clear <= done for clear in cuts):
-            if reset_cut and (beat_tags is None or command.tag in beat_tags):
+        # timing decides. The pass times are rough and LLR backpressure can
+        # hold a sector's beats well after its end, so a sector counts as
+        # cut by a hardware reset unless firmware read all its records before it.
+        keys = [(command.tag, epoch, each.kind, each.iteration) for each in passes]
+        if reset_cut and not all(seen.get(key, following) < following for key in keys):
+            if beat_tags is None or command.tag in beat_tags:
                 cut += llr_beats(passes, command, epoch, aborted, package)
+            status += [entry for entry, key in zip(records_done, keys)
+                       if seen.get(key, following) < following]
+            continue
+        if any(start[0] <= clear <= done for clear in cuts):
             continue
         if beat_tags is None or command.tag in beat_tags:
             beats += llr_beats(passes, command, epoch, aborted, package)
