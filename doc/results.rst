@@ -85,6 +85,36 @@ run is of the previous release's RTL.
      - 54
      - +268.7 ps
      - -50.0 ps
+   * - ``sbr_frontend_lane``
+     - whole
+     - this release's
+     - current
+     - 24,810
+     - 0
+     - 46 %
+     - +124.2
+     - +63.8
+     - +967.4
+     - +19.5
+     - 0
+     - 5,793 s
+     - 4,518 s, 7.4 GB
+     - passes
+   * - ``sbr_sync_soft``
+     - whole
+     - this release's
+     - current
+     - 28,589
+     - 0
+     - 46 %
+     - +113.4
+     - +69.3
+     - +799.7
+     - +19.6
+     - 0
+     - 7,454 s
+     - 5,434 s, 8.2 GB
+     - passes
    * - ``sbr_bmu_lane``
      - 10
      - 44,167
