@@ -55,7 +55,11 @@ cycle 1 (``tb_run.FIRST_COMPARED_CYCLE``), and a test that reads a trace
 itself must leave cycle 0 out as well. For the same reason the address-range
 assertions of ``sbr_ram_sp`` and ``sbr_ram_1r1w`` are disabled until the
 first clock edge has passed, and a unit bench must ignore the unit's outputs
-while reset is applied.
+while reset is applied. The same holds for the other checks of units without
+a reset (the clock gate model from its first falling edge, ``sbr_sova_best``
+after one edge and ``sbr_bmu_weight`` after two) and for the reset checks of
+``sbr_llr`` and ``sbr_top``. ``sbr_sova_rel_update`` has no clock, so its
+check is a deferred immediate assertion.
 
 Unit tests
 ----------

@@ -74,4 +74,39 @@ module sbr_bmu_weight
 
   always_ff @(posedge i_clk) o_scale <= SCALE_W'(rounded >> (half_r - HALF_W'(2)));
 
+  // Checks
+`ifndef SYNTHESIS
+  // The stages hold undefined values until two edges have passed. S / 256 is
+  // within 1 % of sqrt(8192 / V), so S^2 V is checked to within 2.5 % of
+  // 2^29, and V at or below the floor gives exactly 510.
+  localparam longint TARGET = longint'(1) << 29;
+  localparam logic [SCALE_W-1:0] FLOOR_SCALE = SCALE_W'(510);
+
+  logic [1:0] checks_armed;
+  logic [1:0][VAR_W-1:0] variance_r;
+  longint clamped;
+  longint scale_error;
+
+  initial checks_armed = '0;
+
+  always @(posedge i_clk) checks_armed <= {checks_armed[0], 1'b1};
+
+  // Variance of the scale at the output
+  always @(posedge i_clk) variance_r <= {variance_r[0], i_variance};
+
+  assign clamped = (variance_r[1] < unsigned'(VAR_W'(VAR_FLOOR))) ? longint'(VAR_FLOOR)
+                                                       : longint'(variance_r[1]);
+  assign scale_error = longint'(o_scale) * longint'(o_scale) * clamped - TARGET;
+
+  a_scale_accuracy :
+  assert property (@(posedge i_clk) disable iff (!checks_armed[1])
+    scale_error <= TARGET / 40 && scale_error >= -(TARGET / 40))
+  else $error("sbr_bmu_weight: scale %0d for variance %0d", o_scale, variance_r[1]);
+
+  a_scale_floor :
+  assert property (@(posedge i_clk) disable iff (!checks_armed[1])
+    variance_r[1] <= unsigned'(VAR_W'(VAR_FLOOR)) |-> o_scale == FLOOR_SCALE)
+  else $error("sbr_bmu_weight: scale %0d at the floor", o_scale);
+`endif
+
 endmodule

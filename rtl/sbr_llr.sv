@@ -144,4 +144,116 @@ module sbr_llr
 
   assign o_drained = retire_drained && apr_drained;
 
+  // Checks
+`ifndef SYNTHESIS
+  // The registered read readies are undefined before the first edge, so their
+  // reset check skips it.
+  localparam logic [LLR_W-1:0] LLR_MOST_NEGATIVE = {1'b1, {(LLR_W - 1) {1'b0}}};
+  localparam int TRACK_LAST = NUM_TRACKS - 1;
+
+  logic checks_armed;
+  logic ready_reset_r;
+  llr_user_t beat_user;
+  llr_user_t beat_key;
+  llr_user_t last_key_r;
+  logic [STEP_W-1:0] last_step_r;
+  logic packet_open_r;
+  logic beat_in_range;
+  logic beat_step_word;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge i_clk) checks_armed <= 1'b1;
+
+  always @(posedge i_clk) ready_reset_r <= !i_rst_n || i_clear;
+
+  assign beat_user = llr_user_t'(o_llr_tuser);
+
+  always_comb begin
+    beat_in_range = 1'b1;
+    for (int index = 0; index < BEAT_LLRS; index++) begin
+      if (o_llr_tdata[LLR_W*index+:LLR_W] == LLR_MOST_NEGATIVE) beat_in_range = 1'b0;
+    end
+  end
+
+  // Fields that a packet keeps on every beat
+  always_comb begin
+    beat_key              = beat_user;
+    beat_key.step         = '0;
+    beat_key.first        = 1'b0;
+    beat_key.abort        = 1'b0;
+    beat_key.final_packet = 1'b0;
+  end
+
+  assign beat_step_word = beat_user.step % STEP_W'(WORD_STEPS) == '0;
+
+  // Packet of the accepted beats
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      packet_open_r <= 1'b0;
+    end else if (o_llr_tvalid && i_llr_tready) begin
+      packet_open_r <= !o_llr_tlast;
+      last_key_r    <= beat_key;
+      last_step_r   <= beat_user.step;
+    end
+  end
+
+  // LLR beats
+  a_llr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_llr_tvalid |-> beat_in_range)
+  else $error("sbr_llr: LLR of -128 on the stream");
+
+  a_llr_step_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_llr_tvalid |-> beat_step_word)
+  else $error("sbr_llr: beat step %0d not a multiple of 16", beat_user.step);
+
+  a_llr_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_llr_tvalid |-> int'(beat_user.track) <= TRACK_LAST)
+  else $error("sbr_llr: beat of track %0d", beat_user.track);
+
+  a_llr_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_llr_tvalid |-> beat_user.first == !packet_open_r)
+  else $error("sbr_llr: first flag %0d inside or outside a packet", beat_user.first);
+
+  a_llr_packet_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_llr_tvalid && packet_open_r |->
+      beat_key == last_key_r && beat_user.step == last_step_r + STEP_W'(WORD_STEPS))
+  else $error("sbr_llr: beat at step %0d out of its packet", beat_user.step);
+
+  // Soft reset
+  a_packet_closed_at_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !packet_open_r)
+  else $error("sbr_llr: clear inside an LLR packet");
+
+  a_drained_streams_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_drained |-> !o_llr_tvalid && !o_apr_tready)
+  else $error("sbr_llr: stream handshake after the drain");
+
+  a_sent_frees_rslot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_window_sent_valid |-> o_rslot_free_valid && o_rslot_free == o_window_sent_desc.rslot)
+  else $error("sbr_llr: window sent without its retirement slot");
+
+  // Ring read ports
+  a_apr_rd_ready_reset :
+  assert property (@(posedge i_clk) disable iff (!checks_armed)
+    ready_reset_r |-> o_apr_rd_ready == '0)
+  else $error("sbr_llr: a-priori read ready in or just after a reset or clear");
+
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_check
+    a_apr_rd_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_apr_rd_valid[req] && !o_apr_rd_ready[req] |=>
+        i_apr_rd_valid[req] && $stable(
+        {i_apr_rd_slot[req], i_apr_rd_track[req], i_apr_rd_word[req]}
+    ))
+    else $error("sbr_llr: a-priori read request %0d dropped or changed while waiting", req);
+  end
+`endif
+
 endmodule

@@ -46,4 +46,38 @@ module sbr_sova_best
   assign half[1] = pick(quarter_r[2], quarter_r[3]);
   assign o_best  = metric_less(half[1].metric, half[0].metric) ? half[1].state : half[0].state;
 
+  // Checks
+`ifndef SYNTHESIS
+  // The tree registers undefined metrics until its first edge. The modulo
+  // order is only a total order while every metric lies less than half the
+  // range above the minimum, so the check is skipped for any other set.
+  logic   checks_armed;
+  state_t lowest_r;
+  logic   fits_r;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge i_clk) checks_armed <= 1'b1;
+
+  // Lowest-indexed minimum by a linear scan
+  always_ff @(posedge i_clk) begin
+    state_t lowest;
+    logic   fits;
+    lowest = '0;
+    for (int state = 1; state < NUM_STATES; state++) begin
+      if (metric_less(i_metric[state], i_metric[lowest])) lowest = state_t'(state);
+    end
+    fits = 1'b1;
+    for (int state = 0; state < NUM_STATES; state++) begin
+      if (metric_less(i_metric[state], i_metric[lowest])) fits = 1'b0;
+    end
+    lowest_r <= lowest;
+    fits_r   <= fits;
+  end
+
+  a_best_is_lowest_min :
+  assert property (@(posedge i_clk) disable iff (!checks_armed) fits_r |-> o_best == lowest_r)
+  else $error("sbr_sova_best: best state %0d, the lowest minimum is %0d", o_best, lowest_r);
+`endif
+
 endmodule

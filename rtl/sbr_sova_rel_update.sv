@@ -48,4 +48,27 @@ module sbr_sova_rel_update
     assign o_rel[k] = rel_sat(rel_sum_min(low, high));
   end
 
+  // Checks
+`ifndef SYNTHESIS
+  // The unit has no clock, so the check is a deferred immediate assertion. A
+  // predecessor with a zero difference is the survivor or ties with it, and
+  // the new reliability of every symbol is at most the one that predecessor
+  // holds for the same symbol.
+  function automatic rel_t held_rel(input entry_t pred, input symbol_t mu);
+    symbol_t slot;
+    slot = mu ^ pred.symbol;
+    return (slot == '0) ? '0 : pred.rel[slot];
+  endfunction
+
+  always_comb begin
+    for (int m = 0; m < MAX_BRANCHES; m++) begin
+      for (int k = 1; k < NUM_SYMBOLS; k++) begin
+        a_survivor_not_raised :
+        assert final (i_delta[m] != '0 || o_rel[k] <= held_rel(i_pred[m], i_symbol ^ symbol_t'(k)))
+        else $error("sbr_sova_rel_update: slot %0d above that of predecessor %0d", k, m);
+      end
+    end
+  end
+`endif
+
 endmodule

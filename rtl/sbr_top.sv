@@ -634,4 +634,69 @@ module sbr_top
       .o_axi_rready        (o_axi_rready)
   );
 
+  // Checks
+`ifndef SYNTHESIS
+  // Registered outputs have no defined value before the first edge, so the
+  // reset check skips it.
+  logic checks_armed;
+  logic reset_held_r;
+  logic llr_beat_sector;
+  llr_user_t llr_beat_user;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge i_clk) checks_armed <= 1'b1;
+
+  always @(posedge i_clk) reset_held_r <= !i_rst_n;
+
+  assign llr_beat_user = llr_user_t'(o_llr_tuser);
+
+  // Sector of the LLR beat on the stream
+  always_comb begin
+    llr_beat_sector = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (sector_cfg[slot].valid && sector_cfg[slot].tag == llr_beat_user.tag
+          && sector_cfg[slot].epoch == llr_beat_user.epoch)
+        llr_beat_sector = 1'b1;
+    end
+  end
+
+  // Ports in reset
+  a_reset_ports_idle :
+  assert property (@(posedge i_clk) disable iff (!checks_armed)
+    reset_held_r && !i_rst_n |->
+      !o_apb_pready && !o_apr_tready && !o_llr_tvalid && !o_axi_awvalid && !o_axi_wvalid &&
+      !o_axi_arvalid && !o_axi_bready && !o_axi_rready)
+  else $error("sbr_top: port handshake during reset");
+
+  // Units working on one sector
+  a_llr_beat_in_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear) o_llr_tvalid |-> llr_beat_sector)
+  else $error("sbr_top: LLR beat of tag %0d outside every live sector", llr_beat_user.tag);
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_check
+    a_decision_in_sector :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      dec_write_valid[lane] |-> sector_cfg[dec_write_slot[lane]].valid)
+    else $error("sbr_top: lane %0d writes a decision of free slot %0d", lane, dec_write_slot[lane]);
+  end
+
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_req_check
+    a_buffer_read_in_sector :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      buf_rd_valid[req] |-> sector_cfg[buf_rd_slot[req]].valid)
+    else $error("sbr_top: requester %0d reads samples of free slot %0d", req, buf_rd_slot[req]);
+
+    a_neighbor_read_in_sector :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      nbr_rd_valid[req] |-> sector_cfg[nbr_rd_slot[req]].valid)
+    else $error("sbr_top: requester %0d reads neighbors of free slot %0d", req, nbr_rd_slot[req]);
+
+    a_apriori_read_in_sector :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      apr_rd_valid[req] |-> sector_cfg[apr_rd_slot[req]].valid)
+    else $error("sbr_top: requester %0d reads a-priori of free slot %0d", req, apr_rd_slot[req]);
+  end
+`endif
+
 endmodule

@@ -86,7 +86,8 @@ module tb_decoder
         ready_on  = first;
         ready_off = second;
       end
-      default:      ;
+      READY_ALWAYS: ;
+      default:      $fatal(1, "llr_ready: unknown TREADY pattern %0d", int'(mode));
     endcase
   endfunction
 
