@@ -641,7 +641,10 @@ module sbr_top
   logic checks_armed;
   logic reset_held_r;
   logic llr_beat_sector;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the tag and epoch of a beat name its sector.
   llr_user_t llr_beat_user;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   initial checks_armed = 1'b0;
 
