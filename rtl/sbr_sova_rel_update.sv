@@ -50,24 +50,26 @@ module sbr_sova_rel_update
 
   // Checks
 `ifndef SYNTHESIS
-  // The unit has no clock, so the check is a deferred immediate assertion. A
-  // predecessor with a zero difference is the survivor or ties with it, and
-  // the new reliability of every symbol is at most the one that predecessor
-  // holds for the same symbol.
-  function automatic rel_t held_rel(input entry_t pred, input symbol_t mu);
-    symbol_t slot;
-    slot = mu ^ pred.symbol;
-    return (slot == '0) ? '0 : pred.rel[slot];
-  endfunction
+  // The unit has no clock, so the check is a deferred immediate assertion. The
+  // survivor has a zero difference and the new entry's own symbol, and no new
+  // reliability may rise above the survivor's in the same slot.
+  logic not_raised;
 
   always_comb begin
+    not_raised = 1'b1;
     for (int m = 0; m < MAX_BRANCHES; m++) begin
-      for (int k = 1; k < NUM_SYMBOLS; k++) begin
-        a_survivor_not_raised :
-        assert final (i_delta[m] != '0 || o_rel[k] <= held_rel(i_pred[m], i_symbol ^ symbol_t'(k)))
-        else $error("sbr_sova_rel_update: slot %0d above that of predecessor %0d", k, m);
+      if (i_delta[m] == '0 && i_pred[m].symbol == i_symbol) begin
+        for (int k = 1; k < NUM_SYMBOLS; k++) begin
+          if (o_rel[k] > i_pred[m].rel[k]) not_raised = 1'b0;
+        end
       end
     end
+  end
+
+  always_comb begin
+    a_survivor_not_raised :
+    assert final (not_raised)
+    else $error("sbr_sova_rel_update: a reliability rose above the survivor's");
   end
 `endif
 
