@@ -150,6 +150,9 @@ in the LLR unit harness, stops the run after 100,000 cycles.
    * - ``test_bmu.py``, ``test_bmu_lane.py``
      - BMU lane against the model and against an independent implementation
        of :doc:`bmu`, every trellis, aborted sectors.
+   * - ``test_bmu_weight.py``
+     - The scale unit for every variance from 0 to 65,535 against the scale
+       formula of :doc:`bmu`, with the unit's accuracy and floor checks on.
    * - ``test_llr.py``, ``test_llr_lane.py``
      - LLR lane against the model and an independent implementation,
        including the study's two-track example, ties and saturated
