@@ -48,4 +48,29 @@ module sbr_sova_rel_update
     assign o_rel[k] = rel_sat(rel_sum_min(low, high));
   end
 
+  // Checks
+`ifndef SYNTHESIS
+  // The unit has no clock, so the check is a deferred immediate assertion. The
+  // survivor has a zero difference and the new entry's own symbol, and no new
+  // reliability may rise above the survivor's in the same slot.
+  logic not_raised;
+
+  always_comb begin
+    not_raised = 1'b1;
+    for (int m = 0; m < MAX_BRANCHES; m++) begin
+      if (i_delta[m] == '0 && i_pred[m].symbol == i_symbol) begin
+        for (int k = 1; k < NUM_SYMBOLS; k++) begin
+          if (o_rel[k] > i_pred[m].rel[k]) not_raised = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    a_survivor_not_raised :
+    assert final (not_raised)
+    else $error("sbr_sova_rel_update: a reliability rose above the survivor's");
+  end
+`endif
+
 endmodule
