@@ -289,6 +289,17 @@ Verification gaps
   time. All three pass, and a beat waited through every cycle of every hold
   (39 and 54 random holds in the two seeds).
 
+* The reliability-update check of ``sbr_sova_rel_update`` (240 instances
+  an engine at full size) costs simulation time. On the reduced engine
+  harness with a 19,200-line stimulus the CPU time went from 0.52 s to
+  0.67 s, and 0.53 s without that check. The slowdown of the top-level runs
+  was not measured.
+
+* ``test_top_onetrack_frequency_offset[300]`` and ``[-300]`` fail at the
+  reduced size (``SBR_TB_SMALL=1``, "LLR beats: 318 of 512 in 60000
+  cycles") on the RTL before and after the last assertions were added, with
+  no assertion firing. They pass at full size, which is the size CI runs.
+
 * The metric spread is proved on a 4-state one-track and an 8-state
   two-track build of the ACS with 6-bit metrics, not at the product's 16
   states and 11 bits. The same set-up at full size (``make formal-open``)
