@@ -50,9 +50,19 @@ failing test's captured output, and the message of a failed run or of a
 top-level run without ``TB PASS`` gives it too. To repeat a run by hand, we
 start the binary under ``build/`` from the repository root with the same
 plusargs. A top-level record of cycle 0 holds the flops' values from before
-the first edge, which are random, so the unit-boundary comparisons start at
-cycle 1 (``tb_run.FIRST_COMPARED_CYCLE``), and a test that reads a trace
-itself must leave cycle 0 out as well. For the same reason the address-range
+the first edge, which are random and can look like a handshake, a sector
+start or an overflow. Every reader of a top-level trace (``llr.txt``,
+``apr.txt``, ``sector.txt``, the AXI records and the rest) therefore goes
+through ``tb_run.trace``, which leaves out the records taken before reset is
+released. The release is the first cycle whose ADC record (``adc.txt``, which
+carries ``i_rst_n``) shows the reset high, cycle 9 after the testbench's
+opening reset, and a recording without one fails the reader. The model reads
+its inputs the same way. The unit-boundary comparisons with the model and
+the AFE code comparisons are the exception, because the model gives the
+values in reset too. They start at cycle 1 (``tb_run.FIRST_COMPARED_CYCLE``),
+after the first edge. The ADC record itself and the AFE model's position
+record are read whole, since they are the testbench's and not the block's.
+For the same reason the address-range
 assertions of ``sbr_ram_sp`` and ``sbr_ram_1r1w`` are disabled until the
 first clock edge has passed, and a unit bench must ignore the unit's outputs
 while reset is applied.
@@ -262,6 +272,17 @@ watch every port. A cycle watchdog fails a run that hangs.
        and three-track passes and across passes of different modes, and on
        made-up records a hold that took a beat, met no waiting beat or never
        started fails.
+   * - ``test_tb_trace.py``
+     - The trace readers on a made-up recording whose cycle-0 records look
+       like events on every trace (an LLR and an a-priori beat, AXI and APB
+       handshakes, a start and an overflowed end of a stray tag, a clear).
+       Each reader must give the recording's real events, where a reader of
+       the whole trace picks up the stray ones (``armed_cycle`` of the capture
+       test gives cycle 0, ``overflow_cycles`` of the decoder tests an
+       overflow). A recording without a release of reset is an error. Then an
+       idle top-level run on the first of seeds 1 to 8 whose cycle-0 record
+       holds an event, in which every reader must find nothing and reset must
+       be released in cycle 9.
    * - ``test_top_regs.py``
      - Reset values, read and write, PSTRB, PSLVERR, back-to-back transfers,
        queue full and empty, status order, counters and interrupts, soft reset,

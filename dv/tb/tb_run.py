@@ -8,6 +8,7 @@ from functools import lru_cache
 from pathlib import Path
 
 import conftest
+from sbr_model import records as model_records
 
 ROOT = conftest.ROOT
 RUNS = conftest.BUILD / "vtb" / "runs"
@@ -97,6 +98,14 @@ class LlrBeat:
     llrs: list
 
 
+# Traces of the block's ports and units are read through trace(), which leaves
+# out what was recorded before reset was released. The ADC record is the reset
+# trace and the AFE model's position record is the testbench's own, so both
+# are read whole.
+release_cycle = model_records.release_cycle
+trace = model_records.trace
+
+
 def _rows(path):
     with open(path) as handle:
         for line in handle:
@@ -123,17 +132,17 @@ class Records:
 
     def apb(self):
         return [ApbRecord(int(r[0]), r[1] == "W", int(r[2], 16), int(r[3], 16), int(r[4], 16),
-                          int(r[5])) for r in _rows(self.folder / "apb.txt")]
+                          int(r[5])) for r in trace(self.folder, "apb.txt")]
 
     def reads(self, addr=None):
         return [r for r in self.apb() if not r.write and (addr is None or r.addr == addr)]
 
     def llr(self):
         return [LlrBeat(*[int(x) for x in r[:11]], _llrs(r[11]))
-                for r in _rows(self.folder / "llr.txt")]
+                for r in trace(self.folder, "llr.txt")]
 
-    def afe(self):
-        return [(int(r[0]), int(r[1]), int(r[2])) for r in _rows(self.folder / "afe.txt")]
+    def afe(self, first=None):
+        return [(int(r[0]), int(r[1]), int(r[2])) for r in trace(self.folder, "afe.txt", first)]
 
     def adc(self):
         return [[int(x) for x in r] for r in _rows(self.folder / "adc.txt")]
@@ -442,7 +451,7 @@ def hold_llr(script, tag, beat, cycles, data_len, tracks):
 def llr_waits(folder):
     """Stretches of cycles in which an LLR beat waited on TREADY, as
     (first, last, tag, pass)."""
-    return [tuple(int(x) for x in row) for row in _rows(Path(folder) / "llr_wait.txt")]
+    return [tuple(int(x) for x in row) for row in trace(folder, "llr_wait.txt")]
 
 
 def hold_outcomes(folder, holds):
@@ -452,7 +461,7 @@ def hold_outcomes(folder, holds):
     because a long run holds millions of beats."""
     wanted = {(hold.tag, hold.beat) for hold in holds}
     counts, starts, cycles = {}, {}, array("q")
-    for row in _rows(Path(folder) / "llr.txt"):
+    for row in trace(folder, "llr.txt"):
         cycle, tag = int(row[0]), int(row[1])
         cycles.append(cycle)
         counts[tag] = counts.get(tag, 0) + 1
@@ -618,7 +627,7 @@ def model_top():
 
 def start_cycles(records):
     """Cycle of each tag's start record, the cycle before its first buffer write."""
-    return {int(r[3]): int(r[1]) for r in _rows(records.folder / "sector.txt") if r[0] == "S"}
+    return {int(r[3]): int(r[1]) for r in trace(records.folder, "sector.txt") if r[0] == "S"}
 
 
 def check_buffer_shared(records, tags):
@@ -649,13 +658,13 @@ WRITE_FIELDS = 16
 
 # The record of cycle 0 holds the flops' values from before the first edge, at
 # which the synchronous reset first acts. From a random initial state they are
-# random, so comparisons start at cycle 1.
+# random, so comparisons start at cycle 1. Unlike the event readers, they take
+# in the cycles of reset, because the model has the reset values too.
 FIRST_COMPARED_CYCLE = 1
 
 
 def _table(records, name):
-    return [[int(x) for x in r] for r in _rows(records.folder / name)
-            if int(r[0]) >= FIRST_COMPARED_CYCLE]
+    return [[int(x) for x in r] for r in trace(records.folder, name, FIRST_COMPARED_CYCLE)]
 
 
 def _first(pairs):
@@ -733,11 +742,10 @@ def unit_differences(records, package=None):
                            recording.clear, sample_path.reader_fail_clears(recording.apb),
                            axi_ar=recording.axi_ar)
     lines = path["sync"]
-    sector_rows = [r for r in _rows(records.folder / "sector.txt")
-                   if int(r[1]) >= FIRST_COMPARED_CYCLE]
+    sector_rows = list(trace(records.folder, "sector.txt", FIRST_COMPARED_CYCLE))
     starts = [[int(x) for x in r[1:]] for r in sector_rows if r[0] == "S"]
     ends = [[int(x) for x in r[1:]] for r in sector_rows if r[0] == "E"]
-    afe = [(c, (p, f)) for c, p, f in records.afe() if c >= FIRST_COMPARED_CYCLE]
+    afe = [(c, (p, f)) for c, p, f in records.afe(FIRST_COMPARED_CYCLE)]
     model_afe = dict((c, (p, f)) for c, p, f in path["afe"])
     found = [
         _first((c, "afe phase freq", list(v), list(model_afe[c])) for c, v in afe

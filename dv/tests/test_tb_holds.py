@@ -17,7 +17,12 @@ OTHER_TAG = 0x13
 
 
 def recording(folder, beats, waits):
-    """llr.txt and llr_wait.txt of a made-up run. beats holds (cycle, tag)."""
+    """llr.txt and llr_wait.txt of a made-up run, with reset released in
+    cycle 1. beats holds (cycle, tag)."""
+    with open(folder / "adc.txt", "w") as handle:
+        handle.write("# cycle rst_n read_gate servo_gate s0..s11\n")
+        for cycle in range(2):
+            handle.write(f"{cycle} {cycle} 0 0" + " 0" * 12 + "\n")
     with open(folder / "llr.txt", "w") as handle:
         handle.write("# cycle tag epoch track pass iteration step first abort final tlast data\n")
         for cycle, tag in beats:

@@ -79,8 +79,7 @@ def finish(s, beats, limit=40000):
 # Expected bytes, from the recorded ports and the sequencer's steps
 
 def table(records, name):
-    return [[int(value) for value in row] for row in tb_run._rows(records.folder / name)
-            if int(row[0]) >= tb_run.FIRST_COMPARED_CYCLE]
+    return [[int(value) for value in row] for row in tb_run.trace(records.folder, name)]
 
 
 def sync_pulses(records):
@@ -123,9 +122,9 @@ def expected_bytes(records, source, track, start, length, sector=0):
 
 def write_bursts(records):
     """Bursts in AW order with their W beats and B response."""
-    aw = list(tb_run._rows(records.folder / "axi_aw.txt"))
-    w = list(tb_run._rows(records.folder / "axi_w.txt"))
-    b = list(tb_run._rows(records.folder / "axi_b.txt"))
+    aw = list(tb_run.trace(records.folder, "axi_aw.txt"))
+    w = list(tb_run.trace(records.folder, "axi_w.txt"))
+    b = list(tb_run.trace(records.folder, "axi_b.txt"))
     bursts = []
     beats = iter(w)
     for index, row in enumerate(aw):
@@ -334,7 +333,7 @@ def hold_writes(s, cycles):
 
 
 def armed_cycle(records):
-    return next(int(row[1]) for row in tb_run._rows(records.folder / "sector.txt")
+    return next(int(row[1]) for row in tb_run.trace(records.folder, "sector.txt")
                 if row[0] == "S")
 
 

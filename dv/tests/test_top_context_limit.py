@@ -115,7 +115,7 @@ def apriori_behind(records, tag):
     """Check that the iteration took its a-priori data more slowly than the
     decoder offered it, at 8 LLRs a cycle, so that the case is one in which
     the contexts run short."""
-    cycles = [int(r[0]) for r in tb_run._rows(records.folder / "apr.txt") if int(r[1]) == tag]
+    cycles = [int(r[0]) for r in tb_run.trace(records.folder, "apr.txt") if int(r[1]) == tag]
     taken = cycles[-1] - cycles[0] + 1
     offered = 2 * DATA_LEN // 8
     print(f"sector {tag:02x}: a-priori taken in {taken} cycles, offered in {offered}")

@@ -314,7 +314,7 @@ def check_apriori_delays(records, tags, delays):
     tag's last first-pass beat, or, where the answer ahead of it is still
     being sent, one beat period after that answer's last beat."""
     llr = records.llr()
-    apr = [(int(row[0]), int(row[1])) for row in tb_run._rows(records.folder / "apr.txt")]
+    apr = [(int(row[0]), int(row[1])) for row in tb_run.trace(records.folder, "apr.txt")]
     previous_end = None
     for tag, delay in zip(tags, delays):
         last = max(b.cycle for b in llr if b.tag == tag and b.pass_ == PASS_FIRST)
@@ -332,7 +332,7 @@ def check_full_model(records, tags):
     with model_decisions() as decisions:
         result = tb_run.model_top().run(records.folder)
     compare_tags(records, result, tags)
-    afe = {c: (p, f) for c, p, f in records.afe()}
+    afe = {c: (p, f) for c, p, f in records.afe(tb_run.FIRST_COMPARED_CYCLE)}
     for cycle, phase, freq in result.afe:
         if cycle >= tb_run.FIRST_COMPARED_CYCLE:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
@@ -408,7 +408,7 @@ def smallest_overflowing(name, low, high, resolution, **fixed):
 def write_span(records, tag):
     """Cycles of the first and the last buffer write of a tag's slot."""
     starts = sorted((cycle, started) for started, cycle in tb_run.start_cycles(records).items())
-    writes = [(int(r[0]), int(r[1])) for r in tb_run._rows(records.folder / "write.txt")]
+    writes = [(int(r[0]), int(r[1])) for r in tb_run.trace(records.folder, "write.txt")]
     index = [started for _, started in starts].index(tag)
     begin = starts[index][0]
     end = starts[index + 1][0] if index + 1 < len(starts) else float("inf")
@@ -483,7 +483,7 @@ def model_overflow(cycles):
 
 
 def overflow_cycles(records):
-    return {int(r[1]) - 1 for r in tb_run._rows(records.folder / "sector.txt")
+    return {int(r[1]) - 1 for r in tb_run.trace(records.folder, "sector.txt")
             if r[0] == "E" and int(r[7])}
 
 
@@ -671,10 +671,10 @@ def test_top_decoder_soft_reset_mid_iteration():
     s.read(APR_DISCARD)
     records = tb_run.run(s, "decoder_soft_reset_iteration", timeout=RUN_TIMEOUT)
 
-    clear = [int(row[0]) for row in tb_run._rows(records.folder / "clear.txt")]
+    clear = [int(row[0]) for row in tb_run.trace(records.folder, "clear.txt")]
     assert len(clear) == 1
     apr = [(int(row[0]), int(row[1]), int(row[2]), int(row[5]))
-           for row in tb_run._rows(records.folder / "apr.txt")]
+           for row in tb_run.trace(records.folder, "apr.txt")]
 
     # Both streams were busy when the drain started
     drain = next(a.cycle for a in records.apb() if a.write and a.addr == CTRL and a.data == 3)

@@ -65,13 +65,11 @@ def dropout(s, at, length=64, gain=0.02, readers=0b001):
 
 
 def rows(records, name):
-    return [[int(x) for x in row] for row in tb_run._rows(records.folder / name)
-            if int(row[0]) >= tb_run.FIRST_COMPARED_CYCLE]
+    return [[int(x) for x in row] for row in tb_run.trace(records.folder, name)]
 
 
 def sector_rows(records, kind):
-    return [row for row in tb_run._rows(records.folder / "sector.txt")
-            if row[0] == kind and int(row[1]) >= tb_run.FIRST_COMPARED_CYCLE]
+    return [row for row in tb_run.trace(records.folder, "sector.txt") if row[0] == kind]
 
 
 # Block traces

@@ -154,7 +154,7 @@ def compare_ports(records, epoch=None, status_mask=None):
         for index, (g, w) in enumerate(zip(got[key], want[key])):
             assert g == w, f"{key} beat {index}: block {g}, model {w}"
         assert len(got[key]) == len(want[key]), f"{key}: beat count"
-    afe = {c: (p, f) for c, p, f in records.afe()}
+    afe = {c: (p, f) for c, p, f in records.afe(tb_run.FIRST_COMPARED_CYCLE)}
     for cycle, phase, freq in result.afe:
         if cycle >= tb_run.FIRST_COMPARED_CYCLE:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"

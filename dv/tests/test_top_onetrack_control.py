@@ -24,7 +24,7 @@ def first_word_cycle(records, bit):
 
 
 def read_rows(records, name):
-    return list(tb_run._rows(records.folder / name))
+    return list(tb_run.trace(records.folder, name))
 
 
 def check_event_interrupt(s, bit):

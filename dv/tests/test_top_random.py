@@ -385,7 +385,7 @@ def compare_ports(records, result):
         assert len(got[key]) == len(want[key]), f"{key}: {len(got[key])} beats"
         for index, (g, w) in enumerate(zip(got[key], want[key])):
             assert g == w, f"{key} beat {index}: block {g}, model {w}"
-    afe = {c: (p, f) for c, p, f in records.afe()}
+    afe = {c: (p, f) for c, p, f in records.afe(tb_run.FIRST_COMPARED_CYCLE)}
     for cycle, phase, freq in result.afe:
         if cycle >= tb_run.FIRST_COMPARED_CYCLE:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"

@@ -57,7 +57,7 @@ def check_counters(records, result):
         if number not in (EV_NBR_ERROR, EV_APR_DISCARD):
             assert got[number] == min(len(cycles), COUNTER_MAX), \
                 f"ERR_COUNT{number} {got[number]}, model {len(cycles)}"
-    errors = sum(1 for row in tb_run._rows(records.folder / "axi_r.txt")
+    errors = sum(1 for row in tb_run.trace(records.folder, "axi_r.txt")
                  if int(row[3]) != AXI_OKAY)
     assert got[EV_NBR_ERROR] == errors
 
@@ -159,7 +159,7 @@ def test_top_stats_counter_saturation():
 
     clear = next(access.cycle for access in records.apb()
                  if access.write and access.addr == ERR_COUNT[EV_APR_DISCARD])
-    beats = [int(row[0]) for row in tb_run._rows(records.folder / "apr.txt")]
+    beats = [int(row[0]) for row in tb_run.trace(records.folder, "apr.txt")]
     assert len([cycle for cycle in beats if cycle < clear]) == 10 * 3 * length // 16
     saturated = counters(records)
     reads = [access for access in records.reads() if access.addr in ERR_COUNT]
@@ -194,7 +194,7 @@ def test_top_stats_counter_clear_in_stream():
     write = next(a.cycle for a in records.apb()
                  if a.write and a.addr == ERR_COUNT[EV_APR_DISCARD])
     read = next(a for a in records.reads() if a.addr == ERR_COUNT[EV_APR_DISCARD])
-    beats = {int(row[0]) for row in tb_run._rows(records.folder / "apr.txt")}
+    beats = {int(row[0]) for row in tb_run.trace(records.folder, "apr.txt")}
     assert all(cycle in beats for cycle in range(write - 30, read.cycle + 1)), \
         "the a-priori stream was not continuous around the clear"
     assert read.data == read.cycle - write - 1, \

@@ -199,7 +199,7 @@ def test_top_threetrack_neighbor_error_response():
     status = tb_run.status_records(records)[0]
     check_status(status, 0xD2, 512)
     assert status[3] & 0xFFFF == 128
-    r = list(tb_run._rows(records.folder / "axi_r.txt"))
+    r = list(tb_run.trace(records.folder, "axi_r.txt"))
     assert [int(row[3]) for row in r] == [0, 0, 2, 0]
     for track in range(3):
         track_packets(records.llr(), 0xD2, 0, track, 512)
@@ -216,7 +216,7 @@ def test_top_threetrack_neighbor_late():
     finish(s, beats(512), 1, limit=200000)
     records = tb_run.run(s, "threetrack_nbr_late", timeout=RUN_TIMEOUT)
 
-    r = list(tb_run._rows(records.folder / "axi_r.txt"))
+    r = list(tb_run.trace(records.folder, "axi_r.txt"))
     assert len(r) == 512 // 128
     media = records.media()[(0, 1)]
     end = media["data_start"] + 512

@@ -153,10 +153,8 @@ def busy_contexts(records, problems=None):
     to problems, or fail at once when no list is given."""
     found = [] if problems is None else problems
     issued, spans = {}, []
-    for row in tb_run._rows(records.folder / "engine.txt"):
+    for row in tb_run.trace(records.folder, "engine.txt"):
         cycle, kind, lane, context = int(row[0]), row[1], int(row[2]), int(row[3])
-        if cycle < tb_run.FIRST_COMPARED_CYCLE:
-            continue
         if kind == "I":
             if (lane, context) in issued:
                 found.append(f"context {lane}.{context} issued while busy in cycle {cycle}")
@@ -185,7 +183,7 @@ def stream_llrs(records):
     """LLRs of every (tag, track, pass) in step order, as int8 arrays. The
     beats of a long run are read line by line to keep memory down."""
     raw = defaultdict(bytearray)
-    for row in tb_run._rows(records.folder / "llr.txt"):
+    for row in tb_run.trace(records.folder, "llr.txt"):
         raw[(int(row[1]), int(row[3]), int(row[4]))] += int(row[11], 16).to_bytes(16, "little")
     return {key: np.frombuffer(bytes(value), dtype=np.int8) for key, value in raw.items()}
 
@@ -193,10 +191,10 @@ def stream_llrs(records):
 def apriori_delays(records):
     """Cycles from each sector's last first-pass beat to its first a-priori beat."""
     last_llr, first_apr = {}, {}
-    for row in tb_run._rows(records.folder / "llr.txt"):
+    for row in tb_run.trace(records.folder, "llr.txt"):
         if int(row[4]) == 0:
             last_llr[int(row[1])] = int(row[0])
-    for row in tb_run._rows(records.folder / "apr.txt"):
+    for row in tb_run.trace(records.folder, "apr.txt"):
         first_apr.setdefault(int(row[1]), int(row[0]))
     return {key: first_apr[key] - last_llr[key] for key in first_apr if key in last_llr}
 
@@ -214,7 +212,7 @@ def first_pass_latencies(records):
         if not pending:
             break
     last_llr = {}
-    for row in tb_run._rows(records.folder / "llr.txt"):
+    for row in tb_run.trace(records.folder, "llr.txt"):
         if int(row[4]) == 0:
             last_llr[int(row[1])] = int(row[0])
     return {index: last_llr[tag(index)] - cycle for index, cycle in sampled.items()
@@ -359,7 +357,7 @@ def group_name(group):
 def last_beat(folder, tags):
     """Cycle of the last LLR beat of the tags, and their beat count."""
     last, count = None, 0
-    for row in tb_run._rows(folder / "llr.txt"):
+    for row in tb_run.trace(folder, "llr.txt"):
         if int(row[1]) in tags:
             last, count = int(row[0]), count + 1
     return last, count
@@ -372,7 +370,7 @@ def compare_cut(cut, tags):
     block = tb_run.Records(cut, "")
     got = defaultdict(list)
     last_cycle = 0
-    for row in tb_run._rows(cut / "llr.txt"):
+    for row in tb_run.trace(cut, "llr.txt"):
         if int(row[1]) in tags:
             beat = [int(x) for x in row[:11]] + [int(row[11], 16)]
             got[tuple(beat[1:6])].append(tuple(beat[1:]))
@@ -414,7 +412,7 @@ def compare_cut(cut, tags):
         key = differ[0]
         problems.append(f"status records of {len(differ)} sectors differ, first tag {key & 0xFF} "
                         f"block {seen[key]}, model {expected.get(key, [])[:len(seen[key])]}")
-    afe = {cycle: (phase, freq) for cycle, phase, freq in block.afe()}
+    afe = {cycle: (phase, freq) for cycle, phase, freq in block.afe(tb_run.FIRST_COMPARED_CYCLE)}
     wrong_afe = [cycle for cycle, phase, freq in result.afe
                  if tb_run.FIRST_COMPARED_CYCLE <= cycle <= last_cycle
                  and afe.get(cycle) != (phase, freq)]
@@ -462,9 +460,15 @@ def compare_while_running(folder, groups, simulation, per_sector):
     counts = [0] * len(groups)
     last = [None] * len(groups)
     done = {}
+    release = None
     while not simulation.done() and len(done) < len(groups):
-        for line in llr.lines():
+        # Beats are counted only once the ADC record shows the release of reset
+        if release is None:
+            release = tb_run.release_cycle(folder, missing_ok=True)
+        for line in llr.lines() if release is not None else []:
             fields = line.split()
+            if int(fields[0]) < release:
+                continue
             beat_tag = int(fields[1])
             for number, group_tags in enumerate(tags):
                 if beat_tag in group_tags:

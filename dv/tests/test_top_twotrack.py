@@ -90,7 +90,7 @@ def applied_apriori(records, beats):
     (tag, epoch, iteration), read from the recorded stream in the model's order."""
     from sbr_model import apriori
     package = tb_run._package()
-    stream = apriori.Stream(list(tb_run._rows(records.folder / "apr.txt")))
+    stream = apriori.Stream(list(tb_run.trace(records.folder, "apr.txt")))
     shape = {}
     for beat in beats:
         if beat.pass_ == PASS_FIRST:

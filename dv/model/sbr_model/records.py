@@ -23,6 +23,52 @@ def rows(path):
         return [line.split() for line in handle if line.strip() and not line.startswith("#")]
 
 
+# The ADC record carries i_rst_n, so it is the reset trace of a run, and it is
+# read whole. In the sector record the cycle follows the record's kind.
+RESET_TRACE = "adc.txt"
+CYCLE_FIELD = {"sector.txt": 1}
+
+
+def release_cycle(folder, missing_ok=False):
+    """First cycle of a recording with i_rst_n high. With missing_ok, None
+    while the reset trace does not reach it yet (a run still going)."""
+    path = Path(folder) / RESET_TRACE
+    if path.exists():
+        with open(path) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.endswith("\n"):
+                    continue
+                fields = line.split(maxsplit=2)
+                if len(fields) >= 2 and fields[1] == "1":
+                    return int(fields[0])
+    if missing_ok:
+        return None
+    raise ValueError(f"no cycle with i_rst_n high in {path}")
+
+
+def trace(folder, name, first=None):
+    """Rows of a per-cycle trace taken from the release of reset on, or from
+    cycle first when one is given.
+
+    Before the first edge the flops hold random values, and the records of
+    that cycle can look like a handshake, a start or an overflow. Nothing may
+    happen while reset is applied (the testbench's reset assertions check the
+    ports), so readers that look for events start at the release. Rows are
+    read line by line, because a long run's traces hold millions."""
+    first = release_cycle(folder) if first is None else first
+    column = CYCLE_FIELD.get(name, 0)
+    path = Path(folder) / name
+    if not path.exists():
+        return
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.split()
+            if int(fields[column]) >= first:
+                yield fields
+
+
 def signed(value, bits):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value
@@ -162,6 +208,6 @@ def load(folder):
     folder = Path(folder)
     adc = np.array([[int(value) for value in row] for row in rows(folder / "adc.txt")],
                    dtype=np.int64)
-    return Recording(adc, rows(folder / "apb.txt"), rows(folder / "axi_ar.txt"),
-                     rows(folder / "axi_r.txt"), rows(folder / "apr.txt"),
-                     [int(row[0]) for row in rows(folder / "clear.txt")])
+    return Recording(adc, list(trace(folder, "apb.txt")), list(trace(folder, "axi_ar.txt")),
+                     list(trace(folder, "axi_r.txt")), list(trace(folder, "apr.txt")),
+                     [int(row[0]) for row in trace(folder, "clear.txt")])
