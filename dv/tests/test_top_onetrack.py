@@ -163,7 +163,7 @@ def compare_ports(records, epoch=None, status_mask=None):
         for index, (g, w) in enumerate(zip(got[key], cut[key])):
             assert g == w, f"{key} beat {index} before the reset: block {g}, model {w}"
         assert len(got[key]) <= len(cut[key]), f"{key}: beat count before the reset"
-    afe = {c: (p, f) for c, p, f in records.afe()}
+    afe = {c: (p, f) for c, p, f in records.afe(tb_run.FIRST_COMPARED_CYCLE)}
     for cycle, phase, freq in result.afe:
         if cycle >= tb_run.FIRST_COMPARED_CYCLE:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
