@@ -61,7 +61,8 @@ def test_top_onetrack_llr_backpressure():
             holds.append(tb_run.hold_llr(s, 0x51, 1, allowance, 1008, 1))
         lay_sector(s, 0x51, 1008, preamble=fmt.preamble_len)
         finish_sectors(s, 1008 // 16, 1, limit=200000)
-        runs[name] = tb_run.run(s, f"onetrack_ready_{name}")
+        # One initial state for every run, so that only TREADY differs
+        runs[name] = tb_run.run(s, f"onetrack_ready_{name}", seed="onetrack_ready")
 
     # A beat of the open packet waited through the whole allowance
     print(tb_run.check_llr_holds(runs["hold"], holds))

@@ -175,7 +175,9 @@ def test_top_threetrack_llr_backpressure():
                      for tag, length, _ in sectors]
         back_to_back(s, sectors)
         finish(s, sum(beats(length) for length in lengths), len(lengths), limit=60000)
-        runs[name] = tb_run.run(s, f"threetrack_ready_{name}", timeout=RUN_TIMEOUT)
+        # One initial state for both runs, so that only TREADY differs
+        runs[name] = tb_run.run(s, f"threetrack_ready_{name}", timeout=RUN_TIMEOUT,
+                                seed="threetrack_ready")
 
     # A beat waited through every hold
     print(tb_run.check_llr_holds(runs["hold"], holds))
