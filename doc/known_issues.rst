@@ -231,13 +231,17 @@ Verification gaps
   check fail, and X propagation from reset is checked only on the reduced
   top's netlist (``make gate-reset``). The record of cycle 0 and the first
   clock edge of the RAM wrappers' address-range assertions see the state
-  from before reset and are not checked. Some trace readers of the top-level
-  tests still take cycle 0 (``tb_run.start_cycles``, the capture test's
-  ``armed_cycle``, the decoder tests' ``overflow_cycles``, and readers of
-  the a-priori, LLR and AXI traces); they pass on their seeds, but a seed
-  whose random cycle-0 record looks like an event could make one fail. The
-  long tier has not run from random starts, apart from
-  ``test_top_onetrack_random_initial_state``.
+  from before reset and are not checked. The tests' trace readers start at
+  the reset's release, and the model comparisons at cycle 1. The testbench
+  AFE applies the block's AFE codes from cycle 0, which are random before
+  reset acts, so two runs of one script with different seeds sample the
+  media at slightly different positions. Runs that are compared value for
+  value with each other therefore share one seed. The long tier ran from
+  random starts (195 of 197 passed, with the quick top-level tests); the two
+  that failed were the TREADY backpressure tests, whose runs had different
+  seeds, and they now share one. The 200-sector throughput runs and
+  ``test_top_throughput_twotrack_iteration`` were not run from random
+  starts.
 
 * The throughput runs do not reach every bound of the decoder contract. They
   hold TREADY low for 36 cycles a sector, the allowance for one low ADC word
