@@ -297,7 +297,8 @@ Layout results
 Each row is from ``make pnr-unit UNIT=<module>`` and its
 ``syn/pnr_report.py`` line. Setup and hold are the worst slacks in ps at the
 slow (WC) and the fast (BC) corner with extracted parasitics, each corner
-against its own port clock latency. The flow column says which CTS hook and
+against its own port clock latency, or against the reference pin's arrival
+at that corner. The flow column says which CTS hook and
 hold repair the layout was made with:
 
 * earlier: one port clock latency for both corners at the repair
@@ -306,6 +307,10 @@ hold repair the layout was made with:
 * early/late, 50 ps: the same, with the early latency 50 ps before the
   unrouted tree's
 * current: that, and hold repaired to 20 ps of slack (``syn/pnr_config.mk``)
+* reference pin: after CTS the ports refer to the clock pin of the unit's
+  flip-flop nearest the mean arrival at both corners, with minimum delays of
+  20 ps on inputs and none on outputs (``syn/pnr_cts_post.tcl``), and hold
+  repaired to 20 ps of slack
 
 .. list-table::
    :header-rows: 1
