@@ -283,17 +283,17 @@ module sbr_axi_bus_formal
       if (u_axi.r_valid_r || u_axi.r_count_r != '0 || u_check.r_beat_r != '0)
         inv_read_flight = 1'b0;
     end else begin
-      if (u_axi.burst_head.beats != {1'b0, u_check.read_len_r[head[3:0]]} + 1'b1)
+      if (u_axi.burst_head_r.beats != {1'b0, u_check.read_len_r[head[3:0]]} + 1'b1)
         inv_read_flight = 1'b0;
       if (closing) begin
-        if (u_axi.r_count_r != u_axi.burst_head.beats - 1'b1 || u_check.r_beat_r != '0)
+        if (u_axi.r_count_r != u_axi.burst_head_r.beats - 1'b1 || u_check.r_beat_r != '0)
           inv_read_flight = 1'b0;
       end else if (u_axi.r_valid_r) begin
         if (9'(u_check.r_beat_r) != u_axi.r_count_r + 1'b1 ||
-            u_axi.r_count_r + 1'b1 >= u_axi.burst_head.beats)
+            u_axi.r_count_r + 1'b1 >= u_axi.burst_head_r.beats)
           inv_read_flight = 1'b0;
       end else begin
-        if (9'(u_check.r_beat_r) != u_axi.r_count_r || u_axi.r_count_r >= u_axi.burst_head.beats)
+        if (9'(u_check.r_beat_r) != u_axi.r_count_r || u_axi.r_count_r >= u_axi.burst_head_r.beats)
           inv_read_flight = 1'b0;
       end
     end
