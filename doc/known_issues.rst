@@ -10,41 +10,46 @@ Timing and layout
 -----------------
 
 * Layout sign-off (``make pnr-unit``) is met on this release's RTL by the
-  SOVA engine at its layout set, the sync unit's sector start FIFO
-  (``sbr_fifo``), preamble detector and writer, ``sbr_defect`` and
-  ``sbr_timing``, and on RTL that this release does not change by the BMU
-  lane and the equalizer track at its layout size. The engine passed in its
-  fifth attempt, the first with the 20 ps hold margin (:doc:`results`).
+  SOVA engine at its layout set, the front-end lane, the sync unit's soft
+  mark search, sector start FIFO (``sbr_fifo``), preamble detector and
+  writer, ``sbr_defect`` and ``sbr_timing``, and on RTL that this release
+  does not change by the BMU lane and the equalizer track at its layout
+  size. The engine passed in its fifth attempt, the first with the 20 ps
+  hold margin (:doc:`results`).
 
-* The register unit fails layout on this release's RTL. Detailed placement
-  failed after the CTS hold repair in both attempts, at 45 % utilization
-  (4,822 hold buffers) and at 30 % (5,839 failing endpoints, the worst at
-  -182 ps on the status queue's inputs, 547 instances left unplaced), and
-  the unit is listed as a miss. The -15.5 ps hold figure of its earlier
-  layout is of the RTL before its macro inputs were registered and of the
-  earlier hook.
+* The register unit, the scheduler, the sync unit's sequencer, the reduced
+  sample buffer, the AXI manager and the LLR unit have no finished layout,
+  and each is a listed miss. With the earlier port clock latencies the
+  first four failed their hold repair after CTS: detailed placement failed
+  on the register unit at 45 % and 30 % utilization (4,822 hold buffers,
+  then 5,839 endpoints from -182 ps), on the scheduler at 45 % and 35 %
+  (9 and 62 buffers unplaced) and on the sample buffer at 45 %, and the
+  sequencer's repair reached its buffer limit at 7 % after its pin
+  placement failed at 8 %. With the ports on a reference pin all four pass
+  CTS and global routing (setup +427.0, +1.9, +79.7 and +428.0 ps in the
+  flow's report), but none has been routed in detail: REGSROUTE The
+  scheduler and the sample buffer need 12 to 15 GB for it and could not
+  share the machine, and the sequencer's detailed routing passed 20 GB in
+  its first iteration on its 7 % die and was stopped. The AXI manager's
+  first layout was stopped in global routing for the reference-pin flow;
+  its second passes CTS (6,685 hold buffers) and global routing (+186.0 ps
+  of setup, +10.4 ps of hold) and was not routed in detail. The LLR unit's
+  only layout, with the earlier latencies, was stopped in global routing
+  after its repair had added 3,460 hold buffers.
 
-* The scheduler, the front-end lane, the AXI manager, the LLR unit, the
-  reduced sample buffer and the sync unit's soft mark search and sequencer
-  have no layout result on this release's RTL yet. The scheduler's first
-  attempt failed detailed placement at 45 % utilization on 9 hold buffers,
-  so its entry now sets 35 %. The sequencer's first attempt, at 8 %, failed
-  pin placement with a die edge 3 um short, so its entry sets 7 %.
-
-* The layout's port delays refer to a virtual clock that stands for the
-  neighbors' flip-flops. After clock-tree synthesis ``syn/pnr_cts_post.tcl``
-  gives it the mean of the unit's earliest clock arrivals (the fast
-  corner's), less 50 ps, as its early latency and the mean of the latest
-  (the slow corner's) as its late latency, and sign-off
-  (``syn/pnr_signoff.tcl``) sets each corner's own mean on the routed tree.
-  The repair therefore sees each input no later than sign-off does at the
-  corner that limits the check, and the outputs pessimistically by the
-  difference of the two means (87 ps on the timing unit). The layouts of the
-  BMU lane and the equalizer track, whose RTL this release does not change,
-  were made with the earlier hook's single figure, and those of the defect
-  and timing units with the early and late latencies but without the 50 ps
-  margin. That a neighbor's clock arrives with ours is unconfirmed until a
-  block-level layout.
+* After clock-tree synthesis the layout's port delays refer to the clock
+  pin of the unit's flip-flop nearest the mean arrival at both corners
+  (``syn/pnr_cts_post.tcl``), and sign-off times them against the same pin.
+  The earlier hooks set one source latency for both corners on a virtual
+  clock, which made the register unit's repair buffer every output and its
+  inputs at the slow corner. OpenSTA does not remove the clock path common
+  to the reference pin and a capturing flip-flop, which makes input hold
+  checks pessimistic by up to 15 ps (fast corner) or 22 ps (slow corner).
+  Every passing layout in the table was made before this change: the BMU
+  lane and the equalizer track with one latency for both corners, the
+  defect and timing units with early and late latencies without the 50 ps
+  margin, and the others with that margin. That a neighbor's clock arrives
+  with ours is unconfirmed until a block-level layout.
 
 * The LLR unit is over 40,000 cells at the layout set with its two lanes
   (41,542), so it is laid out with one lane, and the equalizer track is

@@ -455,27 +455,204 @@ hold repair the layout was made with:
      - whole
      - this release's
      - current
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - fails: detailed placement after the CTS hold repair, at 45 % and at
-       30 % utilization
+     - —
+     - —
+     - 30 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - fails: detailed placement after the CTS hold repair, at 45 % and at 30 % utilization
+   * - ``sbr_regs``
+     - whole
+     - this release's
+     - reference pin
+     - —
+     - —
+     - 30 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - REGS3
+   * - ``sbr_scheduler``
+     - layout set
+     - this release's
+     - current
+     - —
+     - —
+     - 35 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - fails: detailed placement after the CTS hold repair (4,804 endpoints from -150.4 ps, 62 buffers unplaced), as at 45 % before
+   * - ``sbr_scheduler``
+     - layout set
+     - this release's
+     - reference pin
+     - —
+     - —
+     - 35 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - not finished: CTS repair 577 hold buffers and detailed placement passes, global routing leaves +1.9 ps of setup (flow report); detailed routing not run
+   * - ``sbr_sync_seq``
+     - whole
+     - this release's
+     - current
+     - —
+     - —
+     - 7 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - fails: the CTS hold repair reaches its buffer limit (8,103 endpoints from -208.5 ps, 6,398 buffers), after pin placement failed at 8 %
+   * - ``sbr_sync_seq``
+     - whole
+     - this release's
+     - reference pin
+     - —
+     - —
+     - 7 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - not finished: CTS repair 3,873 hold buffers and detailed placement passes, global routing +79.7 ps of setup; detailed routing stopped at 20.6 GB in its first iteration
+   * - ``sbr_sample_buffer``
+     - reduced
+     - this release's
+     - current
+     - —
+     - —
+     - 45 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - fails: detailed placement after the CTS hold repair (4,097 endpoints, 675 buffers)
+   * - ``sbr_sample_buffer``
+     - reduced
+     - this release's
+     - reference pin
+     - —
+     - —
+     - 45 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - not finished: CTS repair 1,676 hold buffers and detailed placement passes, global routing adds 815 and leaves +428.0 ps of setup; detailed routing not run
+   * - ``sbr_axi``
+     - whole
+     - this release's
+     - current
+     - —
+     - —
+     - 45 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - stopped in the repair after global routing (1,703 hold endpoints from -127.0 ps at a neighbor-buffer macro's write enable)
+   * - ``sbr_axi``
+     - whole
+     - this release's
+     - reference pin
+     - —
+     - —
+     - 45 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - not finished: CTS repair 6,685 hold buffers and detailed placement passes, global routing leaves +186.0 ps of setup and +10.4 ps of hold at that macro pin; detailed routing not run
+   * - ``sbr_llr``
+     - layout set, one lane
+     - this release's
+     - current
+     - —
+     - —
+     - 45 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - stopped in global routing after its repair added 3,460 hold buffers (CTS 576)
 
-Units not in the table have no layout on this release's RTL (see
-:doc:`known_issues`). The times of the rows made before the current flow are
-from the ``run_time`` file of the earlier report, and a detail that report
-did not give is marked not recorded. Those runs shared the machine at a load
-of 7 to 30, so their times are long. The RAM wrappers' simulation-only checks
-(inside ```ifndef SYNTHESIS``) changed after these layouts and the
-gate-level runs. The flow reads the RTL with ``SYNTHESIS`` defined and
-assertions ignored, so their netlists are those of the final RTL.
+Every unit of the layout list has a row. A unit whose layout did not finish
+has a dash for the figures of the report and says in its last column how far
+it came, with the flow's own figures. The times of the rows made before the
+current flow are from the ``run_time`` file of the earlier report, and a
+detail that report did not give is marked not recorded. Those runs shared
+the machine at a load of 7 to 30, so their times are long. The RAM
+wrappers' simulation-only checks (inside ```ifndef SYNTHESIS``), the
+register block's command range check, the AXI manager's renamed burst head
+register and the new assertions changed after some of these layouts. The
+flow reads the RTL with ``SYNTHESIS`` defined and assertions ignored, and
+the range check changes only the register unit, whose reference-pin row is
+of the RTL with it.
+
+The units with a "current" row that failed were laid out again with the
+reference pin, which took their hold repair after CTS from thousands of
+port paths to a few hundred (register unit 5,839 endpoints under 20 ps
+before, 1,081 after; scheduler 4,804 and 1,061; sequencer 8,103 and 1,681;
+sample buffer 4,097 and 1,167). Detailed routing needs 13 to 15 GB for the
+register unit and the scheduler, so on this 24 GB machine only one of them
+can route at a time. The sequencer's die at 7 % utilization is about
+790 um on a side for its 8,210 port bits, and its detailed routing passed
+20 GB in its first iteration, so it was stopped. The AXI manager's repair
+after CTS added 6,685 hold buffers for 1,878 endpoints, and the worst hold
+endpoint in both of its layouts is a neighbor-buffer macro's write enable.
+Where those buffers went was not analysed.
 
 The engine's row is its fifth attempt and the first with the 20 ps hold
 margin. The earlier four are described under `Earlier layouts`_.
@@ -654,15 +831,15 @@ CI run
 ------
 
 One run of ``bash .ci/run`` on the final RTL and tests, from a fresh clone
-with an empty HOME on all 8 cores, took 816 s for its checks and ended with
-304 passed and 0 failed. ``make formal`` ran first and alone in 216 s, and
-then side by side ``make coverage`` took 518 s (300 tests passed), lint
-600 s, elaboration 359 s and mutants 353 s. Four layouts, stopped for the
-run, held about 9 GB of the machine's memory. This release was not timed on
-two cores. The previous release took 1,640 s for its checks under
-``taskset -c 0,1`` (limit 100 minutes), and this one adds about two minutes
-of CPU in ``make formal`` for the metric-spread and bus proofs and about
-140 s of mutants.
+with an empty HOME on all 8 cores, took 745 s for its checks and ended with
+323 passed and 0 failed. ``make formal`` ran first and alone in 232 s, and
+then side by side ``make coverage`` took 432 s (319 tests passed), lint
+513 s, elaboration 316 s and mutants 300 s. No layout ran beside it, and
+the machine's memory in use peaked at about 10.7 GB. This release was not
+timed on two cores. The previous release took 1,640 s for its checks under
+``taskset -c 0,1`` (limit 100 minutes). This one adds CPU in ``make formal``, about
+two minutes for the metric-spread and the first bus proofs and about 170 s
+for the nine bus proofs closed later, and about 140 s of mutants.
 
 Long runs
 ---------
