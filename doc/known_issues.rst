@@ -27,7 +27,9 @@ Timing and layout
   sequencer's repair reached its buffer limit at 7 % after its pin
   placement failed at 8 %. With the ports on a reference pin all four pass
   CTS and global routing (setup +427.0, +1.9, +79.7 and +428.0 ps in the
-  flow's report), but none has been routed in detail: REGSROUTE The
+  flow's report), but none has been routed in detail. The register unit's
+  detailed routing was stopped by the out-of-memory killer at 14.2 GB when
+  the sequencer's grew beside it. The
   scheduler and the sample buffer need 12 to 15 GB for it and could not
   share the machine, and the sequencer's detailed routing passed 20 GB in
   its first iteration on its 7 % die and was stopped. The AXI manager's

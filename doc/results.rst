@@ -482,7 +482,7 @@ hold repair the layout was made with:
      - —
      - —
      - —
-     - REGS3
+     - not finished: CTS repair 447 hold buffers and detailed placement passes, global routing adds 103 and leaves +427.0 ps of setup; detailed routing stopped by the out-of-memory killer at 14.2 GB in its second iteration, when the sequencer's routing grew beside it
    * - ``sbr_scheduler``
      - layout set
      - this release's
