@@ -29,12 +29,13 @@ Timing and layout
   CTS and global routing (setup +427.0, +1.9, +79.7 and +428.0 ps in the
   flow's report), but none has been routed in detail. The register unit's
   detailed routing was stopped by the out-of-memory killer at 14.2 GB when
-  the sequencer's grew beside it. The
-  scheduler and the sample buffer need 12 to 15 GB for it and could not
-  share the machine, and the sequencer's detailed routing passed 20 GB in
-  its first iteration on its 7 % die and was stopped. The AXI manager's
-  first layout was stopped in global routing for the reference-pin flow;
-  its second passes CTS (6,685 hold buffers) and global routing (+186.0 ps
+  the sequencer's grew beside it. Detailed
+  routing took 13.8 GB on the engine and 14.2 GB on the register unit, so
+  on this 24 GB machine one such run goes at a time, and the scheduler and
+  the sample buffer were not routed in the time left. The sequencer's
+  detailed routing passed 20 GB in its first iteration on its 7 % die and
+  was stopped. The AXI manager's first layout was stopped in global routing
+  for the reference-pin flow, and its second passes CTS (6,685 hold buffers) and global routing (+186.0 ps
   of setup, +10.4 ps of hold) and was not routed in detail. The LLR unit's
   only layout, with the earlier latencies, was stopped in global routing
   after its repair had added 3,460 hold buffers.
