@@ -38,7 +38,8 @@ registers, stream formats and the decoder contract are in
 These are built and pass their own tests:
 
 * Register block: APB4 with PSTRB and PSLVERR, zone table in a RAM, sector
-  command queue with command preparation and neighbor prefetch, status queue
+  command queue with a range check of each command, command preparation and
+  neighbor prefetch, status queue
   with per-sector statistics (MSE per track, erased steps, defect events, sync
   retries, LLR quality), a variance floor per track in each zone, error
   counters with saturation and clear, interrupts, datapath soft reset with
