@@ -39,11 +39,10 @@ These are built and pass their own tests:
 
 * Register block: APB4 with PSTRB and PSLVERR, zone table in a RAM, sector
   command queue with a range check of each command, command preparation and
-  neighbor prefetch, status queue
-  with per-sector statistics (MSE per track, erased steps, defect events, sync
-  retries, LLR quality), a variance floor per track in each zone, error
-  counters with saturation and clear, interrupts, datapath soft reset with
-  drain.
+  neighbor prefetch, status queue with per-sector statistics (MSE per track,
+  erased steps, defect events, sync retries, LLR quality), a variance floor
+  per track in each zone, error counters with saturation and clear,
+  interrupts, datapath soft reset with drain.
 * Reader front end: DC and baseline correction, AGC that acquires on the
   preamble against its own target and tracks slowly on data (the zone's shift
   plus 4), clip flags, 4-tap fractional-delay interpolator with integer delay.
