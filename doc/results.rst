@@ -85,36 +85,6 @@ run is of the previous release's RTL.
      - 54
      - +268.7 ps
      - -50.0 ps
-   * - ``sbr_frontend_lane``
-     - whole
-     - this release's
-     - current
-     - 24,810
-     - 0
-     - 46 %
-     - +124.2
-     - +63.8
-     - +967.4
-     - +19.5
-     - 0
-     - 5,793 s
-     - 4,518 s, 7.4 GB
-     - passes
-   * - ``sbr_sync_soft``
-     - whole
-     - this release's
-     - current
-     - 28,589
-     - 0
-     - 46 %
-     - +113.4
-     - +69.3
-     - +799.7
-     - +19.6
-     - 0
-     - 7,454 s
-     - 5,434 s, 8.2 GB
-     - passes
    * - ``sbr_bmu_lane``
      - 10
      - 44,167
@@ -421,6 +391,36 @@ hold repair the layout was made with:
      - 2,960 s
      - not recorded
      - passes
+   * - ``sbr_frontend_lane``
+     - whole
+     - this release's
+     - current
+     - 24,810
+     - 0
+     - 46 %
+     - +124.2
+     - +63.8
+     - +967.4
+     - +19.5
+     - 0
+     - 5,793 s
+     - 4,518 s, 7.4 GB
+     - passes
+   * - ``sbr_sync_soft``
+     - whole
+     - this release's
+     - current
+     - 28,589
+     - 0
+     - 46 %
+     - +113.4
+     - +69.3
+     - +799.7
+     - +19.6
+     - 0
+     - 7,454 s
+     - 5,434 s, 8.2 GB
+     - passes
    * - ``sbr_bmu_lane``
      - whole
      - unchanged since the previous release
@@ -465,7 +465,6 @@ hold repair the layout was made with:
      - —
      - —
      - —
-     - —
      - fails: detailed placement after the CTS hold repair, at 45 % and at 30 % utilization
    * - ``sbr_regs``
      - whole
@@ -474,7 +473,6 @@ hold repair the layout was made with:
      - —
      - —
      - 30 %
-     - —
      - —
      - —
      - —
@@ -497,7 +495,6 @@ hold repair the layout was made with:
      - —
      - —
      - —
-     - —
      - fails: detailed placement after the CTS hold repair (4,804 endpoints from -150.4 ps, 62 buffers unplaced), as at 45 % before
    * - ``sbr_scheduler``
      - layout set
@@ -506,7 +503,6 @@ hold repair the layout was made with:
      - —
      - —
      - 35 %
-     - —
      - —
      - —
      - —
@@ -529,7 +525,6 @@ hold repair the layout was made with:
      - —
      - —
      - —
-     - —
      - fails: the CTS hold repair reaches its buffer limit (8,103 endpoints from -208.5 ps, 6,398 buffers), after pin placement failed at 8 %
    * - ``sbr_sync_seq``
      - whole
@@ -538,7 +533,6 @@ hold repair the layout was made with:
      - —
      - —
      - 7 %
-     - —
      - —
      - —
      - —
@@ -561,7 +555,6 @@ hold repair the layout was made with:
      - —
      - —
      - —
-     - —
      - fails: detailed placement after the CTS hold repair (4,097 endpoints, 675 buffers)
    * - ``sbr_sample_buffer``
      - reduced
@@ -570,7 +563,6 @@ hold repair the layout was made with:
      - —
      - —
      - 45 %
-     - —
      - —
      - —
      - —
@@ -593,7 +585,6 @@ hold repair the layout was made with:
      - —
      - —
      - —
-     - —
      - stopped in the repair after global routing (1,703 hold endpoints from -127.0 ps at a neighbor-buffer macro's write enable)
    * - ``sbr_axi``
      - whole
@@ -609,7 +600,6 @@ hold repair the layout was made with:
      - —
      - —
      - —
-     - —
      - not finished: CTS repair 6,685 hold buffers and detailed placement passes, global routing leaves +186.0 ps of setup and +10.4 ps of hold at that macro pin; detailed routing not run
    * - ``sbr_llr``
      - layout set, one lane
@@ -618,7 +608,6 @@ hold repair the layout was made with:
      - —
      - —
      - 45 %
-     - —
      - —
      - —
      - —
