@@ -227,10 +227,11 @@ Verification gaps
   14 dB, the sliced-bit search 9, 24, 28 and 32 of 32, the 224-bit first
   sector 16 of 16, and three-track soft sync 2 of 2 at 14 dB.
 
-* The 200-sector throughput runs have not run with the stricter a-priori
-  check, which fails on an answer whose first beat is not taken when it is
-  offered (to the cycle at the bounds, within 16 cycles for the random
-  decoder). The 10-sector runs pass with it.
+* The 200-sector throughput run at the contract's bounds has not run with
+  the stricter a-priori check, which fails on an answer whose first beat is
+  not taken when it is offered (to the cycle at the bounds, within 16 cycles
+  for the random decoder). The run with the random decoder and the
+  10-sector runs pass with it.
 
 * Every Verilator run starts from a random state drawn from a seed that the
   test fixes (:doc:`verification`), so a run tries one start pattern, and
@@ -275,13 +276,9 @@ Verification gaps
   ``test_top_throughput_short_random``) pass on this release's RTL, and in
   each a beat waited through every cycle of every hold (200 holds of
   36 cycles, ten holds of 36 cycles, and 27 random holds of 193 cycles in
-  all). In the 200-sector run with the random decoder every check but the
-  model comparison of sector 100 passed on this release's RTL, and a beat
-  waited through every cycle of its 572 holds (1 to 33 cycles, 3,978 in
-  all). That comparison was stopped by the out-of-memory killer, so the run
-  has not passed, and the table still gives its figures from the previous
-  release's RTL with the earlier placement (at random times within a
-  sector's first 8,000 cycles).
+  all). The 200-sector run with the random decoder passes on this release's RTL,
+  from a random initial state and with the stricter a-priori check, and a
+  beat waited through every cycle of its 572 holds (1 to 33 cycles each).
   ``test_top_decoder_llr_backpressure_in_iteration`` holds for 67 cycles
   after the middle beat of its iteration, and the random tests
   (``test_top_random.py``) give each sector up to four holds, 45 cycles at
@@ -376,8 +373,9 @@ Model
   check of the run at the bounds took 24 minutes and 4.8 GB. While layouts
   shared the machine the out-of-memory killer stopped earlier attempts at
   the sector-100 comparison four times. On this release's RTL it stopped the
-  random decoder's check twice, once at 2.6 GB and once at 4.2 GB after 24
-  minutes in that comparison.
+  random decoder's check three times, at 2.6 GB, at 4.2 GB and once in the
+  simulation, before the run passed whole (38.8 minutes with its
+  comparisons while running) on a machine with one layout beside it.
 
 * The model's memory used to grow faster than the cycle count. The timing
   model kept a flag for every cycle since reset, and the sample path's

@@ -844,12 +844,14 @@ context budget, decoder margin and 10-sector throughput figures of the
 README. The long random seeds and the iteration backpressure test then got
 holds that must meet a waiting beat, and they pass on the final RTL. With the
 new hold placement the 200-sector throughput run at the contract's bounds
-passes on this release's RTL, and the one with a random decoder has not
-completed its checks (see :doc:`known_issues`).
+passes on this release's RTL, and the one with a random decoder passes on
+it too, from a random initial state and with the stricter a-priori check.
 
-All these long runs started every simulation from zeros. Every run now
-starts from a random initial state, and of the long tier only
-``test_top_onetrack_random_initial_state`` has run that way.
+Those long runs started every simulation from zeros. The long tier was
+then run from random initial states with the quick top-level tests, and 195
+of 197 passed. The two that failed compared runs of different seeds value
+for value and now share one seed, and both pass
+(:doc:`known_issues`).
 
 No commit of this release changes the reference model (``dv/model``). Its
 last changes came in the previous release: the preamble frequency estimate,

@@ -162,7 +162,7 @@ Some runs on this release's RTL came before a later change of it, and
 | Latency, 4 KB one-track sector | `make latency` | this release's | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
 | Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | this release's | engine occupancy 92.2 % (target 85 %) with TREADY held low for 36 cycles after the 60th beat before the end of each first pass, no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,101 to 1,145 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats), a beat waiting through every cycle of all 200 holds |
-| Throughput, the same with a random decoder inside the contract | `make throughput` | previous release's | engine occupancy 92.4 % with holds at random times, no overflow or abort, 400 clean status records, a-priori 3,427 to 6,923 cycles after the first pass, the last first-pass LLR 1,065 to 1,194 cycles after the last data sample, no bit error, the first ten sectors and sector 100 equal to the model |
+| Throughput, the same with a random decoder inside the contract, up to four TREADY holds a sector after random first-pass beats | `make throughput` | this release's | engine occupancy 92.4 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer taken when offered, 3,459 to 6,921 cycles after the first pass, the last first-pass LLR 1,065 to 1,196 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model, a beat waiting through every cycle of all 572 holds (1 to 33 cycles each) |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's | 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
 
 ### Decoder contract
