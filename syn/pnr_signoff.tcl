@@ -46,6 +46,8 @@ puts "PNR_NETS $nets $routed"
 # the mean over the unit's registers are given for the record. A clock pin's
 # earliest arrival over the corners is the fast corner's (BC) and its latest
 # the slow corner's (WC).
+# Arrivals are read only after a full timing update, which builds the graph
+report_worst_slack -max -digits 1
 set reference [sdc_reference_pin $::env(RESULTS_DIR)/6_final.sdc]
 puts "PNR_IO_REFERENCE [get_full_name $reference]"
 set io_property(WC) arrival_max_rise
