@@ -470,17 +470,17 @@ hold repair the layout was made with:
      - whole
      - this release's
      - reference pin
-     - —
-     - —
-     - 30 %
-     - —
-     - —
-     - —
-     - —
-     - —
-     - —
-     - —
-     - not finished: CTS repair 447 hold buffers and detailed placement passes, global routing adds 103 and leaves +427.0 ps of setup; detailed routing stopped by the out-of-memory killer at 14.2 GB in its second iteration, when the sequencer's routing grew beside it
+     - 30,425
+     - 8
+     - 33 %
+     - +445.0
+     - +47.2
+     - +777.7
+     - +22.7
+     - 0
+     - 4,982 s
+     - 2,089 s, 14.2 GB
+     - passes
    * - ``sbr_scheduler``
      - layout set
      - this release's
@@ -630,8 +630,12 @@ flow reads the RTL with ``SYNTHESIS`` defined and assertions ignored, and
 the range check changes only the register unit, whose reference-pin row is
 of the RTL with it.
 
-The units with a "current" row that failed were laid out again with the
-reference pin, which took their hold repair after CTS from thousands of
+The register unit's reference-pin row is its third attempt, on the RTL with
+the command range check. Its first detailed routing was stopped by the
+out-of-memory killer at 14.2 GB when the sequencer's grew beside it, and the
+same ``make pnr-unit`` then resumed from global routing, so its flow time
+counts the second detailed routing only. The units with a "current" row that
+failed were laid out again with the reference pin, which took their hold repair after CTS from thousands of
 port paths to a few hundred (register unit 5,839 endpoints under 20 ps
 before, 1,081 after; scheduler 4,804 and 1,061; sequencer 8,103 and 1,681;
 sample buffer 4,097 and 1,167). Detailed routing needs 13 to 15 GB for the
