@@ -36,7 +36,7 @@ PNR_UTILIZATION_sbr_timing := 25
 # latencies its hold repair added 4,822 buffers at 45 %, and detailed
 # placement failed after it at 45 % and at 30 %. With the ports on a
 # reference pin the repair at 30 % adds 528 buffers and detailed placement
-# passes. The unit has not been routed since.
+# passes, and the unit signs off (doc/results.rst).
 PNR_UTILIZATION_sbr_regs := 30
 
 # The scheduler's hold repair put 15.9 % more area near the decision store's
