@@ -819,8 +819,8 @@ the shared 8-core machine. Times are wall-clock.
      - 1,923 s in all, with the mapping at 2.38 GB at its peak.
    * - Netlist
      - ``make gate-netlist``
-     - Through the hierarchy the reduced top is 1,082,047 standard cells and
-       304 RAM macros, with 101,299 flip-flops and 14 clock gates.
+     - Through the hierarchy the reduced top is 1,115,868 standard cells and
+       304 RAM macros, with 101,291 flip-flops and 14 clock gates.
    * - Simulation view
      - ``make gate-reset``
      - Yosys wrote it in 192 s. It needs about 6.7 GB.
