@@ -816,7 +816,7 @@ the shared 8-core machine. Times are wall-clock.
      - Result
    * - Synthesis
      - ``make gate-netlist``
-     - 1,923 s in all, with the mapping at 2.38 GB at its peak.
+     - 2,074 s in all, with the mapping at 2.38 GB at its peak.
    * - Netlist
      - ``make gate-netlist``
      - Through the hierarchy the reduced top is 1,115,868 standard cells and

@@ -83,8 +83,9 @@ Timing and layout
 * The reduced top's netlist (``make gate-netlist``) grew from 1,082,047 to
   1,115,868 cells (3.1 %) and lost 8 flip-flops between the run before the
   register block's command range check and the run after it. The range
-  check is the only change of synthesized RTL between them, and it cannot
-  account for that many cells. The cause was not looked for.
+  check is the only change of synthesized RTL between them, and a few
+  comparators and two sticky bits should not add that many cells. The cause
+  was not looked for.
 
 * The full-size ``make synth`` was last run on the previous release's RTL.
   The units that changed since were synthesized alone with
