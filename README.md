@@ -211,7 +211,7 @@ Some runs on this release's RTL came before a later change of it, and
 | Reset from X, reduced top | `make gate-reset` | this release's | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, on the simulation view of the netlist, about 4 minutes to write the view and 6 to compile and run) |
 | Two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's | passes, every LLR beat, AFE code and status word equal to the model (330 s to build and run) |
 | The same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's | passes, every LLR beat, AFE code and status word equal to the model (138 s to build and run) |
-| The same test on the whole netlist | `make gate-test` | this release's before the command range check | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 825 s to build and run) |
+| The same test on the whole netlist | `make gate-test` | this release's | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 712 s to build and run) |
 
 ### Regression
 
