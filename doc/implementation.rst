@@ -823,25 +823,25 @@ the shared 8-core machine. Times are wall-clock.
        304 RAM macros, with 101,291 flip-flops and 14 clock gates.
    * - Simulation view
      - ``make gate-reset``
-     - Yosys wrote it in 192 s. It needs about 6.7 GB.
+     - Yosys wrote it in 192 s in the run before the command range check. It needs about 6.7 GB.
    * - Reset from X
      - ``make gate-reset``
      - Passes. The handshake outputs are low from the second edge under
        reset, and every control output is known in each of the 200 cycles
-       after it. Icarus took 396 s to compile the view and run the test, and
+       after it. In the run before the command range check Icarus took 396 s to compile the view and run the test, and
        its compile needs 7.35 GB. It ran beside a layout in detailed routing,
        and the out-of-memory killer stopped the layout rather than the
        compile.
    * - One-track test, whole netlist
      - ``make gate-test``
      - Passes. Both sectors sync, and all 64 LLR beats, every AFE code and
-       every status word equal the model's. The build and run took 825 s. On
+       every status word equal the model's. The build and run took 712 s. On
        the previous release's RTL the 13 block libraries took at most 947 MB
        each in Verilator, built two at a time, and the testbench's
        verilation 2.41 GB.
    * - One-track test, engines from the netlist
      - ``make gate-test-engine``
-     - Passes, with the same comparison. The build and run took 271 s.
+     - Passes, with the same comparison. The build and run took 330 s.
    * - One-track test, port units from the netlist
      - ``make gate-test-ports``
-     - Passes, with the same comparison. The build and run took 104 s.
+     - Passes, with the same comparison. The build and run took 138 s.
