@@ -500,17 +500,17 @@ hold repair the layout was made with:
      - layout set
      - this release's
      - reference pin
-     - —
-     - —
-     - 35 %
-     - —
-     - —
-     - —
-     - —
-     - —
-     - —
-     - —
-     - not finished: CTS repair 577 hold buffers and detailed placement passes, global routing leaves +1.9 ps of setup (flow report); detailed routing not run
+     - 34,589
+     - 37
+     - 37 %
+     - +17.9
+     - +36.3
+     - +679.8
+     - +17.3
+     - 0
+     - 5,338 s
+     - 2,272 s, 12.6 GB
+     - passes
    * - ``sbr_sync_seq``
      - whole
      - this release's
@@ -638,9 +638,8 @@ counts the second detailed routing only. The units with a "current" row that
 failed were laid out again with the reference pin, which took their hold repair after CTS from thousands of
 port paths to a few hundred (register unit 5,839 endpoints under 20 ps
 before, 1,081 after; scheduler 4,804 and 1,061; sequencer 8,103 and 1,681;
-sample buffer 4,097 and 1,167). Detailed routing needs 13 to 15 GB for the
-register unit and the scheduler, so on this 24 GB machine only one of them
-can route at a time. The sequencer's die at 7 % utilization is about
+sample buffer 4,097 and 1,167). Detailed routing took 14.2 GB on the register unit and 12.6 GB on the
+scheduler, so on this 24 GB machine only one of them can route at a time. The sequencer's die at 7 % utilization is about
 790 um on a side for its 8,210 port bits, and its detailed routing passed
 20 GB in its first iteration, so it was stopped. The AXI manager's repair
 after CTS added 6,685 hold buffers for 1,878 endpoints, and the worst hold
