@@ -631,20 +631,22 @@ the range check changes only the register unit, whose reference-pin row is
 of the RTL with it.
 
 The register unit's reference-pin row is its third attempt, on the RTL with
-the command range check. Its first detailed routing was stopped by the
-out-of-memory killer at 14.2 GB when the sequencer's grew beside it, and the
+the command range check. Its first detailed routing was stopped by the out-
+of-memory killer at 14.2 GB when the sequencer's grew beside it, and the
 same ``make pnr-unit`` then resumed from global routing, so its flow time
 counts the second detailed routing only. The units with a "current" row that
-failed were laid out again with the reference pin, which took their hold repair after CTS from thousands of
-port paths to a few hundred (register unit 5,839 endpoints under 20 ps
-before, 1,081 after; scheduler 4,804 and 1,061; sequencer 8,103 and 1,681;
-sample buffer 4,097 and 1,167). Detailed routing took 14.2 GB on the register unit and 12.6 GB on the
-scheduler, so on this 24 GB machine only one of them can route at a time. The sequencer's die at 7 % utilization is about
-790 um on a side for its 8,210 port bits, and its detailed routing passed
-20 GB in its first iteration, so it was stopped. The AXI manager's repair
-after CTS added 6,685 hold buffers for 1,878 endpoints, and the worst hold
-endpoint in both of its layouts is a neighbor-buffer macro's write enable.
-Where those buffers went was not analysed.
+failed were laid out again with the reference pin, which took their hold
+repair after CTS from thousands of port paths to a few hundred (register
+unit 5,839 endpoints under 20 ps before, 1,081 after; scheduler 4,804 and
+1,061; sequencer 8,103 and 1,681; sample buffer 4,097 and 1,167). Detailed
+routing took 14.2 GB on the register unit and 12.6 GB on the scheduler, so
+on this 24 GB machine only one of them can route at a time. The sequencer's
+die at 7 % utilization is about 790 um on a side for its 8,210 port bits,
+and its detailed routing passed 20 GB in its first iteration, so it was
+stopped. The AXI manager's repair after CTS added 6,685 hold buffers for
+1,878 endpoints, and the worst hold endpoint in both of its layouts is a
+neighbor-buffer macro's write enable. Where those buffers went was not
+analysed.
 
 The engine's row is its fifth attempt and the first with the 20 ps hold
 margin. The earlier four are described under `Earlier layouts`_.

@@ -41,6 +41,7 @@ PNR_UTILIZATION_sbr_regs := 30
 
 # The scheduler's hold repair put 15.9 % more area near the decision store's
 # inputs, and at 45 % detailed placement could not place 9 of the buffers.
+# With the ports on a reference pin it signs off at 35 % (doc/results.rst).
 PNR_UTILIZATION_sbr_scheduler := 35
 
 # The sequencer has 8,210 port bits for a small core, which need a die edge
