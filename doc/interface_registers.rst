@@ -399,56 +399,68 @@ queue holds 8 commands. The command that has taken a slot has left the queue.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 18 54
+   :widths: 18 10 18 8 46
 
    * - Word
      - Bits
      - ``cmd_t`` field
+     - Reset
      - Meaning
    * - ``CMD_WORD0``
      - 7:0
      - tag
+     - 0
      - Sector tag, returned in the status record and the stream sideband
    * - ``CMD_WORD0``
      - 10:8
      - zone
+     - 0
      - Zone table entry
    * - ``CMD_WORD0``
      - 13:12
      - mode
+     - 0
      - 0 one track, 1 two tracks, 2 three tracks
    * - ``CMD_WORD0``
      - 17:16
      - iterations
+     - 0
      - Global iterations after the first pass
    * - ``CMD_WORD0``
      - 20
      - hold
+     - 0
      - Hold the sector for retry after its last pass
    * - ``CMD_WORD0``
      - 21
      - nbr_enable
+     - 0
      - Fetch the neighbor track K
    * - ``CMD_WORD0``
      - 22
      - capture
+     - 0
      - Diagnostic capture of this sector
    * - ``CMD_WORD0``
      - 27:24
      - llr_scale
+     - 0
      - LLR scale
    * - ``CMD_WORD1``
      - 15:0
      - data_len
+     - 0
      - Data bits a track, a multiple of 16 from 16 to 36,864
    * - ``CMD_WORD2``
      - 31:0
      - nbr_addr[31:0]
+     - 0
      - Byte address of K's data bit 0, a multiple of 16 when ``nbr_enable``
        is set
    * - ``CMD_WORD3``
      - 7:0
      - nbr_addr[39:32]
+     - 0
      -
 
 The register block checks the staged command when ``CMD_PUSH`` is written.
