@@ -190,9 +190,11 @@ An update is made for a word when all of these hold for that word:
   itself does update.
 
 The 2T preamble is a single tone, so adapting on it would let the coefficients
-drift along directions the tone does not see. That is why LMS waits for the
-sync mark. A failed reader's samples are zero, so its coefficients stay where
-the seed put them.
+drift along directions the tone does not see. LMS therefore pauses from the
+preamble's detection to the sync pulse, while ``i_seq.preamble`` is high.
+Before the detection T1 and T2 adapt, on the preamble and on whatever the read
+gate covers ahead of it, and T0 adapts only once K is in use. A failed
+reader's samples are zero, so its coefficients stay where the seed put them.
 
 The error of the word presented in cycle c changes the coefficients used by the
 word presented in cycle c + 12 for T0, c + 14 for T1 and c + 16 for T2. A word
