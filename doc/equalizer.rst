@@ -258,6 +258,10 @@ sector whose sync word has ``nbr_use`` low never starts the stream, and T0 then
 holds its LMS, variance and MSE for the whole sector outside the substituted
 preamble words. The stream state is cleared at every sector start.
 
+For the steps of a neighbor beat that ended with an error response,
+``i_stream_bits`` carries the stored RDATA bits, and T0's slicer, error, LMS
+and variance use them as K like any other bits.
+
 Variance and MSE
 ----------------
 
