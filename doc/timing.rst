@@ -643,8 +643,9 @@ Hold and idle
 
 Outside tracking, and on words that fail the update rule above, PA and FA keep
 their values. The loop is idle from reset or clear until the first trigger, and
-returns to idle when ``i_seq.active`` falls. It keeps PA and FA across sectors,
-because the spindle speed does not change between them.
+again from the cycle after the first cycle with ``i_seq.active`` low. The
+update due at the end of that first cycle is still made. The loop keeps PA and
+FA across sectors, because the spindle speed does not change between them.
 
 Loss of lock
 ------------
