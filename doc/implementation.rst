@@ -303,7 +303,9 @@ they are laid out with ``SBR_LAYOUT`` defined on top of it. That define
 selects a layout set of sizes in ``sbr_pkg`` for the same RTL. Each size of
 the set removes copies of a repeated structure or moves a store out of
 flip-flops, and leaves the paths that set the unit's timing as they are.
-``SBR_LAYOUT`` is for layout only and is never simulated.
+``SBR_LAYOUT`` is for layout only and is never simulated. ``SBR_SMALL`` is a
+reduced configuration for simulation, proofs and layout, and the stated
+targets are for the full size.
 
 .. list-table::
    :header-rows: 1

@@ -14,7 +14,8 @@ load.
 Expected values come from the model or from an independent implementation
 inside a test, never from the design. The tests are pytest files in
 ``dv/tests`` and run with ``make test``. Every random test draws from a fixed
-seed.
+seed. ``SBR_SMALL`` is a reduced configuration for simulation, proofs and
+layout, and the stated targets are for the full size.
 
 Every Verilator run starts from a random initial state. ``run_sim`` in
 ``dv/tests/conftest.py`` starts each simulation binary with

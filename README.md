@@ -117,9 +117,11 @@ word. `doc/results.rst` lists the cases that are run.
 ## Building and testing
 
 Every target runs from the top of the checkout, and the build goes to
-`build/`. On a machine shared with other runs, `TEST_WORKERS` sets fewer
-pytest workers than the default of one a core. The synthesis, layout and
-gate-level targets need `FLOW_HOME` set to the OpenROAD flow directory.
+`build/`. `SBR_SMALL` is a reduced configuration for simulation, proofs and
+layout, and the stated targets are for the full size. On a machine shared
+with other runs, `TEST_WORKERS` sets fewer pytest workers than the default of
+one a core. The synthesis, layout and gate-level targets need `FLOW_HOME` set
+to the OpenROAD flow directory.
 
 | Command | What it does |
 | --- | --- |
