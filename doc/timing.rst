@@ -370,18 +370,15 @@ raised as above, and the time constant is twice as long. A first sector read
 without K starts its data from the preamble's frequency estimate, so the loop
 only has to take up what the estimate left over.
 
-Every update moves FA by a multiple of pe, so the settled code is not still.
-It wanders around the offset's code, and a single reading can be far off while
-its average is close. The figure the loop meets is the mean: over the last 512
-cycles of a first one-track sector of 8,192 bits read with K, the frequency
-code averages within 10 % of the offset's code. Before the detector took the
-error on data, a single reading at the end of the sector was only within about
-25 %, and the top-level one-track runs at +300 and −300 ppm ended at −88 and
-+70.
+Every update moves FA by a multiple of pe, so the settled code is not still
+but wanders by several codes around the offset's code. We therefore judge
+settling by the mean code over the last 512 cycles of a sector rather than by
+a single reading.
 
 The closed-loop test of the model (``test_closed_loop_frequency_settling`` in
 ``dv/tests/test_timing.py``, run by ``make test-long``, figures printed with
-``-s``) gives, for noiseless sectors with kp = 1 and ki = 2:
+``-s``) gives, for noiseless first one-track sectors of 8,192 bits read with
+K and kp = 1 and ki = 2:
 
 .. list-table::
    :header-rows: 1
