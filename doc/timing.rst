@@ -658,8 +658,9 @@ the magnitude of F_pe is greater than ``lol_threshold`` and is cleared otherwise
 ``lol_count`` is not zero, a flag is set at the end of any cycle in which the
 counter holds at least ``lol_count``, and ``o_lock_lost`` is that flag while the
 loop tracks. F_pe, the counter and the flag are cleared at the end of every
-cycle in which the loop is not tracking, so ``o_lock_lost`` falls when
-``i_seq.active`` falls or a new zero-phase start begins. A ``lol_count`` of zero
+cycle in which the loop is not tracking, so ``o_lock_lost`` falls with the
+loop's idle state (the cycle after the first cycle with ``i_seq.active`` low)
+or when a new zero-phase start begins. A ``lol_count`` of zero
 disables the check.
 
 Reset and clear
