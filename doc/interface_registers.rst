@@ -906,7 +906,8 @@ Where requests meet
        written while a capture is busy
      - The running capture is unaffected. The values apply from the next
        arming.
-   * - ``CAPTURE_CFG`` written while a capture is busy
+   * - ``CAPTURE_CFG`` written after the push of a command with ``capture``
+       set and before the end of its capture
      - The window's start and the bytes written after the change are
        undefined. Its length, addresses and status are not affected.
    * - A sector with ``capture`` set while a capture is busy
