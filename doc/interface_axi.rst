@@ -99,8 +99,11 @@ an error flag (``nbr_word_t``, bit j of ``bits`` and ``error`` is step
 
 Edge bits never carry the error flag. They are loaded when
 ``i_sector_start_valid`` names the slot, also in a sector without a fetch.
+``data_len`` in the table is that of the slot's latest fetch.
 
-The progress outputs of a slot describe its latest fetch:
+The progress outputs of a slot describe its latest fetch, and a sector start
+without a fetch leaves them as they are, even while that fetch is still in
+flight:
 
 .. list-table::
    :header-rows: 1
@@ -125,9 +128,11 @@ A beat is counted in ``o_nbr_written`` and ``o_nbr_complete`` in the second
 cycle after its R handshake, and it can be read from then on. Its error bits
 reach ``o_nbr_error_bits`` one cycle later. Because the banks' inputs are
 registered, the beat is written to its bank only in the cycle it is counted,
-and a read request taken in that cycle reaches the bank two cycles later. The
-values of a slot that has never had a fetch are meaningless, so the sequencer
-qualifies ``o_nbr_complete`` with the command's ``nbr_enable``.
+and a read request taken in that cycle reaches the bank two cycles later.
+For a sector without a fetch the outputs belong to an earlier sector, or mean
+nothing if the slot has never had a fetch. So every user qualifies them with
+the command's ``nbr_enable``: the sequencer, the BMU lanes (which read K only
+with it) and the status record.
 
 Lane reads
 ~~~~~~~~~~

@@ -252,7 +252,10 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        reads and the stream, a soft reset in mid-fetch and the clear after
        it, write channels idle without a capture. Seven knob sets vary the
        sector length, outstanding limit, error rate, backpressure and bank
-       contention.
+       contention. Four directed runs give the slot of a 480-bit sector with
+       a fetch to a shorter or a longer sector without one, once the fetch
+       is complete or while it is in flight, and check the slot's progress
+       against that fetch in every cycle.
    * - ``test_capture.py``
      - Capture unit: each source on several lanes and tracks, from the
        earliest window start on, the soft mark search, windows split at

@@ -363,10 +363,9 @@ module sbr_axi
       if (error_add_r && error_gen_r == gen_r[error_slot_r]) begin
         error_bits_r[error_slot_r] <= error_bits_r[error_slot_r] + error_count;
       end
-      if (i_sector_start_valid) begin
-        edge_loaded_r[i_sector_start.slot] <= 1'b1;
-        len_r[i_sector_start.slot]         <= i_sector_start.cmd.data_len;
-      end
+      // A sector start loads only the edge bits. Length and progress stay those
+      // of the slot's latest fetch, which may still be in flight.
+      if (i_sector_start_valid) edge_loaded_r[i_sector_start.slot] <= 1'b1;
       if (fetch_accept) begin
         gen_r[i_fetch_slot]         <= fetch_in.gen;
         fetched_r[i_fetch_slot]     <= 1'b1;

@@ -15,6 +15,12 @@ RUNS = {
     "slow_pop_slow_memory": (8, ["request_percent=100", "pop_percent=10", "gap_percent=80"]),
     "one_bank_contention": (2, ["same_bank=1", "request_percent=100", "pop_percent=100"]),
     "no_errors": (9, ["error_percent=0"]),
+    # A sector without a fetch takes the slot of a 480-bit sector with one
+    "reuse_shorter": (10, ["scenario=reuse_complete", "reuse_len=64"]),
+    "reuse_longer": (11, ["scenario=reuse_complete", "reuse_len=1024"]),
+    "reuse_shorter_during_fetch": (12, ["scenario=reuse_during_fetch", "reuse_len=64"]),
+    "reuse_longer_during_fetch": (13, ["scenario=reuse_during_fetch", "reuse_len=1024",
+                                       "error_percent=100"]),
 }
 
 

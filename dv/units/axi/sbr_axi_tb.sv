@@ -22,8 +22,11 @@ module sbr_axi_tb
   int outstanding = 4;
   int max_len = 4096;
   int same_bank = 0;
+  string scenario = "";
+  int reuse_len = 64;
   int checked_words = 0;
   int checked_stream = 0;
+  int checked_cases = 0;
 
   // DUT ports
   logic clear = 1'b0;
@@ -233,6 +236,9 @@ module sbr_axi_tb
   int max_in_flight = 0;
   int beat_in_burst = 0;
 
+  // Directed runs can hold back read data
+  bit r_block = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       arready <= 1'b0;
@@ -269,7 +275,7 @@ module sbr_axi_tb
         end
       end
       if (!(rvalid && !rready)) begin
-        if (bursts.size() > 0 && $urandom_range(99) >= gap_percent) begin
+        if (bursts.size() > 0 && !r_block && $urandom_range(99) >= gap_percent) begin
           logic [AXI_ADDR_W-1:0] beat_addr;
           beat_addr = bursts[0].addr + AXI_ADDR_W'(16 * beat_in_burst);
           for (int k = 0; k < 16; k++) rdata_axi[8*k+:8] <= mem_byte(beat_addr + AXI_ADDR_W'(k));
@@ -400,6 +406,63 @@ module sbr_axi_tb
     end
   end
 
+  // Progress of one slot against its latest fetch: 64 + 128 n after n beats,
+  // 96 + data_len once complete, never falling and complete staying high
+  int watch_slot = -1;
+  int watch_written = 0;
+  bit watch_complete = 1'b0;
+
+  always @(posedge clk) begin
+    if (watch_slot >= 0) begin
+      int written;
+      int len;
+      written = int'(nbr_written[watch_slot]);
+      len     = sectors[watch_slot].len;
+      if (nbr_complete[watch_slot]) begin
+        if (written != STEP_BIAS + len + EDGE_STEPS) begin
+          fail($sformatf("slot %0d: written %0d when complete, expected %0d", watch_slot, written,
+                         STEP_BIAS + len + EDGE_STEPS));
+        end
+      end else if (written < STEP_BIAS || (written - STEP_BIAS) % 128 != 0 ||
+                   written - STEP_BIAS >= len) begin
+        fail($sformatf("slot %0d: written %0d before the fetch of %0d bits is complete",
+                       watch_slot, written, len));
+      end
+      if (written < watch_written) begin
+        fail($sformatf("slot %0d: written fell from %0d to %0d", watch_slot, watch_written,
+                       written));
+      end
+      if (watch_complete && !nbr_complete[watch_slot]) begin
+        fail($sformatf("slot %0d: complete fell", watch_slot));
+      end
+      watch_written  = written;
+      watch_complete = nbr_complete[watch_slot];
+    end
+  end
+
+  task automatic watch(input int slot);
+    watch_written  = 0;
+    watch_complete = 1'b0;
+    watch_slot     = slot;
+  endtask
+
+  task automatic wait_complete(input int slot);
+    for (int guard = 0; guard < 5000 && !nbr_complete[slot]; guard++) step();
+    repeat (4) step();
+    if (!nbr_complete[slot]) fail($sformatf("slot %0d: fetch incomplete", slot));
+  endtask
+
+  task automatic check_fetch_end(input int slot);
+    if (int'(nbr_written[slot]) != STEP_BIAS + sectors[slot].len + EDGE_STEPS) begin
+      fail($sformatf("slot %0d: written %0d at the end, expected %0d", slot, nbr_written[slot],
+                     STEP_BIAS + sectors[slot].len + EDGE_STEPS));
+    end
+    if (int'(nbr_error_bits[slot]) != expected_error_bits(slot)) begin
+      fail($sformatf("slot %0d: %0d error bits, expected %0d", slot, nbr_error_bits[slot],
+                     expected_error_bits(slot)));
+    end
+  endtask
+
   // Fetch requests are driven from a queue by a clocked process
   typedef struct {
     int                    slot;
@@ -437,10 +500,14 @@ module sbr_axi_tb
   endtask
 
   task automatic send_start(input int slot);
+    send_command_start(slot, sectors[slot].len, 1'b1);
+  endtask
+
+  task automatic send_command_start(input int slot, input int len, input bit nbr_enable);
     sector_start                = '0;
     sector_start.slot           = SLOT_W'(slot);
-    sector_start.cmd.data_len   = STEP_W'(sectors[slot].len);
-    sector_start.cmd.nbr_enable = 1'b1;
+    sector_start.cmd.data_len   = STEP_W'(len);
+    sector_start.cmd.nbr_enable = nbr_enable;
     sector_start.edge_bits.pre  = sectors[slot].pre;
     sector_start.edge_bits.post = sectors[slot].post;
     sector_start_valid          = 1'b1;
@@ -574,8 +641,57 @@ module sbr_axi_tb
     if (arvalid || in_flight != 0) fail("AXI activity after clear");
   endtask
 
+  function automatic void new_sector(input int slot, input logic [AXI_ADDR_W-1:0] addr,
+                                     input int len);
+    sectors[slot].active  = 1'b0;
+    sectors[slot].fetched = 1'b1;
+    sectors[slot].started = 1'b0;
+    sectors[slot].addr    = addr;
+    sectors[slot].len     = len;
+    sectors[slot].pre     = {$urandom, $urandom};
+    sectors[slot].post    = $urandom;
+  endfunction
+
+  // A sector of reuse_len bits without a fetch takes the slot of a 480-bit
+  // sector with one, after its fetch is complete or while it is in flight.
+  // Then the slot's next fetch starts over.
+  task automatic run_slot_reuse(input bit during_fetch);
+    $display("TB INFO: slot reuse by a %0d-bit sector, fetch in flight %0d", reuse_len,
+             during_fetch);
+    salt = $urandom;
+    new_sector(0, random_addr(), 480);
+    r_block = during_fetch;
+    send_fetch(0, sectors[0].addr, sectors[0].len);
+    send_start(0);
+    watch(0);
+    if (!during_fetch) wait_complete(0);
+    repeat (10) step();
+
+    sectors[0].pre  = {$urandom, $urandom};
+    sectors[0].post = $urandom;
+    send_command_start(0, reuse_len, 1'b0);
+    repeat (20) step();
+    r_block = 1'b0;
+    wait_complete(0);
+    repeat (50) step();
+    check_fetch_end(0);
+    watch_slot = -1;
+    checked_cases++;
+
+    new_sector(0, random_addr(), 256);
+    send_fetch(0, sectors[0].addr, sectors[0].len);
+    send_start(0);
+    watch(0);
+    wait_complete(0);
+    check_fetch_end(0);
+    watch_slot = -1;
+    checked_cases++;
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("scenario=%s", scenario));
+    void'($value$plusargs("reuse_len=%d", reuse_len));
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("error_percent=%d", error_percent));
     void'($value$plusargs("gap_percent=%d", gap_percent));
@@ -599,15 +715,27 @@ module sbr_axi_tb
     rst_n = 1'b1;
     step();
 
-    for (int round = 0; round < rounds; round++) begin
-      run_round(round);
-      if (round % 3 == 2) run_drain();
+    if (scenario == "reuse_complete") begin
+      run_slot_reuse(1'b0);
+    end else if (scenario == "reuse_during_fetch") begin
+      run_slot_reuse(1'b1);
+    end else if (scenario != "") begin
+      fail({"unknown scenario ", scenario});
     end
 
-    $display("TB INFO: %0d words and %0d stream cycles checked, %0d bursts in flight at most",
-             checked_words, checked_stream, max_in_flight);
-    $display("TB INFO: longest wait for a bank %0d cycles", max_wait);
-    if (checked_words == 0 || checked_stream == 0) fail("nothing was checked");
+    if (scenario != "") begin
+      if (checked_cases == 0) fail("nothing was checked");
+    end else begin
+      for (int round = 0; round < rounds; round++) begin
+        run_round(round);
+        if (round % 3 == 2) run_drain();
+      end
+
+      $display("TB INFO: %0d words and %0d stream cycles checked, %0d bursts in flight at most",
+               checked_words, checked_stream, max_in_flight);
+      $display("TB INFO: longest wait for a bank %0d cycles", max_wait);
+      if (checked_words == 0 || checked_stream == 0) fail("nothing was checked");
+    end
     finish_run();
   end
 
