@@ -158,8 +158,8 @@ cycle in which the RAM reads. Bursts have these attributes:
      - 16 beats, or the beats left to the next 4 KB boundary if fewer, minus
        1. At the end of the window the rest goes out as a shorter burst.
    * - ``AWCACHE``, ``AWPROT``
-     - ``AXI_CFG.cache`` and ``AXI_CFG.prot``, sampled when the burst is
-       issued
+     - ``AXI_CFG.cache`` and ``AXI_CFG.prot`` as the register holds them in
+       the cycle before ``AWVALID`` rises
    * - ``WSTRB``
      - All ones, except in a soft reset (below)
 

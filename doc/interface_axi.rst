@@ -44,10 +44,19 @@ order. Each fetch is cut into bursts with these attributes:
        issued
 
 A 4 KB sector at an aligned address (288 beats) thus goes out as one burst
-of 256 beats and one of 32. At most ``AXI_CFG.outstanding`` bursts are in
-flight (0 counts as 1), where a burst is in flight from its AR handshake to
-its last R beat. The manager issues at most one AR every two cycles. ``RREADY``
-is high in every cycle outside reset, so the manager never stalls read data.
+of 256 beats and one of 32. The manager issues at most one AR every two
+cycles. ``RREADY`` is high in every cycle outside reset, so the manager never
+stalls read data.
+
+A burst is issued in the cycle before its ``ARVALID`` rises. It takes its
+attributes and its limit from ``AXI_CFG`` as the register holds it in that
+cycle, and it is issued only while fewer bursts than that limit are in flight.
+The limit is ``AXI_CFG.outstanding``, where 0 counts as 1, and a burst is in
+flight from its AR handshake to its last R beat. Because a burst on AR is
+never withdrawn, it counts against the limit it was issued under, so after the
+limit is lowered more bursts than the new limit can be in flight until the
+older ones finish. For example, a write of ``AXI_CFG`` with ``PREADY`` high in
+cycle A applies to the bursts whose ``ARVALID`` rises in cycle A + 2 or later.
 
 A response other than OKAY on a beat marks every K bit of that beat with the
 error flag. Such bits still count as arrived, and the BMU leaves them out of

@@ -187,7 +187,8 @@ Control and configuration
      - outstanding
      - 0x4
      - ``ctrl_t.nbr_outstanding``, the most neighbor-read bursts in flight.
-       The value 0 acts as 1.
+       The value 0 acts as 1. Each burst counts against the value it was
+       issued under (see the AXI4 manager section).
    * - ``CAPTURE_ADDR_LO``
      - 31:0
      - addr

@@ -255,7 +255,12 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        contention. Four directed runs give the slot of a 480-bit sector with
        a fetch to a shorter or a longer sector without one, once the fetch
        is complete or while it is in flight, and check the slot's progress
-       against that fetch in every cycle.
+       against that fetch in every cycle. Two more lower
+       ``AXI_CFG.outstanding`` from 6 to 0 and flip the cache and protection
+       bits in one cycle, swept from three cycles before the AR handshake of
+       a fetch's first burst to one after the second's, with ``ARREADY`` for
+       the second burst at once or three cycles late. Every burst is checked
+       against the ``AXI_CFG`` of the cycle before its ``ARVALID`` rose.
    * - ``test_capture.py``
      - Capture unit: each source on several lanes and tracks, from the
        earliest window start on, the soft mark search, windows split at
@@ -853,8 +858,9 @@ RTL, run one after the other on the shared 8-core machine at a load of about
 12. The times are user CPU time. The CPU time hardly depends on the load, but
 the wall time does (on earlier RTL the segment proof once took 175 s of wall
 time at a load of 23), which is why the time limits are several times the CPU
-figures. The nine bus-protocol runs at depth 2 and ``apb-reset`` were timed
-the same way after the helper invariants were added, at a load of about 40.
+figures. The AXI runs were timed the same way at a load of about 8, and
+``apb-zone-wait``, ``apb-read-defined`` and ``apb-reset`` at a load of about
+40.
 
 .. list-table::
    :header-rows: 1
@@ -909,17 +915,17 @@ the same way after the helper invariants were added, at a load of about 40.
      - ``make formal-axi-reset``
      - 2
      - Bitwuzla
-     - unbounded, passes (1.6 s of CPU)
+     - unbounded, passes (0.9 s of CPU)
    * - AXI valid and payload held
      - ``make formal-axi-hold``
      - 2
      - Bitwuzla
-     - unbounded, passes (1.7 s of CPU)
+     - unbounded, passes (1.2 s of CPU)
    * - AXI burst attributes
      - ``make formal-axi-attributes``
      - 2
      - Bitwuzla
-     - unbounded, passes (1.4 s of CPU)
+     - unbounded, passes (26 s of CPU)
    * - APB wait states
      - ``make formal-apb-wait-states``
      - 4
@@ -934,37 +940,37 @@ the same way after the helper invariants were added, at a load of about 40.
      - ``make formal-axi-valid-hold``
      - 2
      - Bitwuzla
-     - unbounded, passes (2.2 s of CPU)
+     - unbounded, passes (1.8 s of CPU)
    * - AXI write cache and protection
      - ``make formal-axi-write-cache``
      - 2
      - Bitwuzla
-     - unbounded, passes (2.1 s of CPU)
+     - unbounded, passes (2.0 s of CPU)
    * - AXI 4 KB boundary and write length
      - ``make formal-axi-boundary``
      - 2
      - Bitwuzla
-     - unbounded, passes (32 s of CPU)
+     - unbounded, passes (29 s of CPU)
    * - AXI read address rate
      - ``make formal-axi-read-rate``
      - 2
      - Bitwuzla
-     - unbounded, passes (28 s of CPU)
+     - unbounded, passes (30 s of CPU)
    * - AXI write data against its address
      - ``make formal-axi-write-data``
      - 2
      - Bitwuzla
-     - unbounded, passes (2.1 s of CPU)
+     - unbounded, passes (2.4 s of CPU)
    * - AXI read bursts in flight
      - ``make formal-axi-read-limit``
      - 2
      - Bitwuzla
-     - unbounded, passes (28 s of CPU)
+     - unbounded, passes (26 s of CPU)
    * - AXI write bursts in flight
      - ``make formal-axi-write-limit``
      - 2
      - Bitwuzla
-     - unbounded, passes (2.3 s of CPU)
+     - unbounded, passes (2.0 s of CPU)
    * - APB PREADY in reset
      - ``make formal-apb-reset``
      - 4
@@ -1300,10 +1306,11 @@ only for a burst whose AW and last W handshakes are both done, with its AWID.
 The register side keeps its own rules: fetch lengths are multiples of 16 up
 to 36,864 bits (address bits 3:0 stay free, because the unit ignores them),
 the drain holds until the clear, the clear lasts one cycle and comes only
-after ``o_drained`` was high, and ``AXI_CFG`` stays constant for the whole
-run. So the proofs do not cover a change of the outstanding limit while
-bursts are in flight. The capture set-up, the sequencer, the samples and the
-lane reads are free.
+after ``o_drained`` was high. ``AXI_CFG``, the capture set-up, the
+sequencer, the samples and the lane reads are free and can change in any
+cycle. The checker keeps the ``AXI_CFG`` of the cycle before each ``ARVALID``
+or ``AWVALID`` rose, and holds the burst on the bus to those values while it
+waits.
 
 The APB requester follows APB4. ``PSEL`` is low in reset, a setup cycle is
 followed by the access phase, the request holds until ``PREADY``,
@@ -1329,11 +1336,13 @@ Each group of rules is one task of ``sbr_axi_bus.sby`` or
        holds while its valid waits.
    * - ``axi-attributes``
      - ``ARID`` 0, ``AWID`` 1, INCR bursts of 16-byte beats, no lock, and
-       ``ARCACHE`` and ``ARPROT`` from ``AXI_CFG``.
+       ``ARCACHE`` and ``ARPROT`` from the ``AXI_CFG`` of the cycle before
+       ``ARVALID`` rose.
    * - ``axi-valid-hold``
      - ``AWVALID`` and ``WVALID`` hold until their ready.
    * - ``axi-write-cache``
-     - ``AWCACHE`` and ``AWPROT`` from ``AXI_CFG``.
+     - ``AWCACHE`` and ``AWPROT`` from the ``AXI_CFG`` of the cycle before
+       ``AWVALID`` rose.
    * - ``axi-boundary``
      - No read or write burst crosses a 4 KB boundary, and a write burst has
        at most 16 beats.
@@ -1343,9 +1352,10 @@ Each group of rules is one task of ``sbr_axi_bus.sby`` or
      - W beats of a burst go out only once its AW is presented, and
        ``WLAST`` marks exactly its AWLEN + 1st beat.
    * - ``axi-read-limit``
-     - A new AR is presented only while fewer read bursts than
-       ``AXI_CFG.outstanding`` (0 counts as 1) are in flight, and while
-       ``o_drained`` is high in a drain no AR is presented or in flight.
+     - An AR is presented only while fewer read bursts are in flight than
+       the ``AXI_CFG.outstanding`` (0 counts as 1) of the cycle before its
+       ``ARVALID`` rose, and while ``o_drained`` is high in a drain no AR is
+       presented or in flight.
    * - ``axi-write-limit``
      - At most 4 write bursts from ``AWVALID`` to the B handshake, and while
        ``o_drained`` is high in a drain no AW or W is presented and no
@@ -1374,14 +1384,14 @@ Each group of rules is one task of ``sbr_axi_bus.sby`` or
 
 Every run closes by k-induction with Bitwuzla, the APB wait states,
 ``PSLVERR`` and reset at depth 4 and the others at depth 2, and runs in ``make
-formal``. Six of them close on the checkers' rules alone. In the other nine,
-the induction step first failed at depth 16 (and at 24 in an earlier grouping
-of the same rules), in traces that start from a state no run from reset
-reaches and end in a violation. The checkers keep counts (bursts in flight,
-beats, wait cycles) or compare two copies, and with only the ports to go by,
-nothing tied those counts to the unit's own registers. Because the
-subordinate may hold its ready low for any number of cycles, such a state
-can last through any depth. For example, the trace of ``axi-write-cache``
+formal``. Five of them close on the checkers' rules alone. In the other ten,
+the induction step fails without helpers (for nine of them even at depth 16,
+and at 24 in an earlier grouping of the same rules), in traces that start
+from a state no run from reset reaches and end in a violation. The checkers
+keep counts (bursts in flight, beats, wait cycles) or compare two copies, and
+with only the ports to go by, nothing tied those counts to the unit's own
+registers. Because the subordinate may hold its ready low for any number of
+cycles, such a state can last through any depth. For example, the trace of ``axi-write-cache``
 starts with the capture not busy but with beats left to issue, so it is
 armed in the same cycle as a write burst is issued. The AW registers are not
 loaded in that cycle, so the burst goes out with the previous burst's cache
@@ -1391,7 +1401,7 @@ unless a drain is waiting for its clear.
 So the harnesses also assert helper invariants on the unit's registers, next
 to the checker's counts. Unlike the checkers, the helpers were written from
 the RTL. They are assertions, not assumptions, so each is proved along with
-the rule, and with them the nine runs close at depth 2. The
+the rule, and with them the ten runs close at depth 2. The
 AXI harness enables them with ``SBR_AXI_READ_HELPERS`` and
 ``SBR_AXI_WRITE_HELPERS``, the APB harness with ``SBR_APB_ZONE_HELPERS`` and
 ``SBR_APB_COPY_HELPERS``, and the sby tasks that need them set the defines.
@@ -1409,8 +1419,9 @@ AXI harness enables them with ``SBR_AXI_READ_HELPERS`` and
    * - ``inv_read_flight``
      - The outstanding count equals the checker's read bursts in flight, plus
        one while the registered last beat of a burst has yet to retire it. It
-       also equals the burst queue's level plus its head and stays within
-       ``AXI_CFG.outstanding``. The head and every queued burst have the
+       also equals the burst queue's level plus its head, and it stays within
+       15 and, while ``ARVALID`` is high, below the limit the checker keeps for
+       the burst on AR. The head and every queued burst have the
        checker's ARLEN + 1 beats, in the checker's order, and the beat counts
        of the head burst agree.
    * - ``inv_capture``
@@ -1420,7 +1431,8 @@ AXI harness enables them with ``SBR_AXI_READ_HELPERS`` and
        open.
    * - ``inv_write_issue``
      - While ``AWVALID`` is high, AWLEN is below 16, the burst stays inside
-       4 KB and the cache and protection are those of ``AXI_CFG``.
+       4 KB and the cache and protection are those the checker keeps for the
+       burst on AW.
    * - ``inv_write_flight``
      - The writer's outstanding count is at most 4 and equals the checker's
        bursts from AW to B plus the AW still waiting. It splits into bursts
@@ -1449,7 +1461,7 @@ refuse transfers from the first edge with ``i_rst_n`` low, and the rule
 checks that. AXI outputs are low even in the power-up cycle.
 
 To check that each rule can fail, we ran the proofs on scratch copies with
-one fault each. No copy was committed. For the six runs that close without
+one fault each. No copy was committed. For the five runs that close without
 helpers, the copies wrap the unit and change one output or input at the port.
 Where the committed depth is too short for the base case to reach the fault,
 the induction step fails instead, which fails the target as well, and a base
@@ -1474,9 +1486,6 @@ case of 16 cycles finds the trace.
    * - ``WDATA`` bit 0 flipped while W waits
      - ``axi-hold``
      - induction step fails, base case of 16 fails
-   * - ``ARSIZE`` 3 when ``ARADDR`` bit 4 is set
-     - ``axi-attributes``
-     - induction step fails, base case of 16 fails
    * - ``PREADY`` high in the first access cycle
      - ``apb-wait-states``
      - base case fails
@@ -1490,10 +1499,11 @@ case of 16 cycles finds the trace.
      - ``apb-reset``
      - base case fails at step 1
 
-For the nine runs with helpers, the fault is a one-line change in a copy of
-the RTL. We ran the committed task on the copy, and then a bounded run of the
-same task without the helper defines, which checks the rule alone from reset.
-A step below is a solver step of that bounded run.
+For the ten runs with helpers, the fault is a one-line change in a copy of
+the RTL, or a register and the line that reads it. We ran the committed task
+on the copy, and then a bounded run of the same task without the helper
+defines, which checks the rule alone from reset. A step below is a solver
+step of that bounded run.
 
 .. list-table::
    :header-rows: 1
@@ -1517,6 +1527,18 @@ A step below is a solver step of that bounded run.
      - ``axi-write-cache``
      - induction step fails on ``inv_write_issue``, the rule alone fails at
        step 8
+   * - ``sbr_capture_write`` takes ``AXI_CFG.cache`` through one register
+       more, so ``AWCACHE`` comes from a cycle too early
+     - ``axi-write-cache``
+     - induction step fails on ``inv_write_issue``, the rule alone fails at
+       step 8
+   * - ``sbr_axi`` drives ``ARSIZE`` 3 when ``ARADDR`` bit 4 is set
+     - ``axi-attributes``
+     - induction step fails on the rule, the rule alone fails at step 5
+   * - ``sbr_axi`` takes ``AXI_CFG.cache`` through one register more, so
+       ``ARCACHE`` comes from a cycle too early
+     - ``axi-attributes``
+     - induction step fails on the rule, the rule alone fails at step 5
    * - ``sbr_axi`` counts one beat more to the 4 KB boundary
      - ``axi-boundary``
      - induction step fails on the read 4 KB rule, the rule alone fails at
@@ -1532,14 +1554,19 @@ A step below is a solver step of that bounded run.
    * - ``sbr_axi`` keeps ``ARVALID`` high after a handshake while the fetch
        has beats left
      - ``axi-read-rate``
-     - induction step fails on the rule and ``inv_issue``, the rule alone
-       fails at step 6
+     - induction step fails on ``inv_issue`` and ``inv_read_flight``, the
+       rule alone fails at step 6
    * - ``sbr_capture_write`` puts ``WLAST`` one beat after the burst's last
      - ``axi-write-data``
      - induction step fails on ``inv_write_flight``, the rule alone fails at
        step 9
    * - ``sbr_axi`` issues a read burst while ``AXI_CFG.outstanding`` bursts
        are in flight
+     - ``axi-read-limit``
+     - induction step fails on ``inv_read_flight``, the rule alone fails at
+       step 7
+   * - ``sbr_axi`` decides a read burst with ``AXI_CFG.outstanding`` taken
+       through one register more, from a cycle too early
      - ``axi-read-limit``
      - induction step fails on ``inv_read_flight``, the rule alone fails at
        step 7
@@ -1551,7 +1578,8 @@ A step below is a solver step of that bounded run.
    * - ``sbr_capture_write`` reports its bursts done with one still
        outstanding, so a drain ends with a response owed
      - ``axi-write-limit``
-     - induction step fails on ``inv_capture``, the rule alone fails at step 9
+     - induction step fails on the drain rule and ``inv_capture``, the rule
+       alone fails at step 9
    * - ``sbr_regs_prep`` loads 161 zone words instead of 160
      - ``apb-zone-wait``
      - induction step fails on the wait bound, the rule alone fails at step

@@ -555,9 +555,16 @@ module sbr_axi
                    <= 13'h1000)
   else $error("sbr_axi: burst crosses a 4 KB boundary");
 
+  // A burst on AR cannot be withdrawn, so it is held to the limit it was
+  // issued under, not to a lower one written while it waits for ARREADY.
+  logic [OUTSTANDING_W-1:0] ar_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!arvalid_r) ar_limit_r <= outstanding_limit;
+  end
+
   a_outstanding_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ar_done |-> outstanding_r < outstanding_limit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_done |-> outstanding_r < ar_limit_r)
   else $error("sbr_axi: outstanding burst limit exceeded");
 
   a_burst_queue_overflow :

@@ -24,7 +24,7 @@ smtbmc bitwuzla
 [script]
 reset: read_slang -DSBR_SMALL -DFORMAL -DSBR_AXI_RESET sbr_pkg.sv sbr_capture_pkg.sv sbr_fifo.sv sbr_formal_ram_1r1w.sv sbr_capture_fifo.sv sbr_capture_write.sv sbr_capture.sv sbr_axi_stream.sv sbr_axi_nbr_buffer.sv sbr_axi.sv sbr_axi_bus_check.sv sbr_axi_bus_formal.sv --top sbr_axi_bus_formal
 hold: read_slang -DSBR_SMALL -DFORMAL -DSBR_AXI_HOLD sbr_pkg.sv sbr_capture_pkg.sv sbr_fifo.sv sbr_formal_ram_1r1w.sv sbr_capture_fifo.sv sbr_capture_write.sv sbr_capture.sv sbr_axi_stream.sv sbr_axi_nbr_buffer.sv sbr_axi.sv sbr_axi_bus_check.sv sbr_axi_bus_formal.sv --top sbr_axi_bus_formal
-attributes: read_slang -DSBR_SMALL -DFORMAL -DSBR_AXI_ATTRIBUTES sbr_pkg.sv sbr_capture_pkg.sv sbr_fifo.sv sbr_formal_ram_1r1w.sv sbr_capture_fifo.sv sbr_capture_write.sv sbr_capture.sv sbr_axi_stream.sv sbr_axi_nbr_buffer.sv sbr_axi.sv sbr_axi_bus_check.sv sbr_axi_bus_formal.sv --top sbr_axi_bus_formal
+attributes: read_slang -DSBR_SMALL -DFORMAL -DSBR_AXI_READ_HELPERS -DSBR_AXI_ATTRIBUTES sbr_pkg.sv sbr_capture_pkg.sv sbr_fifo.sv sbr_formal_ram_1r1w.sv sbr_capture_fifo.sv sbr_capture_write.sv sbr_capture.sv sbr_axi_stream.sv sbr_axi_nbr_buffer.sv sbr_axi.sv sbr_axi_bus_check.sv sbr_axi_bus_formal.sv --top sbr_axi_bus_formal
 valid_hold: read_slang -DSBR_SMALL -DFORMAL -DSBR_AXI_WRITE_HELPERS -DSBR_AXI_VALID_HOLD sbr_pkg.sv sbr_capture_pkg.sv sbr_fifo.sv sbr_formal_ram_1r1w.sv sbr_capture_fifo.sv sbr_capture_write.sv sbr_capture.sv sbr_axi_stream.sv sbr_axi_nbr_buffer.sv sbr_axi.sv sbr_axi_bus_check.sv sbr_axi_bus_formal.sv --top sbr_axi_bus_formal
 write_cache: read_slang -DSBR_SMALL -DFORMAL -DSBR_AXI_WRITE_HELPERS -DSBR_AXI_WRITE_CACHE sbr_pkg.sv sbr_capture_pkg.sv sbr_fifo.sv sbr_formal_ram_1r1w.sv sbr_capture_fifo.sv sbr_capture_write.sv sbr_capture.sv sbr_axi_stream.sv sbr_axi_nbr_buffer.sv sbr_axi.sv sbr_axi_bus_check.sv sbr_axi_bus_formal.sv --top sbr_axi_bus_formal
 boundary: read_slang -DSBR_SMALL -DFORMAL -DSBR_AXI_READ_HELPERS -DSBR_AXI_WRITE_HELPERS -DSBR_AXI_BOUNDARY sbr_pkg.sv sbr_capture_pkg.sv sbr_fifo.sv sbr_formal_ram_1r1w.sv sbr_capture_fifo.sv sbr_capture_write.sv sbr_capture.sv sbr_axi_stream.sv sbr_axi_nbr_buffer.sv sbr_axi.sv sbr_axi_bus_check.sv sbr_axi_bus_formal.sv --top sbr_axi_bus_formal

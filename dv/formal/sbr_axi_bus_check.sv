@@ -265,14 +265,32 @@ module sbr_axi_bus_check
     end
   end
 
-  // AXI_CFG is held for the whole run, so a change of the outstanding limit
-  // with bursts in flight is not covered
-  always_comb begin
-    if (!init_r) begin
-      assume (i_cache == past_cache_r);
-      assume (i_prot == past_prot_r);
-      assume (i_outstanding == past_outstanding_r);
-    end
+  // AXI_CFG may change in any cycle. A burst takes its attributes and its
+  // outstanding limit from AXI_CFG as it was in the cycle before its valid
+  // rose, and keeps them while it waits.
+  logic [3:0] ar_cache;
+  logic [2:0] ar_prot;
+  logic [3:0] ar_outstanding;
+  logic [3:0] aw_cache;
+  logic [2:0] aw_prot;
+  logic [3:0] ar_cache_r;
+  logic [2:0] ar_prot_r;
+  logic [3:0] ar_outstanding_r;
+  logic [3:0] aw_cache_r;
+  logic [2:0] aw_prot_r;
+
+  assign ar_cache       = past_ar_wait_r ? ar_cache_r : past_cache_r;
+  assign ar_prot        = past_ar_wait_r ? ar_prot_r : past_prot_r;
+  assign ar_outstanding = past_ar_wait_r ? ar_outstanding_r : past_outstanding_r;
+  assign aw_cache       = past_aw_wait_r ? aw_cache_r : past_cache_r;
+  assign aw_prot        = past_aw_wait_r ? aw_prot_r : past_prot_r;
+
+  always_ff @(posedge i_clk) begin
+    ar_cache_r       <= ar_cache;
+    ar_prot_r        <= ar_prot;
+    ar_outstanding_r <= ar_outstanding;
+    aw_cache_r       <= aw_cache;
+    aw_prot_r        <= aw_prot;
   end
 
 `ifdef SBR_AXI_RESET
@@ -321,8 +339,8 @@ module sbr_axi_bus_check
     if (i_rst_n && i_arvalid) begin
       assert (i_arid == READ_ID && i_arburst == AXI_BURST_INCR);
       assert (i_arsize == 3'(BEAT_SIZE) && !i_arlock);
-      assert (i_arcache == i_cache && i_arprot == i_prot);
     end
+    if (i_rst_n && i_arvalid) assert (i_arcache == ar_cache && i_arprot == ar_prot);
     if (i_rst_n && i_awvalid) begin
       assert (i_awid == WRITE_ID && i_awburst == AXI_BURST_INCR);
       assert (i_awsize == 3'(BEAT_SIZE) && !i_awlock);
@@ -332,7 +350,7 @@ module sbr_axi_bus_check
 
 `ifdef SBR_AXI_WRITE_CACHE
   always_comb begin
-    if (i_rst_n && i_awvalid) assert (i_awcache == i_cache && i_awprot == i_prot);
+    if (i_rst_n && i_awvalid) assert (i_awcache == aw_cache && i_awprot == aw_prot);
   end
 `endif
 
@@ -368,14 +386,14 @@ module sbr_axi_bus_check
 `endif
 
 `ifdef SBR_AXI_READ_LIMIT
-  // A new AR is presented only below the limit, where 0 acts as 1. Drained
+  // An AR is presented only below its limit, where 0 acts as 1. Drained
   // means no AR is presented or in flight.
   logic [3:0] read_limit;
 
-  assign read_limit = (i_outstanding == '0) ? 4'd1 : i_outstanding;
+  assign read_limit = (ar_outstanding == '0) ? 4'd1 : ar_outstanding;
 
   always_comb begin
-    if (running && i_arvalid && !past_ar_wait_r) assert (read_flight < READ_COUNT_W'(read_limit));
+    if (i_rst_n && i_arvalid) assert (read_flight < READ_COUNT_W'(read_limit));
     if (i_rst_n) assert (read_flight <= READ_COUNT_W'(15));
     if (running && i_drain && i_drained) assert (!i_arvalid && read_flight == '0);
   end

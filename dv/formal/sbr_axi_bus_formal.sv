@@ -258,6 +258,11 @@ module sbr_axi_bus_formal
     end
   end
 
+  // Limit of the burst on AR, as the checker took it when ARVALID rose
+  logic [4:0] issued_limit;
+
+  assign issued_limit = (u_check.ar_outstanding == '0) ? 5'd1 : 5'(u_check.ar_outstanding);
+
   // Bursts in flight against the checker's read queue
   always_comb begin
     logic [READ_COUNT_W-1:0] flight;
@@ -272,8 +277,8 @@ module sbr_axi_bus_formal
     rptr            = u_axi.u_burst_queue.rptr_r;
 
     inv_read_flight = 1'b1;
-    if (u_axi.outstanding_r > u_axi.outstanding_limit) inv_read_flight = 1'b0;
-    if (u_axi.arvalid_r && u_axi.outstanding_r >= u_axi.outstanding_limit) inv_read_flight = 1'b0;
+    if (u_axi.outstanding_r > 5'd15) inv_read_flight = 1'b0;
+    if (u_axi.arvalid_r && u_axi.outstanding_r >= issued_limit) inv_read_flight = 1'b0;
     if (level > 5'd16 || u_axi.outstanding_r != level + 5'(u_axi.head_valid_r))
       inv_read_flight = 1'b0;
     if (flight > 5'd15 || u_axi.outstanding_r != flight + 5'(closing)) inv_read_flight = 1'b0;
@@ -350,8 +355,8 @@ module sbr_axi_bus_formal
       if ({1'b0, u_axi.u_capture.u_write.awaddr_r[11:4]} +
           {1'b0, u_axi.u_capture.u_write.awlen_r} > 9'd255)
         inv_write_issue = 1'b0;
-      if (u_axi.u_capture.u_write.awcache_r != i_ctrl.axi_cache ||
-          u_axi.u_capture.u_write.awprot_r != i_ctrl.axi_prot)
+      if (u_axi.u_capture.u_write.awcache_r != u_check.aw_cache ||
+          u_axi.u_capture.u_write.awprot_r != u_check.aw_prot)
         inv_write_issue = 1'b0;
     end
   end

@@ -21,6 +21,9 @@ RUNS = {
     "reuse_shorter_during_fetch": (12, ["scenario=reuse_during_fetch", "reuse_len=64"]),
     "reuse_longer_during_fetch": (13, ["scenario=reuse_during_fetch", "reuse_len=1024",
                                        "error_percent=100"]),
+    # AXI_CFG.outstanding lowered around a held AR handshake
+    "limit_lowered_ready_at_once": (14, ["scenario=limit_lowered", "ar_wait=0"]),
+    "limit_lowered_ready_held": (15, ["scenario=limit_lowered", "ar_wait=3"]),
 }
 
 

@@ -24,6 +24,7 @@ module sbr_axi_tb
   int same_bank = 0;
   string scenario = "";
   int reuse_len = 64;
+  int ar_wait = 0;
   int checked_words = 0;
   int checked_stream = 0;
   int checked_cases = 0;
@@ -236,8 +237,15 @@ module sbr_axi_tb
   int max_in_flight = 0;
   int beat_in_burst = 0;
 
-  // Directed runs can hold back read data
+  // Directed runs drive ARREADY themselves and can hold back read data
+  bit ar_directed = 1'b0;
   bit r_block = 1'b0;
+
+  // A burst takes its attributes and its outstanding limit from AXI_CFG as it
+  // was in the cycle before its ARVALID rose
+  ctrl_t ctrl_before;
+  ctrl_t ctrl_issued;
+  bit ar_waiting = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -246,23 +254,32 @@ module sbr_axi_tb
       bursts.delete();
       in_flight     = 0;
       beat_in_burst = 0;
+      ar_waiting    = 1'b0;
     end else begin
       // Address channel
+      if (arvalid && !ar_waiting) ctrl_issued = ctrl_before;
+      ar_waiting = arvalid && !arready;
       if (arvalid && arready) begin
         burst_t burst;
+        int limit;
         if (arid != '0) fail("ARID is not 0");
         if (arburst != AXI_BURST_INCR || arsize != 3'd4 || arlock) fail("AR attributes");
-        if (arcache != ctrl.axi_cache || arprot != ctrl.axi_prot) fail("ARCACHE or ARPROT");
+        if (arcache != ctrl_issued.axi_cache || arprot != ctrl_issued.axi_prot) begin
+          fail("ARCACHE or ARPROT");
+        end
         if (araddr[3:0] != 0) fail("unaligned ARADDR");
         if ((int'(araddr[11:0]) + 16 * (int'(arlen) + 1)) > 4096) fail("burst crosses 4 KB");
         burst.addr  = araddr;
         burst.beats = int'(arlen) + 1;
         bursts.push_back(burst);
         in_flight++;
-        if (in_flight > ((outstanding == 0) ? 1 : outstanding)) fail("outstanding limit");
+        limit = (ctrl_issued.nbr_outstanding == 0) ? 1 : int'(ctrl_issued.nbr_outstanding);
+        if (in_flight > limit) begin
+          fail($sformatf("outstanding limit: %0d bursts in flight, limit %0d", in_flight, limit));
+        end
         if (in_flight > max_in_flight) max_in_flight = in_flight;
       end
-      arready <= ($urandom_range(99) >= gap_percent);
+      if (!ar_directed) arready <= ($urandom_range(99) >= gap_percent);
 
       // Data channel
       if (rvalid && rready) begin
@@ -287,6 +304,7 @@ module sbr_axi_tb
         end
       end
     end
+    ctrl_before = ctrl;
   end
 
   // Without a sync pulse no capture is armed, so the write channels stay idle
@@ -688,10 +706,65 @@ module sbr_axi_tb
     checked_cases++;
   endtask
 
+  // AXI_CFG.outstanding drops from 6 to 0 (which acts as 1) at a range of
+  // cycles around the AR handshake of a fetch's first burst, with the cache
+  // and protection bits changed in the same cycle. The first burst waits for
+  // ARREADY for three cycles and the second for ar_wait cycles. Read data is
+  // held back until the limit has changed, so the bursts stay in flight.
+  task automatic run_limit_lowered();
+    localparam int HANDSHAKE = 3;
+    for (int offset = -HANDSHAKE; offset <= ar_wait + 3; offset++) begin
+      int slot;
+      int second;
+      logic [AXI_ADDR_W-1:0] addr;
+      slot = (offset + HANDSHAKE) % NUM_SLOTS;
+      salt = $urandom;
+      ctrl.nbr_outstanding = 4'd6;
+      ctrl.axi_cache       = 4'($urandom);
+      ctrl.axi_prot        = 3'($urandom);
+      ar_directed          = 1'b1;
+      arready              = 1'b0;
+      r_block              = 1'b1;
+      max_in_flight        = 0;
+
+      // Bursts of 1, 256 and 1 beats
+      addr        = random_addr();
+      addr[11:0]  = 12'hFF0;
+      new_sector(slot, addr, 258 * 128);
+      send_fetch(slot, sectors[slot].addr, sectors[slot].len);
+      send_start(slot);
+      watch(slot);
+      for (int guard = 0; guard < 100 && !arvalid; guard++) step();
+      if (!arvalid) fail("first burst not presented");
+
+      second = -1;
+      for (int cycle = 0; cycle < HANDSHAKE + ar_wait + 12; cycle++) begin
+        if (cycle == HANDSHAKE + offset) begin
+          ctrl.nbr_outstanding = 4'd0;
+          ctrl.axi_cache       = ~ctrl.axi_cache;
+          ctrl.axi_prot        = ~ctrl.axi_prot;
+        end
+        if (cycle > HANDSHAKE && second < 0 && arvalid) second = cycle;
+        arready = (cycle == HANDSHAKE) || (second >= 0 && cycle >= second + ar_wait);
+        step();
+      end
+      arready = 1'b1;
+      r_block = 1'b0;
+      wait_complete(slot);
+      check_fetch_end(slot);
+      watch_slot = -1;
+      $display("TB INFO: limit lowered at offset %0d: second burst presented at cycle %0d, %0d in flight at most",
+               offset, second, max_in_flight);
+      checked_cases++;
+    end
+    ar_directed = 1'b0;
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("scenario=%s", scenario));
     void'($value$plusargs("reuse_len=%d", reuse_len));
+    void'($value$plusargs("ar_wait=%d", ar_wait));
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("error_percent=%d", error_percent));
     void'($value$plusargs("gap_percent=%d", gap_percent));
@@ -719,6 +792,8 @@ module sbr_axi_tb
       run_slot_reuse(1'b0);
     end else if (scenario == "reuse_during_fetch") begin
       run_slot_reuse(1'b1);
+    end else if (scenario == "limit_lowered") begin
+      run_limit_lowered();
     end else if (scenario != "") begin
       fail({"unknown scenario ", scenario});
     end

@@ -197,10 +197,10 @@ Some runs on this release's RTL came before a later change of it, and
 | LLR retirement progress: with TREADY low for at most 36 of the counted cycles, a window whose last word is in leaves within 58 cycles (`SBR_SMALL`) | `make formal` | this release's | unbounded (k-induction, depth 1, Bitwuzla), passes |
 | ACS metric spread: states whose paths can meet j steps back stay within j branch-metric limits, and the survivor is the modulo minimum, on a 4-state one-track and an 8-state two-track trellis with 6-bit metrics and 3-bit branch metrics | `make formal` | this release's | unbounded (k-induction, depth 2, Bitwuzla), passes |
 | ACS metric spread at the full 16 states and 11-bit metrics | `make formal-open` | this release's | not closed, both induction steps reach the 10-minute limit (Bitwuzla, depth 2) |
-| AXI manager: valid outputs and `RREADY`, `BREADY` low in reset and both ready outputs high from the second cycle after; `ARVALID` and the AR, AW and W payloads held until the handshake; burst ID, INCR, 16-byte beats, no lock, read cache and protection from `AXI_CFG` (`SBR_SMALL`) | `make formal` (`formal-axi-reset`, `-hold`, `-attributes`) | this release's | unbounded (k-induction, depth 2, Bitwuzla), passes, 1.6, 1.7 and 1.4 s of CPU |
+| AXI manager: valid outputs and `RREADY`, `BREADY` low in reset and both ready outputs high from the second cycle after; `ARVALID` and the AR, AW and W payloads held until the handshake (`SBR_SMALL`) | `make formal` (`formal-axi-reset`, `-hold`) | this release's | unbounded (k-induction, depth 2, Bitwuzla), passes, 0.9 and 1.2 s of CPU |
 | APB port: one wait state outside the zone table, `PSLVERR` only in the access phase and as the register map gives it | `make formal` (`formal-apb-wait-states`, `-slverr`) | this release's | unbounded (k-induction, depth 4, Bitwuzla), passes, 1.3 and 2.1 s of CPU |
 | APB port: `PREADY` low from the first clock edge with `i_rst_n` low through the cycle after the last one | `make formal` (`formal-apb-reset`) | this release's | unbounded (k-induction, depth 4, Bitwuzla), passes |
-| AXI manager: `AWVALID` and `WVALID` held, write cache and protection, no burst across 4 KB and write bursts of at most 16 beats, one AR every two cycles, `WLAST` against its AW, read and write bursts in flight, nothing owed once drained (`SBR_SMALL`) | `make formal` (`formal-axi-valid-hold`, `-write-cache`, `-boundary`, `-read-rate`, `-write-data`, `-read-limit`, `-write-limit`) | this release's | unbounded (k-induction, depth 2, Bitwuzla, with helper invariants on the unit's registers), passes, 2.1 to 32 s of CPU each |
+| AXI manager, with `AXI_CFG` free in every cycle: burst ID, INCR, 16-byte beats, no lock, read and write cache and protection from the `AXI_CFG` of the cycle before the valid rose, `AWVALID` and `WVALID` held, no burst across 4 KB and write bursts of at most 16 beats, one AR every two cycles, `WLAST` against its AW, read bursts in flight against the limit of the cycle before `ARVALID` rose, write bursts in flight, nothing owed once drained (`SBR_SMALL`) | `make formal` (`formal-axi-attributes`, `-valid-hold`, `-write-cache`, `-boundary`, `-read-rate`, `-write-data`, `-read-limit`, `-write-limit`) | this release's | unbounded (k-induction, depth 2, Bitwuzla, with helper invariants on the unit's registers), passes, 1.8 to 30 s of CPU each |
 | APB port: at most 161 wait states, and read data that does not depend on state left unset by reset (two copies, zone table left out) | `make formal` (`formal-apb-zone-wait`, `-read-defined`) | this release's | unbounded (k-induction, depth 2, Bitwuzla, with helper invariants), passes, 0.9 and 74 s of CPU |
 
 ### Gate level
