@@ -611,3 +611,96 @@ def test_apriori_release_three_tracks(unit_binary, tmp_path, size):
             got = [v[1:] for kind, v in events if kind == "rdata" and v[0] == req]
             assert got == want, f"requester {req}"
     assert llr_beats(events) == [beat for window in windows for beat in window.beats()]
+
+
+# A-priori answer timed from the last LLR beat of the pass before it, with the
+# window core of the reduced build
+ANSWER_LEN = 192
+ANSWER_CORE = 96
+ANSWER_HOLD = 3
+
+
+def pass_windows(rng, sector, pass_):
+    """Windows of a pass in the scheduler's issue order, one context each."""
+    end = STEP_BIAS + sector.data_len
+    if sector.mode == MODE_THREE:
+        spans = three_track_windows(sector.data_len, ANSWER_CORE)
+    else:
+        sub = SUB_SINGLE if sector.mode == MODE_ONE else SUB_PAIR
+        spans = [(sub, first, min(first + ANSWER_CORE, end) - 1, first + ANSWER_CORE >= end)
+                 for first in range(STEP_BIAS, end, ANSWER_CORE)]
+    return [Window(rng, index // NUM_CONTEXTS, index % NUM_CONTEXTS, sector, pass_, sub, first,
+                   last, index, is_last, apriori=pass_ == PASS_ITER)
+            for index, (sub, first, last, is_last) in enumerate(spans)]
+
+
+def answer_phase(rng, sector, pass_, delay, iterations_done):
+    """One pass and the timed a-priori answer to it, as stimulus text and the answer's LLRs."""
+    tracks = sector.mode + 1
+    words = sector.data_len // WORD
+    windows = pass_windows(rng, sector, pass_)
+    llrs = {(track, word): [rng.randint(-128, 127) for _ in range(WORD)]
+            for track in range(tracks) for word in range(words)}
+    timeline = Timeline()
+    timeline.add(0, "pass_end %d %d 1 %d" % (sector.slot, len(windows), iterations_done))
+    timeline.add(0, "answer %d %d" % (tracks, delay))
+    for word in range(words):
+        for track in range(tracks):
+            timeline.add(0, apr_beat(sector.tag, sector.epoch, track, WORD * word,
+                                     word == words - 1 and track == tracks - 1,
+                                     llrs[(track, word)]))
+    for index, window in enumerate(windows):
+        timeline.run_window(rng, window, 5 + index)
+    return timeline.text(["tick 300"]), llrs
+
+
+@pytest.mark.parametrize("delay", [1, 2, 3, 4], ids=lambda delay: f"t{delay}")
+@pytest.mark.parametrize("mode", [MODE_ONE, MODE_TWO, MODE_THREE], ids=["one", "two", "three"])
+@pytest.mark.parametrize("answered", [PASS_FIRST, PASS_ITER], ids=["first", "iteration"])
+def test_apriori_right_after_pass(unit_binary, tmp_path, answered, mode, delay):
+    """The decoder answers a pass delay cycles after the handshake T of its last
+    LLR beat. A sector waits from T + 1, TREADY is low in T + 1 to T + 3, and
+    every beat of the answer is taken from T + 4 on with no discard."""
+    seed = 300 + 10 * answered + 3 * mode + delay
+    rng = random.Random(seed)
+    sector = Sector(0, 14, 1, mode, ANSWER_LEN, 8)
+    tracks = mode + 1
+    words = ANSWER_LEN // WORD
+    text = sector.command() + "\n"
+    if answered == PASS_ITER:
+        # the first pass is answered late, then iteration 1 is answered early
+        first_text, _ = answer_phase(rng, sector, PASS_FIRST, 8, 0)
+        text += first_text
+    last_text, llrs = answer_phase(rng, sector, answered, delay, int(answered == PASS_ITER))
+    text += last_text
+    reads = ["read 0 %d 0 %d" % (sector.slot, STEP_BIAS // WORD + word) for word in range(words)]
+    events = simulate(unit_binary, tmp_path, text + "\n".join(reads + ["tick 100"]) + "\n", seed,
+                      100)
+
+    finals = [v[0] for kind, v in events
+              if kind == "llr" and v[4] == answered and v[9] == 1 and v[10] == 1]
+    assert len(finals) == tracks
+    last_beat = max(finals)
+    discards = [kind for kind, _ in events].count("discard")
+    assert discards == 0, f"{discards} a-priori beats dropped"
+    accepts = [v[0] for kind, v in events if kind == "accept"]
+    answers = 2 if answered == PASS_ITER else 1
+    assert len(accepts) == answers * tracks * words
+    answer = [cycle for cycle in accepts if cycle > last_beat]
+    assert len(answer) == tracks * words
+    assert answer[0] == last_beat + max(delay, ANSWER_HOLD + 1), (
+        f"first beat taken at T + {answer[0] - last_beat}")
+
+    changes = [v for kind, v in events if kind == "tready"]
+
+    def tready(cycle):
+        return [value for at, value in changes if at <= cycle][-1]
+
+    held = [tready(last_beat + offset) for offset in range(1, ANSWER_HOLD + 2)]
+    assert held == [0] * ANSWER_HOLD + [1], f"TREADY in T + 1 to T + {ANSWER_HOLD + 1}: {held}"
+
+    def pair(word):
+        return llrs[(0, word)] + (llrs[(1, word)] if tracks > 1 else [0] * WORD)
+
+    got = [v[1:] for kind, v in events if kind == "rdata" and v[0] == 0]
+    assert got == [pair(word) for word in range(words)]

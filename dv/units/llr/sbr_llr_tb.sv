@@ -12,6 +12,8 @@
 //   beat_retry N                                    retry field of later apr beats
 //   read REQ SLOT TRACK WORD                        queued for a requester
 //   await SLOT STEP                                 wait until o_apr_avail[SLOT] >= STEP
+//   answer FINALS DELAY                             queued a-priori beats wait, see below
+//   pass_end SLOT WINDOWS APR_PENDING ITER_DONE     pass completion, see below
 //   drain
 //   clear                                           i_clear for one cycle
 //   reset N                                         i_rst_n low for N cycles, queues emptied
@@ -19,7 +21,12 @@
 //
 // "issue" repeats the descriptor on the retire port one cycle later, as the
 // scheduler does. The stream sink takes beats with probability READY percent
-// and the a-priori source offers queued beats with gaps. Output lines:
+// and the a-priori source offers queued beats with gaps. After "answer" the
+// source offers them one a cycle from DELAY cycles after the handshake of the
+// FINALS-th next LLR beat with TLAST and final_packet set. "pass_end" sets the
+// two fields of SLOT when WINDOWS more of its windows have been sent, two
+// cycles after the last o_window_sent_valid, which is when the scheduler's
+// sector table shows a completed pass. Output lines:
 //
 //   llr CYCLE TAG EPOCH TRACK PASS ITER STEP FIRST ABORT FINAL LAST LLR0 .. LLR15
 //   sent RSLOT QUALITY
@@ -31,6 +38,8 @@
 //   rdata REQ A0_0 .. A0_15 A1_0 .. A1_15
 //   take CYCLE REQ            a read request taken (valid and ready)
 //   discard
+//   accept CYCLE              an a-priori beat taken (valid and ready)
+//   tready CYCLE VALUE        a-priori TREADY, on every change
 //   stall                     a cycle with a-priori TVALID high and TREADY low
 //   drained
 //   reset                     when a reset or clear starts
@@ -99,6 +108,16 @@ module sbr_llr_tb;
 
   apr_beat_t apr_queue[$];
   int beat_retry;
+  int answer_finals;
+  int answer_delay;
+  int answer_cycle;
+  logic answer_timed;
+  int pass_slot;
+  int pass_windows;
+  int pass_cycle;
+  int pass_pending;
+  int pass_done;
+  logic tready_seen;
   read_t read_queue[NUM_REQ][$];
   int out_fd;
   int ready_percent;
@@ -166,7 +185,17 @@ module sbr_llr_tb;
   // Stream sink, a-priori source and read requesters at the edge
   always @(posedge clk) begin
     if (rst_n) begin
-      if (apr_tvalid && apr_tready) void'(apr_queue.pop_front());
+      if (apr_tvalid && apr_tready) begin
+        $fdisplay(out_fd, "accept %0d", cycle);
+        void'(apr_queue.pop_front());
+      end
+      if (apr_tready !== tready_seen) $fdisplay(out_fd, "tready %0d %0d", cycle, apr_tready);
+      tready_seen = apr_tready;
+      if (llr_tvalid && llr_tready && llr_tlast && llr_tuser.final_packet && answer_finals > 0)
+      begin
+        answer_finals = answer_finals - 1;
+        if (answer_finals == 0) answer_cycle = cycle + answer_delay;
+      end
       for (int req = 0; req < NUM_REQ; req++) begin
         if (rd_valid[req] && rd_ready[req]) begin
           $fdisplay(out_fd, "take %0d %0d", cycle, req);
@@ -180,6 +209,8 @@ module sbr_llr_tb;
     llr_tready <= $urandom_range(99, 0) < ready_percent;
     if (apr_tvalid && !apr_tready) begin
       apr_tvalid <= 1'b1;
+    end else if (answer_timed) begin
+      apr_tvalid <= apr_queue.size() > 0 && answer_finals == 0 && cycle >= answer_cycle;
     end else if (apr_queue.size() > 0 && $urandom_range(9, 0) < 8) begin
       apr_tvalid <= 1'b1;
     end else begin
@@ -289,6 +320,19 @@ module sbr_llr_tb;
     side        = '0;
   endtask
 
+  // Pass completion, two cycles after the sent window that ends the pass
+  task automatic pass_watch();
+    if (pass_windows > 0 && window_sent_valid && int'(window_sent_desc.slot) == pass_slot) begin
+      pass_windows = pass_windows - 1;
+      if (pass_windows == 0) pass_cycle = cycle + 2;
+    end
+    if (pass_cycle >= 0 && cycle == pass_cycle) begin
+      sector_cfg[pass_slot].apr_pending     = pass_pending[0];
+      sector_cfg[pass_slot].iterations_done = 2'(pass_done);
+      pass_cycle                            = -1;
+    end
+  endtask
+
   initial begin
     string stim_name;
     string out_name;
@@ -327,6 +371,16 @@ module sbr_llr_tb;
     apr_avail_seen = '0;
     release_seen   = '0;
     beat_retry     = 0;
+    answer_finals  = 0;
+    answer_delay   = 0;
+    answer_cycle   = 0;
+    answer_timed   = 1'b0;
+    pass_slot      = 0;
+    pass_windows   = 0;
+    pass_cycle     = -1;
+    pass_pending   = 0;
+    pass_done      = 0;
+    tready_seen    = 1'b0;
     quiet();
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
@@ -406,7 +460,20 @@ module sbr_llr_tb;
             $fatal(1, "a-priori of slot %0d never reached %0d", v[0], v[1]);
           @(negedge clk);
           quiet();
+          pass_watch();
         end
+      end else if (command == "answer") begin
+        for (int index = 0; index < 2; index++) count = $fscanf(fd, "%d", v[index]);
+        answer_finals = v[0];
+        answer_delay  = v[1];
+        answer_timed  = 1'b1;
+      end else if (command == "pass_end") begin
+        for (int index = 0; index < 4; index++) count = $fscanf(fd, "%d", v[index]);
+        pass_slot    = v[0];
+        pass_windows = v[1];
+        pass_pending = v[2];
+        pass_done    = v[3];
+        pass_cycle   = -1;
       end else if (command == "drain") begin
         drain = 1'b1;
       end else if (command == "clear" || command == "reset") begin
@@ -415,6 +482,10 @@ module sbr_llr_tb;
         $fdisplay(out_fd, "reset");
         apr_queue.delete();
         for (int req = 0; req < NUM_REQ; req++) read_queue[req].delete();
+        answer_finals = 0;
+        answer_timed  = 1'b0;
+        pass_windows  = 0;
+        pass_cycle    = -1;
         drain = 1'b0;
         if (command == "reset") rst_n = 1'b0;
         else clear = 1'b1;
@@ -430,6 +501,7 @@ module sbr_llr_tb;
         repeat (v[0]) begin
           @(negedge clk);
           quiet();
+          pass_watch();
         end
       end else begin
         $fatal(1, "unknown command %s", command);
