@@ -58,6 +58,11 @@ module sbr_llr
   logic [NUM_REQ-1:0] word_grant;
   logic retire_drained;
   logic apr_drained;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the final-packet flag of a sent beat is used.
+  llr_user_t sent_user;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic final_beat;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_scale
     assign llr_scale[slot] = i_sector_cfg[slot].llr_scale;
@@ -113,6 +118,10 @@ module sbr_llr
       .o_llr_tuser        (o_llr_tuser)
   );
 
+  // Last beat of a final packet
+  assign sent_user  = llr_user_t'(o_llr_tuser);
+  assign final_beat = o_llr_tvalid && i_llr_tready && o_llr_tlast && sent_user.final_packet;
+
   // A-priori stream and ring
   sbr_llr_apr u_apr (
       .i_clk            (i_clk),
@@ -134,6 +143,7 @@ module sbr_llr
       .o_apr_rdata_valid(o_apr_rdata_valid),
       .o_apr_rdata      (o_apr_rdata),
       .i_apr_rdata_pop  (i_apr_rdata_pop),
+      .i_final_beat     (final_beat),
       .i_apr_tvalid     (i_apr_tvalid),
       .o_apr_tready     (o_apr_tready),
       .i_apr_tdata      (i_apr_tdata),

@@ -29,6 +29,7 @@ module sbr_llr_apr
     output logic        [   NUM_REQ-1:0]                   o_apr_rdata_valid,
     output apr_word_t   [   NUM_REQ-1:0]                   o_apr_rdata,
     input  logic        [   NUM_REQ-1:0]                   i_apr_rdata_pop,
+    input  logic                                           i_final_beat,
     input  logic                                           i_apr_tvalid,
     output logic                                           o_apr_tready,
     input  logic        [  STREAM_W-1:0]                   i_apr_tdata,
@@ -207,11 +208,19 @@ module sbr_llr_apr
     end
   end
 
-  // Ring full, drain and discards
+  // Ring full, hold, drain and discards
+  // The answer to a pass can start right after the pass's last LLR beat, before
+  // the scheduler has marked the sector as waiting. TREADY is held low over
+  // that gap, so such a beat waits instead of being dropped.
+  localparam int HOLD_W = $clog2(APR_HOLD + 1);
+
   logic [PTR_W-1:0] write_ptr_nxt;
   logic [PTR_W-1:0] release_ptr_nxt;
+  logic [HOLD_W-1:0] hold_count_r;
+  logic hold;
 
   assign write_ptr_nxt = write_ptr_r + PTR_W'(take);
+  assign hold          = i_final_beat || hold_count_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -219,12 +228,15 @@ module sbr_llr_apr
       draining_r       <= 1'b0;
       in_packet_r      <= 1'b0;
       o_ev_apr_discard <= 1'b0;
+      hold_count_r     <= '0;
     end else begin
       if (i_drain) draining_r <= 1'b1;
       if (beat) in_packet_r <= !i_apr_tlast;
       o_ev_apr_discard <= beat && !draining_r && !take;
+      if (i_final_beat) hold_count_r <= HOLD_W'(APR_HOLD - 1);
+      else if (hold_count_r != '0) hold_count_r <= hold_count_r - 1'b1;
       if (draining_r || i_drain) tready_r <= in_packet_r && !(beat && i_apr_tlast);
-      else tready_r <= write_ptr_nxt - release_ptr_r < unsigned'(PTR_W'(APR_RING_WORDS));
+      else tready_r <= !hold && write_ptr_nxt - release_ptr_r < unsigned'(PTR_W'(APR_RING_WORDS));
     end
   end
 
@@ -647,6 +659,18 @@ module sbr_llr_apr
   a_no_beat_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_apr_tready)
   else $error("a-priori TREADY during reset");
+
+  logic [APR_HOLD-1:0] final_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) final_seen_r <= '0;
+    else final_seen_r <= APR_HOLD'({final_seen_r, i_final_beat});
+  end
+
+  a_hold_after_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || draining_r)
+    |final_seen_r |-> !o_apr_tready)
+  else $error("a-priori TREADY high within %0d cycles of a final LLR packet", APR_HOLD);
 
   a_release_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

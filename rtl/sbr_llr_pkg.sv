@@ -21,6 +21,12 @@ package sbr_llr_pkg;
   localparam int EXT_W = LLR_W + 1;
   localparam int PROD_W = EXT_W + 4;
 
+  // A-priori hold after a final packet
+  // The scheduler shows a completed pass on i_sector_cfg in the third cycle
+  // after the pass's last LLR beat and the ring restarts the slot at the end
+  // of that cycle, so a-priori TREADY stays low for those three cycles.
+  localparam int APR_HOLD = 3;
+
   typedef logic [1:0][WORD_STEPS-1:0][LLR_W-1:0] llr_word_t;
 
   // One finished word of a context on its way to the retirement store

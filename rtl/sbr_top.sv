@@ -636,15 +636,24 @@ module sbr_top
 
   // Checks
 `ifndef SYNTHESIS
+  localparam int APR_HOLD = sbr_llr_pkg::APR_HOLD;
+  localparam int FINAL_AGE_W = $clog2(APR_HOLD + 2);
+
   // Registered outputs have no defined value before the first edge, so the
   // reset check skips it.
   logic checks_armed;
   logic reset_held_r;
   logic llr_beat_sector;
+  logic llr_final_beat;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the tag and epoch of a beat name its sector.
+  // Only the tag, epoch and final flag of a beat are checked.
   llr_user_t llr_beat_user;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_SLOTS-1:0][FINAL_AGE_W-1:0] final_age_r;
+  logic [NUM_SLOTS-1:0] cfg_valid_r;
+  logic [NUM_SLOTS-1:0] cfg_pending_r;
+  logic [NUM_SLOTS-1:0][1:0] cfg_iterations_r;
+  logic [NUM_SLOTS-1:0] pass_shown;
 
   initial checks_armed = 1'b0;
 
@@ -661,6 +670,51 @@ module sbr_top
       if (sector_cfg[slot].valid && sector_cfg[slot].tag == llr_beat_user.tag
           && sector_cfg[slot].epoch == llr_beat_user.epoch)
         llr_beat_sector = 1'b1;
+    end
+  end
+
+  // Pass completion seen by the LLR unit
+  // The a-priori port is held for APR_HOLD cycles after a final LLR packet,
+  // and a completed pass must reach sector_cfg within them. final_age_r counts
+  // the cycles since the slot's last final beat, up to APR_HOLD + 1.
+  assign llr_final_beat = o_llr_tvalid && i_llr_tready && o_llr_tlast && llr_beat_user.final_packet;
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!i_rst_n || clear) begin
+        final_age_r[slot] <= FINAL_AGE_W'(APR_HOLD + 1);
+      end else if (llr_final_beat && sector_cfg[slot].valid
+          && sector_cfg[slot].tag == llr_beat_user.tag
+          && sector_cfg[slot].epoch == llr_beat_user.epoch) begin
+        final_age_r[slot] <= FINAL_AGE_W'(1);
+      end else if (final_age_r[slot] <= FINAL_AGE_W'(APR_HOLD)) begin
+        final_age_r[slot] <= final_age_r[slot] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      cfg_valid_r      <= '0;
+      cfg_pending_r    <= '0;
+      cfg_iterations_r <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        cfg_valid_r[slot]      <= sector_cfg[slot].valid;
+        cfg_pending_r[slot]    <= sector_cfg[slot].apr_pending;
+        cfg_iterations_r[slot] <= sector_cfg[slot].iterations_done;
+      end
+    end
+  end
+
+  // A retry sets apr_pending with its own retry number, a pass completion
+  // with 0.
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      pass_shown[slot] = sector_cfg[slot].valid && cfg_valid_r[slot]
+          && ((sector_cfg[slot].apr_pending && !cfg_pending_r[slot]
+               && sector_cfg[slot].apr_retry == '0)
+              || sector_cfg[slot].iterations_done != cfg_iterations_r[slot]);
     end
   end
 
@@ -699,6 +753,13 @@ module sbr_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
       apr_rd_valid[req] |-> sector_cfg[apr_rd_slot[req]].valid)
     else $error("sbr_top: requester %0d reads a-priori of free slot %0d", req, apr_rd_slot[req]);
+  end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_check
+    a_pass_within_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      pass_shown[slot] |-> final_age_r[slot] <= FINAL_AGE_W'(APR_HOLD))
+    else $error("sbr_top: pass of slot %0d reached the LLR unit after the a-priori hold", slot);
   end
 `endif
 
