@@ -71,7 +71,8 @@ in step order, and the beats of all detected tracks for the same 16 steps
 are next to each other, lowest track first (for two tracks: step 0 T0, step 0
 T1, step 16 T0, and so on). The data steps of every detected track are sent,
 and TLAST is set on the sector's last beat. TREADY is low while the a-priori
-ring is full and during a hardware reset.
+ring is full, in the three cycles after the handshake of every LLR beat with
+TLAST and ``final_packet`` set, and during a hardware reset.
 
 .. list-table:: ``i_apr_tuser`` (``apr_user_t``, 30 bits)
    :header-rows: 1
@@ -97,8 +98,19 @@ ring is full and during a hardware reset.
      - [15:0]
      - Data bit index of LLR 0 of the beat.
 
+A sector waits for the a-priori data of a global iteration from the cycle
+after the handshake of the last LLR beat of the pass before it. A held sector
+waits for the data of a retry pass with a-priori input from the second cycle
+after the one in which ``o_apb_pready`` completes the ``RETRY`` write that
+starts the pass. For example, if the last LLR beat of the first pass is taken
+in cycle T, the decoder can present the first a-priori beat in cycle T + 1.
+TREADY is low from T + 1 to T + 3, and the beat is taken in T + 4 if the
+ring has room.
+
 A beat is accepted and dropped, and the a-priori discard counter advances,
 when no sector with that tag and epoch is waiting for a-priori data for the
-pass that ``retry`` names, when it
-is out of the order above, or when it belongs to another sector while one is
-incomplete.
+pass that ``retry`` names, which includes a beat whose handshake comes before
+the sector starts waiting, when it is out of the order above, or when it
+belongs to another sector while one is incomplete. Once the first beat of a
+sector's answer has been dropped, the rest of the answer is out of order and
+is dropped too.

@@ -173,6 +173,19 @@ beat of data word ``d`` (steps ``16d`` to ``16d + 15`` of the data) and track
 ``base + n * d + t`` modulo the ring size, where ``base`` is where the
 sector's first beat went. ``o_apr_tready`` is low while the ring is full.
 
+``o_apr_tready`` is also low for ``APR_HOLD`` (3) cycles after the handshake
+of every LLR beat with TLAST and ``final_packet`` set. The decoder can answer
+a pass in the cycle after its last LLR beat, but the slot does not match that
+early. ``o_window_sent_valid`` follows the beat by one cycle, the scheduler
+counts the sent window in the next one and shows the completed pass on
+``i_sector_cfg`` (``apr_pending`` set, ``iterations_done`` changed) in the
+third, and a change of ``iterations_done`` restarts the slot at the end of
+that cycle. A beat presented during the hold waits and is matched against
+the new state in the fourth cycle. ``sbr_top`` asserts that a completed pass
+reaches ``i_sector_cfg`` within the hold. The hold costs at most three cycles
+of a-priori input for each final packet, which is a few cycles a pass, while
+the ring takes 16 LLRs a cycle and the decoder contract asks for 8.
+
 ``o_apr_avail[slot]`` is ``STEP_BIAS + 16 * D`` when the beats of ``D``
 complete data words (all tracks) are in, and becomes
 ``STEP_BIAS + data_len + EDGE_STEPS`` when the sector's last beat is in, so

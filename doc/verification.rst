@@ -169,7 +169,10 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        wrong-sign a-priori.
    * - ``test_llr_unit.py``
      - Retirement order, packets and TUSER, the a-priori ring and its discard
-       rule, the read port's skid and registered ready, the ring's release
+       rule, an answer presented one to four cycles after the last LLR beat
+       of a first pass or an iteration in every mode (no discard, TREADY held
+       for three cycles, data read back), the read port's skid and registered
+       ready, the ring's release
        with interleaved three-track windows, a drain inside a packet and the
        closing beat it adds (every field checked against :doc:`llr`), drain
        and clear, reset in mid-traffic, with the retirement checker of the
