@@ -6,6 +6,29 @@ of its own. A test that does not pass yet stays in the suite, marked
 expected-to-fail with its reason, and is listed here. In this release no test
 is marked that way.
 
+Function
+--------
+
+* A ``STATUS_POP`` write whose first access cycle is the cycle in which the
+  datapath soft reset's ``o_clear`` is high, with a record in the status
+  queue, is checked against the queue before the clear empties it, so it
+  ends without ``PSLVERR`` and then pops the emptied queue in the next cycle.
+  In simulation the status queue's underflow assertion stops the run. What
+  the queue holds after it was not examined. This was found by reading the
+  register block and confirmed in a directed bench of that unit alone. No
+  test of the project covers it, and the register unit, which has a signed-
+  off layout, was not changed.
+
+* The interface gives no least time from a ``CMD_PUSH`` to the read gate of
+  its sector. Read from the RTL and measured in one directed bench of the
+  register block (empty queue, free slot, no neighbor fetch), the prepared
+  command is ready 164 cycles after the push completes, and the sequencer
+  takes the command 25 cycles after read gate rises. A read gate that rises
+  138 cycles or less after the push therefore finds the queue empty, the
+  sector is ignored with ``EV_CMD_EMPTY``, and the command waits for the
+  next read gate. A neighbor fetch adds to the time. No project test
+  measures the figure.
+
 Timing and layout
 -----------------
 
