@@ -516,6 +516,58 @@ def check_llr_holds(records, holds):
     return summary
 
 
+# The a-priori port's TREADY is low for this many cycles after the handshake of
+# every LLR beat with TLAST and final_packet set, on top of a full ring
+# (doc/interface_streams.rst, a-priori stream)
+APR_FINAL_HOLD = 3
+
+
+def final_beat_cycles(folder):
+    """Handshake cycles of the LLR beats with TLAST and final_packet set, in
+    order. The record is read line by line, because a long run holds millions
+    of beats."""
+    return array("q", (int(row[0]) for row in trace(folder, "llr.txt")
+                       if int(row[9]) and int(row[10])))
+
+
+def apriori_ready(cycle, final_beats):
+    """First cycle from cycle on outside every final-packet hold of the
+    a-priori port, final_beats being the sorted cycles of those LLR beats.
+    Holds that meet or overlap run on into each other."""
+    while True:
+        first = bisect_left(final_beats, cycle - APR_FINAL_HOLD)
+        last = bisect_left(final_beats, cycle)
+        if first == last:
+            return cycle
+        cycle = final_beats[last - 1] + APR_FINAL_HOLD + 1
+
+
+def first_beat_offers(beats, releases, period):
+    """Earliest cycle in which the decoder stand-in offers each answer's first
+    a-priori beat, by tag, and with no random gaps exactly that cycle. beats
+    gives (cycle, tag) of every a-priori handshake in order, and releases the
+    cycle from which each tag's answer may go. A beat is offered at its
+    release at the earliest, in the cycle after the beat ahead of it was
+    taken, and period cycles after that one was offered. Answers are told
+    apart by their tags, and one whose tag has no release ends the walk,
+    because no later offer is known."""
+    offers = {}
+    offered = taken = current = None
+    for cycle, tag in beats:
+        if tag != current:
+            if tag not in releases:
+                break
+            current = tag
+            offer = releases[tag]
+            if offered is not None:
+                offer = max(offer, taken + 1, offered + period)
+            offers[tag] = offer
+        else:
+            offer = max(taken + 1, offered + period)
+        offered, taken = offer, cycle
+    return offers
+
+
 def media_format(script, fmt, data_len):
     script.set("preamble", fmt.preamble_len).set("sync_pattern", f"{fmt.sync_pattern:x}")
     script.set("sync_len", fmt.sync_len).set("postamble", fmt.postamble_len)

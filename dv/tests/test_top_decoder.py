@@ -310,22 +310,23 @@ def check_clean(records, tags):
 
 
 def check_apriori_delays(records, tags, delays):
-    """The first a-priori beat of each tag is taken exactly its delay after the
-    tag's last first-pass beat, or, where the answer ahead of it is still
-    being sent, one beat period after that answer's last beat."""
+    """The first a-priori beat of each tag is offered exactly its delay after
+    the tag's last first-pass beat, or later where the answer ahead of it is
+    still being sent (tb_run.first_beat_offers). It is taken in the cycle
+    offered, or, when that cycle lies in the a-priori TREADY hold after an LLR
+    beat with TLAST and final_packet set, in the first cycle after the hold."""
     llr = records.llr()
+    releases = {tag: max(b.cycle for b in llr if b.tag == tag and b.pass_ == PASS_FIRST) + delay
+                for tag, delay in zip(tags, delays)}
     apr = [(int(row[0]), int(row[1])) for row in tb_run.trace(records.folder, "apr.txt")]
-    previous_end = None
-    for tag, delay in zip(tags, delays):
-        last = max(b.cycle for b in llr if b.tag == tag and b.pass_ == PASS_FIRST)
-        own = [cycle for cycle, apr_tag in apr if apr_tag == tag]
-        queued = previous_end is not None and previous_end + APR_PERIOD_AT_BOUND > last + delay
-        if queued:
-            assert own[0] == previous_end + APR_PERIOD_AT_BOUND, \
-                f"tag {tag:#x}: a-priori at {own[0]}, the answer ahead ended at {previous_end}"
-        else:
-            assert own[0] - last == delay, f"tag {tag:#x}: a-priori {own[0] - last} cycles after"
-        previous_end = own[-1]
+    offers = tb_run.first_beat_offers(apr, releases, APR_PERIOD_AT_BOUND)
+    final_beats = [b.cycle for b in llr if b.last and b.final]
+    for tag in tags:
+        assert tag in offers, f"tag {tag:#x}: no a-priori beat, or an unknown answer ahead of it"
+        first = next(cycle for cycle, apr_tag in apr if apr_tag == tag)
+        due = tb_run.apriori_ready(offers[tag], final_beats)
+        assert first == due, \
+            f"tag {tag:#x}: a-priori offered in {offers[tag]}, due in {due}, taken in {first}"
 
 
 def check_full_model(records, tags):

@@ -55,7 +55,8 @@ RANDOM_APR_DEADLINE = 2
 RANDOM_HOLDS = 4
 # The random stand-in skips RANDOM_APR_GAP % of the cycles before an answer's
 # first beat as well, so that beat may follow its offer by a few cycles. A run
-# of 16 skips comes about once in two million answers.
+# of 16 skips comes about once in two million answers. The slack counts skips
+# only, and a final-packet hold of the a-priori port comes on top of it.
 RANDOM_FIRST_BEAT_SLACK = 16
 
 
@@ -236,13 +237,15 @@ def first_pass_latencies(records):
 
 def check_apriori(records, sectors, decoder, offers):
     """Each answer's first beat is offered its delay in offers after the
-    sector's last first-pass beat, or one beat period after the answer ahead
-    of it where that one is still being sent. The block may hold a beat back
-    only while its a-priori ring is full, which the interface expects only
-    when an iteration meets three-track first passes. In these two-track runs
-    every first beat must be taken when offered, at the bounds in exactly
-    that cycle and from the random stand-in within its own skips."""
-    last_llr, first_apr, last_apr = apriori_cycles(records)
+    sector's last first-pass beat, but never before the cycle after it, or
+    later where the answer ahead of it is still being sent. The block may
+    hold a beat back while its a-priori ring is full, which the interface
+    expects only when an iteration meets three-track first passes, and in the
+    APR_FINAL_HOLD cycles after every LLR beat with TLAST and final_packet
+    set. In these two-track runs every first beat must be taken in the first
+    cycle from its offer outside those holds, at the bounds exactly so and
+    from the random stand-in after at most its own skips."""
+    last_llr, first_apr, _ = apriori_cycles(records)
     delays = apriori_delays(records)
     problems = []
     if len(delays) != sectors:
@@ -251,26 +254,37 @@ def check_apriori(records, sectors, decoder, offers):
         return problems, "no a-priori beat"
     period = APR_PERIOD if decoder == "bounds" else 1
     slack = 0 if decoder == "bounds" else RANDOM_FIRST_BEAT_SLACK
-    late, early, previous_end = [], [], None
+
+    # The stand-in queues an answer at the earliest on the edge that takes the
+    # last first-pass beat, so a delay under one cycle still offers a cycle later
+    releases = {tag(index): last_llr[tag(index)] + max(offers[index], 1)
+                for index in range(sectors) if tag(index) in last_llr}
+    beats = ((int(row[0]), int(row[1])) for row in tb_run.trace(records.folder, "apr.txt"))
+    offered = tb_run.first_beat_offers(beats, releases, period)
+    final_beats = tb_run.final_beat_cycles(records.folder)
+
+    late, early, held = [], [], 0
     for index in range(sectors):
         key = tag(index)
         if key not in first_apr or key not in last_llr:
             break
-        offered = last_llr[key] + offers[index]
-        if previous_end is not None:
-            offered = max(offered, previous_end + period)
-        if first_apr[key] > offered + slack:
-            late.append((key, first_apr[key] - offered))
-        elif first_apr[key] < offered:
-            early.append((key, first_apr[key] - offered))
-        previous_end = last_apr[key]
+        if key not in offered:
+            problems.append(f"tag {key}: offer unknown, an answer without a release came first")
+            break
+        earliest = tb_run.apriori_ready(offered[key], final_beats)
+        latest = tb_run.apriori_ready(offered[key] + slack, final_beats)
+        held += earliest != offered[key]
+        if first_apr[key] > latest:
+            late.append((key, first_apr[key] - offered[key]))
+        elif first_apr[key] < earliest:
+            early.append((key, first_apr[key] - offered[key]))
     summary = (f"{min(delays.values())} to {max(delays.values())} cycles after the first pass, "
-               f"{len(late)} sectors taken after their offer")
+               f"{held} offers in a final-packet hold, {len(late)} sectors taken late")
     if late:
         problems.append(f"{len(late)} answers taken late, (tag, cycles after the offer) "
                         f"{late[:10]}")
     if early:
-        problems.append(f"{len(early)} answers taken before their offer, (tag, cycles) "
+        problems.append(f"{len(early)} answers taken too early, (tag, cycles after the offer) "
                         f"{early[:10]}")
     return problems, summary
 
