@@ -114,12 +114,18 @@ def run_limit(sectors, name):
 def apriori_behind(records, tag):
     """Check that the iteration took its a-priori data more slowly than the
     decoder offered it, at 8 LLRs a cycle, so that the case is one in which
-    the contexts run short."""
+    the contexts run short. The cycles of the a-priori TREADY holds after
+    final LLR packets are left out, because those hold the stream back
+    whatever the contexts do."""
     cycles = [int(r[0]) for r in tb_run.trace(records.folder, "apr.txt") if int(r[1]) == tag]
+    held = {beat + offset for beat in tb_run.final_beat_cycles(records.folder)
+            for offset in range(1, tb_run.APR_FINAL_HOLD + 1)
+            if cycles[0] <= beat + offset <= cycles[-1]}
     taken = cycles[-1] - cycles[0] + 1
     offered = 2 * DATA_LEN // 8
-    print(f"sector {tag:02x}: a-priori taken in {taken} cycles, offered in {offered}")
-    assert taken > offered * 3 // 2, "the iteration kept pace with the decoder"
+    print(f"sector {tag:02x}: a-priori taken in {taken} cycles, {len(held)} of them in "
+          f"final-packet holds, offered in {offered}")
+    assert taken - len(held) > offered * 3 // 2, "the iteration kept pace with the decoder"
 
 
 @long_run
