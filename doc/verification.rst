@@ -692,14 +692,17 @@ prints its outcome (occupancy, a-priori delays, status records, bit errors by
 sector and track, the first-pass latency and both comparisons), and the
 failures are raised together at the end, so one run gives every figure.
 
-The interface lets the block take an a-priori beat late only while its ring
-is full, and names that case only for an iteration that meets three-track
-first passes. These runs have two-track sectors alone, so each answer's first
-beat must be taken when the stand-in offers it, which is its delay after the
-sector's last first-pass beat, or one beat period after the answer ahead of
-it while that one is still being sent. At the bounds this is checked to the
-cycle. The random stand-in also skips 40 % of the cycles before a first beat,
-so there the beat may come up to 16 cycles after its offer.
+The interface lets the block take an a-priori beat late while its ring is
+full, which it names only for an iteration that meets three-track first
+passes, and in the three cycles after the handshake of every LLR beat with
+TLAST and ``final_packet`` set. These runs have two-track sectors alone, so
+each answer's first beat must be taken in the first cycle from its offer that
+lies in none of those holds. The offer is the answer's delay after the
+sector's last first-pass beat, or later while the answer ahead of it is still
+being sent. The test works it out from the recorded a-priori stream, paced as
+the stand-in paces it. At the bounds this is checked to the cycle. The random
+stand-in also skips 40 % of the cycles before a first beat, so there the beat
+may come up to 16 cycles after its offer, and a hold can add to that.
 
 Robustness
 ----------
