@@ -1,5 +1,6 @@
 // Decoder stand-in: LLR sink with a programmable TREADY pattern and an
-// a-priori source that plays queued beats after a delay
+// a-priori source that plays queued beats after a delay or after the pass
+// they answer
 module tb_decoder
   import sbr_pkg::*;
   import tb_pkg::*;
@@ -36,6 +37,17 @@ module tb_decoder
     int     cycles;
   } beat_hold_t;
 
+  typedef struct {
+    int index;
+    int tag;
+    int epoch;
+    int tracks;
+    int iteration;
+    int delay;
+    int mode;
+    int magnitude;
+  } apr_answer_t;
+
   // TREADY pattern: random keeps ready_percent high, periodic is ready_on
   // cycles high then ready_off low
   ready_mode_e ready_mode = READY_ALWAYS;
@@ -56,10 +68,17 @@ module tb_decoder
   longint apr_next_cycle = 0;
   longint apr_answer_start = 0;
 
-  // First passes seen to their end, by tag and epoch: the tracks whose final
-  // packet has closed and the cycle of the latest of those beats
+  // Answers that wait for the end of a sector's first pass (iteration 0) or
+  // of one of its iteration passes
+  apr_answer_t apr_answers[$];
+
+  // Passes seen to their end, by tag, epoch and iteration: the tracks whose
+  // final packet has closed and the cycle of the latest of those beats
   int pass_tracks[int];
   longint pass_end[int];
+
+  // Written bits of the a-priori answers, set by the script
+  tb_media media;
 
   apr_beat_t apr_queue[$];
   longint cycle = 0;
@@ -74,8 +93,8 @@ module tb_decoder
     return (range == 0) ? 0 : (seed >> 8) % range;
   endfunction
 
-  function automatic int pass_key(int tag, int epoch);
-    return tag * 4 + epoch;
+  function automatic int pass_key(int tag, int epoch, int iteration);
+    return (tag * 4 + epoch) * 4 + iteration;
   endfunction
 
   function automatic void set_ready(ready_mode_e mode, int first, int second);
@@ -100,6 +119,84 @@ module tb_decoder
     beat.index         = index;
     beat.release_cycle = release_cycle;
     apr_queue.push_back(beat);
+  endfunction
+
+  // A-priori beats of a recorded sector: 16 steps of every track in the mask
+  // next to each other, TLAST on the sector's last beat. Mode 0 sends the
+  // written bits with magnitude, 1 the wrong sign, 2 zero, 3 a random value.
+  function automatic void queue_apriori(int index, int tag, int epoch, int tracks,
+                                        longint release_cycle, int mode, int magnitude,
+                                        int retry = 0);
+    tb_sector sector = media.sectors[index];
+    int last_track = 0;
+    int beat = 0;
+    for (int track = 0; track < NUM_TRACKS; track++) if (tracks[track]) last_track = track;
+    for (int step = 0; step < sector.data_len; step += BEAT_LLRS) begin
+      for (int track = 0; track < NUM_TRACKS; track++) begin
+        logic [STREAM_W-1:0] data;
+        apr_user_t user = '0;
+        if (!tracks[track]) continue;
+        for (int i = 0; i < BEAT_LLRS; i++) begin
+          int value = 0;
+          bit written = media.data_bit(sector, track + 1, step + i);
+          case (mode)
+            0:       value = written ? -magnitude : magnitude;
+            1:       value = written ? magnitude : -magnitude;
+            3:       value = int'(media.data_rng.below(2 * magnitude + 1)) - magnitude;
+            default: value = 0;
+          endcase
+          data[LLR_W*i+:LLR_W] = LLR_W'(value);
+        end
+        user.tag   = TAG_W'(tag);
+        user.epoch = EPOCH_W'(epoch);
+        user.track = 2'(track);
+        user.step  = STEP_W'(step);
+        user.retry = 2'(retry);
+        queue_apr(data, user, step + BEAT_LLRS >= sector.data_len && track == last_track, beat,
+                  release_cycle);
+        beat++;
+      end
+    end
+  endfunction
+
+  function automatic void answer_after(int index, int tag, int epoch, int tracks, int iteration,
+                                       int delay, int mode, int magnitude);
+    apr_answers.push_back('{index, tag, epoch, tracks, iteration, delay, mode, magnitude});
+  endfunction
+
+  // Pass ends are taken from the ports here, in the source's own block, so
+  // that an answer due in the cycle after the last beat is queued before the
+  // source decides what to offer in that cycle
+  function automatic void note_pass_end();
+    llr_user_t user;
+    int key;
+    user = llr_user_t'(i_llr_tuser);
+    key  = pass_key(int'(user.tag), int'(user.epoch), int'(user.iteration));
+    if (!(i_llr_tvalid && o_llr_tready && i_llr_tlast && user.final_packet) || user.abort) return;
+    if (user.pass != PASS_FIRST && user.pass != PASS_ITER) return;
+    pass_tracks[key] = (pass_tracks.exists(key) ? pass_tracks[key] : 0) | (1 << user.track);
+    pass_end[key]    = cycle;
+  endfunction
+
+  // An answer is queued once every track in its mask has closed its final
+  // packet of the pass it follows, and its first beat is offered delay cycles
+  // after the last of those beats was taken
+  function automatic void queue_answers();
+    for (int i = 0; i < apr_answers.size(); i++) begin
+      apr_answer_t answer;
+      int key;
+      int closed;
+      answer = apr_answers[i];
+      key    = pass_key(answer.tag, answer.epoch, answer.iteration);
+      closed = pass_tracks.exists(key) ? pass_tracks[key] : 0;
+      if ((closed & answer.tracks) == answer.tracks) begin
+        queue_apriori(answer.index, answer.tag, answer.epoch, answer.tracks,
+                      pass_end[key] + longint'(answer.delay), answer.mode, answer.magnitude);
+        pass_tracks.delete(key);
+        apr_answers.delete(i);
+        i--;
+      end
+    end
   endfunction
 
   function automatic void hold_after(int tag, longint beats, int cycles);
@@ -147,22 +244,12 @@ module tb_decoder
     end else begin
       if (i_llr_tvalid && o_llr_tready) begin
         llr_user_t user;
-        int key;
-        bit first_pass;
         user = llr_user_t'(i_llr_tuser);
-        key  = pass_key(int'(user.tag), int'(user.epoch));
         llr_beats++;
         tag_beats[int'(user.tag)] = tag_beats.exists(int'(user.tag)) ?
             tag_beats[int'(user.tag)] + 1 : 1;
         plan_beat_holds(int'(user.tag), cycle + 1);
         if (i_llr_tlast) llr_packets++;
-
-        // First-pass end
-        first_pass = user.pass == PASS_FIRST;
-        if (first_pass && i_llr_tlast && user.final_packet && !user.abort) begin
-          pass_tracks[key] = (pass_tracks.exists(key) ? pass_tracks[key] : 0) | (1 << user.track);
-          pass_end[key]    = cycle;
-        end
       end
       o_llr_tready <= ready_next();
     end
@@ -187,6 +274,8 @@ module tb_decoder
         apr_beats++;
         void'(apr_queue.pop_front());
       end
+      note_pass_end();
+      queue_answers();
       if (!o_apr_tvalid || sent) begin
         go = apr_queue.size() > 0 && cycle + 1 >= apr_queue[0].release_cycle &&
             cycle + 1 >= apr_next_cycle;

@@ -26,18 +26,6 @@ module tb_script
   real servo_at = -1.0;
   real servo_len = 0.0;
 
-  // A-priori answers that wait for the end of their sector's first pass
-  typedef struct {
-    int index;
-    int tag;
-    int epoch;
-    int tracks;
-    int delay;
-    int mode;
-    int magnitude;
-  } apr_answer_t;
-  apr_answer_t apr_answers[$];
-
   function automatic void fail(string message);
     $display("TB ERROR at cycle %0d: %s", tb_top.cycle, message);
     errors++;
@@ -58,9 +46,10 @@ module tb_script
   function automatic void apply(string key, string value);
     case (key)
       "seed": begin
-        seed               = value.atoi();
-        tb_top.media       = new(seed);
-        tb_top.u_afe.media = tb_top.media;
+        seed                   = value.atoi();
+        tb_top.media           = new(seed);
+        tb_top.u_afe.media     = tb_top.media;
+        tb_top.u_decoder.media = tb_top.media;
       end
       "max_cycles":     tb_top.max_cycles = value.atoi();
       "snr":            tb_top.media.snr_db = value.atoreal();
@@ -154,67 +143,6 @@ module tb_script
     end
     $fflush(media_file);
   endfunction
-
-  // A-priori beats of a recorded sector: 16 steps of every track in the mask
-  // next to each other, TLAST on the sector's last beat. Mode 0 sends the
-  // written bits with magnitude, 1 the wrong sign, 2 zero, 3 a random value.
-  function automatic void queue_apriori(int index, int tag, int epoch, int tracks,
-                                        longint release_cycle, int mode, int magnitude,
-                                        int retry = 0);
-    tb_sector sector = tb_top.media.sectors[index];
-    int last_track = 0;
-    int beat = 0;
-    for (int track = 0; track < NUM_TRACKS; track++) if (tracks[track]) last_track = track;
-    for (int step = 0; step < sector.data_len; step += BEAT_LLRS) begin
-      for (int track = 0; track < NUM_TRACKS; track++) begin
-        logic [STREAM_W-1:0] data;
-        apr_user_t user = '0;
-        if (!tracks[track]) continue;
-        for (int i = 0; i < BEAT_LLRS; i++) begin
-          int value = 0;
-          bit written = tb_top.media.data_bit(sector, track + 1, step + i);
-          case (mode)
-            0:       value = written ? -magnitude : magnitude;
-            1:       value = written ? magnitude : -magnitude;
-            3:       value = int'(tb_top.media.data_rng.below(2 * magnitude + 1)) - magnitude;
-            default: value = 0;
-          endcase
-          data[LLR_W*i+:LLR_W] = LLR_W'(value);
-        end
-        user.tag   = TAG_W'(tag);
-        user.epoch = EPOCH_W'(epoch);
-        user.track = 2'(track);
-        user.step  = STEP_W'(step);
-        user.retry = 2'(retry);
-        tb_top.u_decoder.queue_apr(data, user,
-                                   step + BEAT_LLRS >= sector.data_len && track == last_track, beat,
-                                   release_cycle);
-        beat++;
-      end
-    end
-  endfunction
-
-  // An answer is queued once every track in its mask has closed its final
-  // first-pass packet, and its first beat is offered delay cycles after the
-  // last of those beats was taken
-  always @(posedge i_clk) begin
-    for (int i = 0; i < apr_answers.size(); i++) begin
-      apr_answer_t answer;
-      int key;
-      int closed;
-      answer = apr_answers[i];
-      key    = tb_top.u_decoder.pass_key(answer.tag, answer.epoch);
-      closed = tb_top.u_decoder.pass_tracks.exists(key) ? tb_top.u_decoder.pass_tracks[key] : 0;
-      if ((closed & answer.tracks) == answer.tracks) begin
-        queue_apriori(answer.index, answer.tag, answer.epoch, answer.tracks,
-                      tb_top.u_decoder.pass_end[key] + longint'(answer.delay), answer.mode,
-                      answer.magnitude);
-        tb_top.u_decoder.pass_tracks.delete(key);
-        apr_answers.delete(i);
-        i--;
-      end
-    end
-  end
 
   task automatic apb(bit write, string address, string data, string strobe, bit check, string mask,
                      bit expect_error);
@@ -314,8 +242,9 @@ module tb_script
     if (script == 0) $fatal(1, "TB FAIL cannot open %s", path);
     media_file = $fopen({folder, "/media.txt"}, "w");
     $fdisplay(media_file, "# sector track first_bit data_start data_len bits");
-    tb_top.media       = new(seed);
-    tb_top.u_afe.media = tb_top.media;
+    tb_top.media           = new(seed);
+    tb_top.u_afe.media     = tb_top.media;
+    tb_top.u_decoder.media = tb_top.media;
 
     @(posedge i_clk);
     hardware_reset(8);
@@ -359,12 +288,17 @@ module tb_script
           @(posedge i_clk);
         end
         "apr":
-        queue_apriori(word[1].atoi(), word[2].atoi(), word[3].atoi(), word[4].atoi(),
-                      tb_top.cycle + longint'(word[5].atoi()), word[6].atoi(), word[7].atoi(),
-                      word[8].atoi());
+        tb_top.u_decoder.queue_apriori(word[1].atoi(), word[2].atoi(), word[3].atoi(),
+                                       word[4].atoi(), tb_top.cycle + longint'(word[5].atoi()),
+                                       word[6].atoi(), word[7].atoi(), word[8].atoi());
         "apr_answer":
-        apr_answers.push_back('{word[1].atoi(), word[2].atoi(), word[3].atoi(), word[4].atoi(),
-                              word[5].atoi(), word[6].atoi(), word[7].atoi()});
+        tb_top.u_decoder.answer_after(word[1].atoi(), word[2].atoi(), word[3].atoi(),
+                                      word[4].atoi(), 0, word[5].atoi(), word[6].atoi(),
+                                      word[7].atoi());
+        "apr_answer_iteration":
+        tb_top.u_decoder.answer_after(word[1].atoi(), word[2].atoi(), word[3].atoi(),
+                                      word[4].atoi(), word[5].atoi(), word[6].atoi(),
+                                      word[7].atoi(), word[8].atoi());
         "llr_ready":
         tb_top.u_decoder.set_ready(ready_mode_e'(word[1].atoi()), word[2].atoi(), word[3].atoi());
         "llr_hold": tb_top.u_decoder.hold_after(word[1].atoi(), word[2].atoi(), word[3].atoi());

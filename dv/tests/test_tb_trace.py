@@ -24,8 +24,9 @@ AR_CYCLE, R_CYCLE = 300, 306
 CLEAR_CYCLE = 1800
 
 # Records of what the block did, each with its cycle in the CYCLE_FIELD column
-EVENT_TRACES = ("llr.txt", "llr_wait.txt", "apr.txt", "apb.txt", "axi_ar.txt", "axi_r.txt",
-                "axi_aw.txt", "axi_w.txt", "axi_b.txt", "sector.txt", "write.txt", "clear.txt")
+EVENT_TRACES = ("llr.txt", "llr_wait.txt", "apr.txt", "apr_wait.txt", "apb.txt", "axi_ar.txt",
+                "axi_r.txt", "axi_aw.txt", "axi_w.txt", "axi_b.txt", "sector.txt", "write.txt",
+                "clear.txt")
 IDLE_SEEDS = range(1, 9)
 
 
