@@ -362,6 +362,14 @@ watch every port. A cycle watchdog fails a run that hangs.
      - One global iteration of one- and two-track sectors, bit-exact, a-priori
        saturated with the wrong sign, a-priori beats no pass waits for, signs
        of a noiseless iteration.
+   * - ``test_top_apriori_start.py``
+     - A-priori answers offered 1, 2 or 3 cycles after the last first-pass LLR
+       beat of a sector in each mode, and 1, 2, 3 or 16 cycles after the last
+       beat of iteration 1 of a sector with two iterations. Every beat must
+       be taken and none discarded, every pass must send its record, and
+       every port must equal the model. Where the block holds TREADY, the
+       cycle in which the first beat was offered is read from
+       ``apr_wait.txt``.
    * - ``test_top_decoder.py``
      - The decoder contract: 4 KB two-track sectors with an iteration with the
        decoder at every bound at once, TREADY low for the whole allowance late
