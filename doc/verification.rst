@@ -478,8 +478,8 @@ lose its mark in block and model alike. Error-free detection is checked on the
 noiseless sectors and at 24 dB. Runs of many cycles carry the ``long`` mark
 and run with ``make test-long`` instead of ``make test``. The per-landing tier
 keeps the one-track tests of ``test_top_onetrack.py``, the one-track resets
-in mid-traffic, the media and register tests, and one or two short tests of
-each other file. Tests that do not pass yet stay in the suite, marked
+in mid-traffic, the media and register tests, and the short tests of the
+other files, one or two in most of them. Tests that do not pass yet stay in the suite, marked
 expected-to-fail with their reason, and :doc:`known_issues` lists them.
 
 Coverage
