@@ -58,6 +58,7 @@ module tb_axi_mem
   bit error_responses[int];
   int ready_percent = 100;
   int write_ready_percent = 100;
+  longint ar_hold_until = 0;
   longint aw_hold_until = 0;
   longint w_hold_until = 0;
   int response_delay = 1;
@@ -153,7 +154,7 @@ module tb_axi_mem
         end
         writes.push_back(burst);
       end
-      o_arready <= draw(100) < ready_percent;
+      o_arready <= draw(100) < ready_percent && cycle + 1 >= ar_hold_until;
       o_awready <= draw(100) < ready_percent && write_ready() && cycle + 1 >= aw_hold_until;
 
       // Write data and response

@@ -51,6 +51,8 @@ module tb_monitor
     input logic [             7:0]                       i_arlen,
     input logic [             2:0]                       i_arsize,
     input logic [             1:0]                       i_arburst,
+    input logic [             3:0]                       i_arcache,
+    input logic [             2:0]                       i_arprot,
     input logic                                          i_arvalid,
     input logic                                          i_arready,
     input logic [    AXI_ID_W-1:0]                       i_rid,
@@ -73,6 +75,7 @@ module tb_monitor
   int b_file;
   int wait_file;
   longint cycle = 0;
+  longint ar_since = -1;
   longint aw_since = -1;
   longint llr_wait_from = -1;
   int llr_wait_tag;
@@ -95,7 +98,8 @@ module tb_monitor
         open_record(folder, "llr.txt",
                     "cycle tag epoch track pass iteration step first abort final tlast data");
     apr_file = open_record(folder, "apr.txt", "cycle tag epoch track step tlast data retry");
-    ar_file = open_record(folder, "axi_ar.txt", "cycle id addr len size burst");
+    ar_file =
+        open_record(folder, "axi_ar.txt", "cycle id addr len size burst cache prot valid_from");
     r_file = open_record(folder, "axi_r.txt", "cycle id data resp last");
     aw_file =
         open_record(folder, "axi_aw.txt", "cycle id addr len size burst cache prot valid_from");
@@ -172,9 +176,13 @@ module tb_monitor
     end
 
     // AXI
+    // Forget a rise seen in reset, where the first cycle holds random flop values
+    if (!i_rst_n) ar_since = -1;
+    else if (i_arvalid && ar_since < 0) ar_since = cycle;
     if (i_arvalid && i_arready) begin
-      $fdisplay(ar_file, "%0d %0d %h %0d %0d %0d", cycle, i_arid, i_araddr, i_arlen, i_arsize,
-                i_arburst);
+      $fdisplay(ar_file, "%0d %0d %h %0d %0d %0d %0d %0d %0d", cycle, i_arid, i_araddr, i_arlen,
+                i_arsize, i_arburst, i_arcache, i_arprot, ar_since);
+      ar_since = -1;
     end
     if (i_rvalid && i_rready) begin
       $fdisplay(r_file, "%0d %0d %h %0d %0d", cycle, i_rid, i_rdata, i_rresp, i_rlast);

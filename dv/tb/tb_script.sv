@@ -370,6 +370,7 @@ module tb_script
         "llr_hold": tb_top.u_decoder.hold_after(word[1].atoi(), word[2].atoi(), word[3].atoi());
         "axi_error": tb_top.u_mem.error_beats[word[1].atoi()] = 1'b1;
         "axi_write_error": tb_top.u_mem.error_responses[word[1].atoi()] = 1'b1;
+        "axi_ar_hold": tb_top.u_mem.ar_hold_until = tb_top.u_mem.cycle + word[1].atoi() + 1;
         "axi_aw_hold": tb_top.u_mem.aw_hold_until = tb_top.u_mem.cycle + word[1].atoi() + 1;
         "axi_w_hold": tb_top.u_mem.w_hold_until = tb_top.u_mem.cycle + word[1].atoi() + 1;
         "axi_write_hold": begin

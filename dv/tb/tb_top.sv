@@ -269,6 +269,8 @@ module tb_top;
       .i_arlen     (arlen),
       .i_arsize    (arsize),
       .i_arburst   (arburst),
+      .i_arcache   (arcache),
+      .i_arprot    (arprot),
       .i_arvalid   (arvalid),
       .i_arready   (arready),
       .i_rid       (rid),
