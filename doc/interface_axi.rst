@@ -44,10 +44,19 @@ order. Each fetch is cut into bursts with these attributes:
        issued
 
 A 4 KB sector at an aligned address (288 beats) thus goes out as one burst
-of 256 beats and one of 32. At most ``AXI_CFG.outstanding`` bursts are in
-flight (0 counts as 1), where a burst is in flight from its AR handshake to
-its last R beat. The manager issues at most one AR every two cycles. ``RREADY``
-is high in every cycle outside reset, so the manager never stalls read data.
+of 256 beats and one of 32. The manager issues at most one AR every two
+cycles. ``RREADY`` is high in every cycle outside reset, so the manager never
+stalls read data.
+
+A burst is issued in the cycle before its ``ARVALID`` rises. It takes its
+attributes and its limit from ``AXI_CFG`` as the register holds it in that
+cycle, and it is issued only while fewer bursts than that limit are in flight.
+The limit is ``AXI_CFG.outstanding``, where 0 counts as 1, and a burst is in
+flight from its AR handshake to its last R beat. Because a burst on AR is
+never withdrawn, it counts against the limit it was issued under, so after the
+limit is lowered more bursts than the new limit can be in flight until the
+older ones finish. For example, a write of ``AXI_CFG`` with ``PREADY`` high in
+cycle A applies to the bursts whose ``ARVALID`` rises in cycle A + 2 or later.
 
 A response other than OKAY on a beat marks every K bit of that beat with the
 error flag. Such bits still count as arrived, and the BMU leaves them out of
@@ -99,8 +108,11 @@ an error flag (``nbr_word_t``, bit j of ``bits`` and ``error`` is step
 
 Edge bits never carry the error flag. They are loaded when
 ``i_sector_start_valid`` names the slot, also in a sector without a fetch.
+``data_len`` in the table is that of the slot's latest fetch.
 
-The progress outputs of a slot describe its latest fetch:
+The progress outputs of a slot describe its latest fetch, and a sector start
+without a fetch leaves them as they are, even while that fetch is still in
+flight:
 
 .. list-table::
    :header-rows: 1
@@ -125,9 +137,11 @@ A beat is counted in ``o_nbr_written`` and ``o_nbr_complete`` in the second
 cycle after its R handshake, and it can be read from then on. Its error bits
 reach ``o_nbr_error_bits`` one cycle later. Because the banks' inputs are
 registered, the beat is written to its bank only in the cycle it is counted,
-and a read request taken in that cycle reaches the bank two cycles later. The
-values of a slot that has never had a fetch are meaningless, so the sequencer
-qualifies ``o_nbr_complete`` with the command's ``nbr_enable``.
+and a read request taken in that cycle reaches the bank two cycles later.
+For a sector without a fetch the outputs belong to an earlier sector, or mean
+nothing if the slot has never had a fetch. So every user qualifies them with
+the command's ``nbr_enable``: the sequencer, the BMU lanes (which read K only
+with it) and the status record.
 
 Lane reads
 ~~~~~~~~~~

@@ -363,10 +363,9 @@ module sbr_axi
       if (error_add_r && error_gen_r == gen_r[error_slot_r]) begin
         error_bits_r[error_slot_r] <= error_bits_r[error_slot_r] + error_count;
       end
-      if (i_sector_start_valid) begin
-        edge_loaded_r[i_sector_start.slot] <= 1'b1;
-        len_r[i_sector_start.slot]         <= i_sector_start.cmd.data_len;
-      end
+      // A sector start loads only the edge bits. Length and progress stay those
+      // of the slot's latest fetch, which may still be in flight.
+      if (i_sector_start_valid) edge_loaded_r[i_sector_start.slot] <= 1'b1;
       if (fetch_accept) begin
         gen_r[i_fetch_slot]         <= fetch_in.gen;
         fetched_r[i_fetch_slot]     <= 1'b1;
@@ -556,9 +555,16 @@ module sbr_axi
                    <= 13'h1000)
   else $error("sbr_axi: burst crosses a 4 KB boundary");
 
+  // A burst on AR cannot be withdrawn, so it is held to the limit it was
+  // issued under, not to a lower one written while it waits for ARREADY.
+  logic [OUTSTANDING_W-1:0] ar_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!arvalid_r) ar_limit_r <= outstanding_limit;
+  end
+
   a_outstanding_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ar_done |-> outstanding_r < outstanding_limit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_done |-> outstanding_r < ar_limit_r)
   else $error("sbr_axi: outstanding burst limit exceeded");
 
   a_burst_queue_overflow :
