@@ -435,6 +435,14 @@ watch every port. A cycle watchdog fails a run that hangs.
        iterations fed the written bits, judged a-posteriori. A beat must have
        waited in every hold (``llr_wait.txt``). Two short seeds run in
        ``make test`` and eight longer ones in ``make test-long``.
+   * - ``test_top_axi_manager.py``
+     - A slot reused by a shorter sector without a neighbor fetch after a
+       sector with one, and ``AXI_CFG.outstanding`` lowered from 6 to 0 at
+       every cycle from three before to three after the AR handshake of a
+       fetch's first burst, with ``ARREADY`` held (``axi_ar_hold``). The
+       write's cycle is checked in ``apb.txt`` and ``axi_ar.txt``, every
+       burst whose ``ARVALID`` rose two or more cycles after the write must
+       have no other burst in flight, and every port must equal the model.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the
