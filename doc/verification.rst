@@ -371,6 +371,14 @@ watch every port. A cycle watchdog fails a run that hangs.
      - One global iteration of one- and two-track sectors, bit-exact, a-priori
        saturated with the wrong sign, a-priori beats no pass waits for, signs
        of a noiseless iteration.
+   * - ``test_top_apriori_start.py``
+     - A-priori answers offered 1, 2 or 3 cycles after the last first-pass LLR
+       beat of a sector in each mode, and 1, 2, 3 or 16 cycles after the last
+       beat of iteration 1 of a sector with two iterations. Every beat must
+       be taken and none discarded, every pass must send its record, and
+       every port must equal the model. Where the block holds TREADY, the
+       cycle in which the first beat was offered is read from
+       ``apr_wait.txt``.
    * - ``test_top_decoder.py``
      - The decoder contract: 4 KB two-track sectors with an iteration with the
        decoder at every bound at once, TREADY low for the whole allowance late
@@ -427,6 +435,14 @@ watch every port. A cycle watchdog fails a run that hangs.
        iterations fed the written bits, judged a-posteriori. A beat must have
        waited in every hold (``llr_wait.txt``). Two short seeds run in
        ``make test`` and eight longer ones in ``make test-long``.
+   * - ``test_top_axi_manager.py``
+     - A slot reused by a shorter sector without a neighbor fetch after a
+       sector with one, and ``AXI_CFG.outstanding`` lowered from 6 to 0 at
+       every cycle from three before to three after the AR handshake of a
+       fetch's first burst, with ``ARREADY`` held (``axi_ar_hold``). The
+       write's cycle is checked in ``apb.txt`` and ``axi_ar.txt``, every
+       burst whose ``ARVALID`` rose two or more cycles after the write must
+       have no other burst in flight, and every port must equal the model.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the
@@ -470,8 +486,8 @@ lose its mark in block and model alike. Error-free detection is checked on the
 noiseless sectors and at 24 dB. Runs of many cycles carry the ``long`` mark
 and run with ``make test-long`` instead of ``make test``. The per-landing tier
 keeps the one-track tests of ``test_top_onetrack.py``, the one-track resets
-in mid-traffic, the media and register tests, and one or two short tests of
-each other file. Tests that do not pass yet stay in the suite, marked
+in mid-traffic, the media and register tests, and the short tests of the
+other files, one or two in most of them. Tests that do not pass yet stay in the suite, marked
 expected-to-fail with their reason, and :doc:`known_issues` lists them.
 
 Coverage

@@ -51,6 +51,8 @@ module tb_monitor
     input logic [             7:0]                       i_arlen,
     input logic [             2:0]                       i_arsize,
     input logic [             1:0]                       i_arburst,
+    input logic [             3:0]                       i_arcache,
+    input logic [             2:0]                       i_arprot,
     input logic                                          i_arvalid,
     input logic                                          i_arready,
     input logic [    AXI_ID_W-1:0]                       i_rid,
@@ -72,11 +74,16 @@ module tb_monitor
   int w_file;
   int b_file;
   int wait_file;
+  int apr_wait_file;
   longint cycle = 0;
+  longint ar_since = -1;
   longint aw_since = -1;
   longint llr_wait_from = -1;
   int llr_wait_tag;
   int llr_wait_pass;
+  longint apr_wait_from = -1;
+  int apr_wait_tag;
+  int apr_wait_retry;
 
   function automatic int open_record(string folder, string name, string header);
     int handle = $fopen({folder, "/", name}, "w");
@@ -95,19 +102,25 @@ module tb_monitor
         open_record(folder, "llr.txt",
                     "cycle tag epoch track pass iteration step first abort final tlast data");
     apr_file = open_record(folder, "apr.txt", "cycle tag epoch track step tlast data retry");
-    ar_file = open_record(folder, "axi_ar.txt", "cycle id addr len size burst");
+    ar_file =
+        open_record(folder, "axi_ar.txt", "cycle id addr len size burst cache prot valid_from");
     r_file = open_record(folder, "axi_r.txt", "cycle id data resp last");
     aw_file =
         open_record(folder, "axi_aw.txt", "cycle id addr len size burst cache prot valid_from");
     w_file = open_record(folder, "axi_w.txt", "cycle data strb last");
     b_file = open_record(folder, "axi_b.txt", "cycle id resp");
     wait_file = open_record(folder, "llr_wait.txt", "first last tag pass");
+    apr_wait_file = open_record(folder, "apr_wait.txt", "first last tag retry");
   end
 
   final begin
     if (llr_wait_from >= 0) begin
       $fdisplay(wait_file, "%0d %0d %0d %0d", llr_wait_from, cycle - 1, llr_wait_tag,
                 llr_wait_pass);
+    end
+    if (apr_wait_from >= 0) begin
+      $fdisplay(apr_wait_file, "%0d %0d %0d %0d", apr_wait_from, cycle - 1, apr_wait_tag,
+                apr_wait_retry);
     end
     $fclose(adc_file);
     $fclose(afe_file);
@@ -120,6 +133,7 @@ module tb_monitor
     $fclose(w_file);
     $fclose(b_file);
     $fclose(wait_file);
+    $fclose(apr_wait_file);
   end
 
   always @(posedge i_clk) begin
@@ -171,10 +185,28 @@ module tb_monitor
                 apr_user.track, apr_user.step, i_apr_tlast, i_apr_tdata, apr_user.retry);
     end
 
+    // A-priori beats left waiting by TREADY, one line a stretch
+    if (i_apr_tvalid && !i_apr_tready) begin
+      if (apr_wait_from < 0) begin
+        apr_user       = apr_user_t'(i_apr_tuser);
+        apr_wait_from  = cycle;
+        apr_wait_tag   = int'(apr_user.tag);
+        apr_wait_retry = int'(apr_user.retry);
+      end
+    end else if (apr_wait_from >= 0) begin
+      $fdisplay(apr_wait_file, "%0d %0d %0d %0d", apr_wait_from, cycle - 1, apr_wait_tag,
+                apr_wait_retry);
+      apr_wait_from = -1;
+    end
+
     // AXI
+    // Forget a rise seen in reset, where the first cycle holds random flop values
+    if (!i_rst_n) ar_since = -1;
+    else if (i_arvalid && ar_since < 0) ar_since = cycle;
     if (i_arvalid && i_arready) begin
-      $fdisplay(ar_file, "%0d %0d %h %0d %0d %0d", cycle, i_arid, i_araddr, i_arlen, i_arsize,
-                i_arburst);
+      $fdisplay(ar_file, "%0d %0d %h %0d %0d %0d %0d %0d %0d", cycle, i_arid, i_araddr, i_arlen,
+                i_arsize, i_arburst, i_arcache, i_arprot, ar_since);
+      ar_since = -1;
     end
     if (i_rvalid && i_rready) begin
       $fdisplay(r_file, "%0d %0d %h %0d %0d", cycle, i_rid, i_rdata, i_rresp, i_rlast);
@@ -204,6 +236,7 @@ module tb_monitor
       $fflush(w_file);
       $fflush(b_file);
       $fflush(wait_file);
+      $fflush(apr_wait_file);
     end
 
     cycle <= cycle + 1;
