@@ -136,8 +136,8 @@ period of input delay on every port.
      - +5.3 ps
    * - ``sbr_axi`` with capture
      - ``make synth-unit UNIT=sbr_axi FILELIST=rtl/sbr_axi.f``
-     - 37,973
-     - +773.0 ps
+     - 38,062
+     - +724.0 ps
      - -7.9 ps (``i_axi_rdata`` into ``r_data_r``, unchanged)
    * - ``sbr_frontend``, flat
      - ``make synth-unit UNIT=sbr_frontend FILELIST=rtl/sbr_frontend.f``
