@@ -72,11 +72,15 @@ module tb_monitor
   int w_file;
   int b_file;
   int wait_file;
+  int apr_wait_file;
   longint cycle = 0;
   longint aw_since = -1;
   longint llr_wait_from = -1;
   int llr_wait_tag;
   int llr_wait_pass;
+  longint apr_wait_from = -1;
+  int apr_wait_tag;
+  int apr_wait_retry;
 
   function automatic int open_record(string folder, string name, string header);
     int handle = $fopen({folder, "/", name}, "w");
@@ -102,12 +106,17 @@ module tb_monitor
     w_file = open_record(folder, "axi_w.txt", "cycle data strb last");
     b_file = open_record(folder, "axi_b.txt", "cycle id resp");
     wait_file = open_record(folder, "llr_wait.txt", "first last tag pass");
+    apr_wait_file = open_record(folder, "apr_wait.txt", "first last tag retry");
   end
 
   final begin
     if (llr_wait_from >= 0) begin
       $fdisplay(wait_file, "%0d %0d %0d %0d", llr_wait_from, cycle - 1, llr_wait_tag,
                 llr_wait_pass);
+    end
+    if (apr_wait_from >= 0) begin
+      $fdisplay(apr_wait_file, "%0d %0d %0d %0d", apr_wait_from, cycle - 1, apr_wait_tag,
+                apr_wait_retry);
     end
     $fclose(adc_file);
     $fclose(afe_file);
@@ -120,6 +129,7 @@ module tb_monitor
     $fclose(w_file);
     $fclose(b_file);
     $fclose(wait_file);
+    $fclose(apr_wait_file);
   end
 
   always @(posedge i_clk) begin
@@ -171,6 +181,20 @@ module tb_monitor
                 apr_user.track, apr_user.step, i_apr_tlast, i_apr_tdata, apr_user.retry);
     end
 
+    // A-priori beats left waiting by TREADY, one line a stretch
+    if (i_apr_tvalid && !i_apr_tready) begin
+      if (apr_wait_from < 0) begin
+        apr_user       = apr_user_t'(i_apr_tuser);
+        apr_wait_from  = cycle;
+        apr_wait_tag   = int'(apr_user.tag);
+        apr_wait_retry = int'(apr_user.retry);
+      end
+    end else if (apr_wait_from >= 0) begin
+      $fdisplay(apr_wait_file, "%0d %0d %0d %0d", apr_wait_from, cycle - 1, apr_wait_tag,
+                apr_wait_retry);
+      apr_wait_from = -1;
+    end
+
     // AXI
     if (i_arvalid && i_arready) begin
       $fdisplay(ar_file, "%0d %0d %h %0d %0d %0d", cycle, i_arid, i_araddr, i_arlen, i_arsize,
@@ -204,6 +228,7 @@ module tb_monitor
       $fflush(w_file);
       $fflush(b_file);
       $fflush(wait_file);
+      $fflush(apr_wait_file);
     end
 
     cycle <= cycle + 1;

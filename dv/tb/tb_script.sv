@@ -38,6 +38,19 @@ module tb_script
   } apr_answer_t;
   apr_answer_t apr_answers[$];
 
+  // A-priori answers that wait for the next APB write to complete
+  typedef struct {
+    int index;
+    int tag;
+    int epoch;
+    int tracks;
+    int delay;
+    int mode;
+    int magnitude;
+    int retry;
+  } apr_write_answer_t;
+  apr_write_answer_t write_answers[$];
+
   function automatic void fail(string message);
     $display("TB ERROR at cycle %0d: %s", tb_top.cycle, message);
     errors++;
@@ -216,6 +229,19 @@ module tb_script
     end
   end
 
+  // PREADY of the completing write is seen at the falling edge before the
+  // edge that takes it, so an answer with delay 1 is offered in the next cycle.
+  always @(negedge i_clk) begin
+    if (tb_top.psel && tb_top.penable && tb_top.pready && tb_top.pwrite) begin
+      foreach (write_answers[i]) begin
+        queue_apriori(write_answers[i].index, write_answers[i].tag, write_answers[i].epoch,
+                      write_answers[i].tracks, tb_top.cycle + longint'(write_answers[i].delay),
+                      write_answers[i].mode, write_answers[i].magnitude, write_answers[i].retry);
+      end
+      write_answers.delete();
+    end
+  end
+
   task automatic apb(bit write, string address, string data, string strobe, bit check, string mask,
                      bit expect_error);
     logic [APB_DATA_W-1:0] rdata;
@@ -365,6 +391,9 @@ module tb_script
         "apr_answer":
         apr_answers.push_back('{word[1].atoi(), word[2].atoi(), word[3].atoi(), word[4].atoi(),
                               word[5].atoi(), word[6].atoi(), word[7].atoi()});
+        "apr_after_write":
+        write_answers.push_back('{word[1].atoi(), word[2].atoi(), word[3].atoi(), word[4].atoi(),
+                                word[5].atoi(), word[6].atoi(), word[7].atoi(), word[8].atoi()});
         "llr_ready":
         tb_top.u_decoder.set_ready(ready_mode_e'(word[1].atoi()), word[2].atoi(), word[3].atoi());
         "llr_hold": tb_top.u_decoder.hold_after(word[1].atoi(), word[2].atoi(), word[3].atoi());

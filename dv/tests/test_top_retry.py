@@ -196,6 +196,39 @@ def test_top_retry_apriori():
     assert counters(records)[EV_APR_DISCARD] == 1008 // 16
 
 
+SHORT_APRIORI = 192
+
+
+def test_top_retry_apriori_at_write():
+    # The decoder offers the answer's first beat in the cycle after the RETRY
+    # write, before the scheduler shows the sector waiting. The beat waits one
+    # cycle, nothing is discarded and both passes match the model.
+    tag = 0x7C
+    beats = SHORT_APRIORI // 16
+    s = setup({0: policy_words(ONE_TRACK, retries=1, actions=(APRIORI, COMMANDED, COMMANDED))},
+              data_len=SHORT_APRIORI)
+    held_sector(s, tag, SHORT_APRIORI)
+    wait_record(s, beats, tag)
+    s.add("apr_after_write", 0, tag, 0, 1, 1, 0, 20, 1)
+    retry(s, tag)
+    wait_record(s, 2 * beats, tag)
+    read_counters(s)
+    records = tb_run.run(s, "retry_apriori_at_write")
+
+    writes = [r.cycle for r in records.apb() if r.write and r.addr == RETRY]
+    assert len(writes) == 1
+    write = writes[0]
+    waits = [tuple(int(x) for x in row) for row in tb_run.trace(records.folder, "apr_wait.txt")]
+    assert waits == [(write + 1, write + 1, tag, 1)], f"RETRY written in {write}, waits {waits}"
+    taken = [(int(row[0]), int(row[4])) for row in tb_run.trace(records.folder, "apr.txt")
+             if int(row[1]) == tag and int(row[7]) == 1]
+    assert len(taken) == beats
+    assert taken[0] == (write + 2, 0), f"RETRY written in {write}, first beat {taken[0]}"
+    assert passes(records, tag) == [(PASS_FIRST, 0), (PASS_RETRY, 1)]
+    compare(records)
+    assert counters(records)[EV_APR_DISCARD] == 0
+
+
 @long_run
 def test_top_retry_overflow():
     # Two held 4 KB sectors take 38 of the 40 segments. The third sector
