@@ -30,6 +30,7 @@ module sbr_llr_apr
     output apr_word_t   [   NUM_REQ-1:0]                   o_apr_rdata,
     input  logic        [   NUM_REQ-1:0]                   i_apr_rdata_pop,
     input  logic                                           i_final_beat,
+    input  logic                                           i_retry_accept,
     input  logic                                           i_apr_tvalid,
     output logic                                           o_apr_tready,
     input  logic        [  STREAM_W-1:0]                   i_apr_tdata,
@@ -211,7 +212,9 @@ module sbr_llr_apr
   // Ring full, hold, drain and discards
   // The answer to a pass can start right after the pass's last LLR beat, before
   // the scheduler has marked the sector as waiting. TREADY is held low over
-  // that gap, so such a beat waits instead of being dropped.
+  // that gap, so such a beat waits instead of being dropped. A retry with
+  // a-priori input shows on i_sector_cfg in the cycle after its handshake, so
+  // TREADY is also low in the handshake cycle.
   localparam int HOLD_W = $clog2(APR_HOLD + 1);
 
   logic [PTR_W-1:0] write_ptr_nxt;
@@ -240,7 +243,8 @@ module sbr_llr_apr
     end
   end
 
-  assign o_apr_tready = tready_r && i_rst_n;
+  // The retry input is not registered, since a registered hold would come a cycle late.
+  assign o_apr_tready = tready_r && i_rst_n && !i_retry_accept;
   assign o_drained    = draining_r && !in_packet_r;
 
   // Ring banks, even and odd addresses
@@ -666,6 +670,10 @@ module sbr_llr_apr
     if (!i_rst_n || i_clear) final_seen_r <= '0;
     else final_seen_r <= APR_HOLD'({final_seen_r, i_final_beat});
   end
+
+  a_no_beat_at_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_retry_accept |-> !o_apr_tready)
+  else $error("a-priori TREADY in the cycle of a retry handshake");
 
   a_hold_after_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || draining_r)

@@ -122,6 +122,7 @@ module sbr_top
   logic                                                        retry_valid;
   retry_t                                                      retry;
   logic                                                        retry_ready;
+  logic                                                        retry_accept;
   logic                                                        status_valid;
   status_t                                                     status;
   logic                                                        status_ready;
@@ -515,6 +516,9 @@ module sbr_top
     );
   end
 
+  // Retry handshake, for the a-priori port
+  assign retry_accept = retry_valid && retry_ready;
+
   sbr_llr u_llr (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -528,6 +532,7 @@ module sbr_top
       .i_issue_ctx        (issue_ctx),
       .i_issue_desc       (issue_desc),
       .i_sector_cfg       (sector_cfg),
+      .i_retry_accept     (retry_accept),
       .i_retire_valid     (retire_valid),
       .i_retire_desc      (retire_desc),
       .o_rslot_free_valid (rslot_free_valid),
@@ -654,6 +659,9 @@ module sbr_top
   logic [NUM_SLOTS-1:0] cfg_pending_r;
   logic [NUM_SLOTS-1:0][1:0] cfg_iterations_r;
   logic [NUM_SLOTS-1:0] pass_shown;
+  logic retry_accept_r;
+  logic [TAG_W-1:0] retry_tag_r;
+  logic [NUM_SLOTS-1:0] retry_shown;
 
   initial checks_armed = 1'b0;
 
@@ -715,6 +723,22 @@ module sbr_top
           && ((sector_cfg[slot].apr_pending && !cfg_pending_r[slot]
                && sector_cfg[slot].apr_retry == '0)
               || sector_cfg[slot].iterations_done != cfg_iterations_r[slot]);
+      retry_shown[slot] = sector_cfg[slot].valid && cfg_valid_r[slot]
+          && sector_cfg[slot].apr_pending && !cfg_pending_r[slot]
+          && sector_cfg[slot].apr_retry != '0;
+    end
+  end
+
+  // Retry seen by the LLR unit
+  // The a-priori port is held only in the cycle of the retry handshake, so a
+  // retry with a-priori input must reach sector_cfg in the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      retry_accept_r <= 1'b0;
+      retry_tag_r    <= '0;
+    end else begin
+      retry_accept_r <= retry_accept;
+      retry_tag_r    <= retry.tag;
     end
   end
 
@@ -760,6 +784,11 @@ module sbr_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
       pass_shown[slot] |-> final_age_r[slot] <= FINAL_AGE_W'(APR_HOLD))
     else $error("sbr_top: pass of slot %0d reached the LLR unit after the a-priori hold", slot);
+
+    a_retry_after_handshake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      retry_shown[slot] |-> retry_accept_r && retry_tag_r == sector_cfg[slot].tag)
+    else $error("sbr_top: retry of slot %0d not shown in the cycle after its handshake", slot);
   end
 `endif
 

@@ -704,3 +704,58 @@ def test_apriori_right_after_pass(unit_binary, tmp_path, answered, mode, delay):
 
     got = [v[1:] for kind, v in events if kind == "rdata" and v[0] == 0]
     assert got == [pair(word) for word in range(words)]
+
+
+@pytest.mark.parametrize("offset", [1, 2], ids=lambda offset: f"w{offset}")
+@pytest.mark.parametrize("mode", [MODE_ONE, MODE_TWO, MODE_THREE], ids=["one", "two", "three"])
+def test_apriori_right_after_retry(unit_binary, tmp_path, mode, offset):
+    """A RETRY write completes in W, the scheduler takes the retry in W + 1 and
+    shows the held sector waiting from W + 2. The first beat of the answer is
+    presented in W + offset. TREADY is low in W + 1 only, and every beat is
+    taken from W + 2 on with no discard."""
+    seed = 400 + 3 * mode + offset
+    rng = random.Random(seed)
+    retry = 2
+    sector = Sector(1, 15, 3, mode, ANSWER_LEN, 8)
+    tracks = mode + 1
+    words = ANSWER_LEN // WORD
+    llrs = {(track, word): [rng.randint(-128, 127) for _ in range(WORD)]
+            for track in range(tracks) for word in range(words)}
+    timeline = Timeline()
+    timeline.add(0, sector.command())
+    timeline.add(0, "beat_retry %d" % retry)
+    timeline.add(10, "retry %d %d %d" % (sector.slot, retry, offset - 1))
+    for word in range(words):
+        for track in range(tracks):
+            timeline.add(10, apr_beat(sector.tag, sector.epoch, track, WORD * word,
+                                      word == words - 1 and track == tracks - 1,
+                                      llrs[(track, word)]))
+    for word in range(words):
+        timeline.add(10, "read 0 %d 0 %d" % (sector.slot, STEP_BIAS // WORD + word))
+    events = simulate(unit_binary, tmp_path, timeline.text(["tick 200"]), seed, 100)
+
+    # the handshake is in W + 1
+    handshakes = [v[0] for kind, v in events if kind == "retry"]
+    assert len(handshakes) == 1
+    handshake = handshakes[0]
+    discards = [kind for kind, _ in events].count("discard")
+    assert discards == 0, f"{discards} a-priori beats dropped"
+    waits = [v[0] for kind, v in events if kind == "wait"]
+    assert waits == ([handshake] if offset == 1 else []), f"handshake {handshake}, waits {waits}"
+    accepts = [v[0] for kind, v in events if kind == "accept"]
+    assert len(accepts) == tracks * words
+    assert accepts[0] == handshake + 1, f"first beat taken at W + {accepts[0] - handshake + 1}"
+
+    changes = [v for kind, v in events if kind == "tready"]
+
+    def tready(cycle):
+        return [value for at, value in changes if at <= cycle][-1]
+
+    around = [tready(handshake + shift) for shift in (-1, 0, 1)]
+    assert around == [1, 0, 1], f"TREADY in W to W + 2: {around}"
+
+    def pair(word):
+        return llrs[(0, word)] + (llrs[(1, word)] if tracks > 1 else [0] * WORD)
+
+    got = [v[1:] for kind, v in events if kind == "rdata" and v[0] == 0]
+    assert got == [pair(word) for word in range(words)]

@@ -14,6 +14,7 @@
 //   await SLOT STEP                                 wait until o_apr_avail[SLOT] >= STEP
 //   answer FINALS DELAY                             queued a-priori beats wait, see below
 //   pass_end SLOT WINDOWS APR_PENDING ITER_DONE     pass completion, see below
+//   retry SLOT N DELAY                              retry handshake, see below
 //   drain
 //   clear                                           i_clear for one cycle
 //   reset N                                         i_rst_n low for N cycles, queues emptied
@@ -26,7 +27,10 @@
 // FINALS-th next LLR beat with TLAST and final_packet set. "pass_end" sets the
 // two fields of SLOT when WINDOWS more of its windows have been sent, two
 // cycles after the last o_window_sent_valid, which is when the scheduler's
-// sector table shows a completed pass. Output lines:
+// sector table shows a completed pass. "retry" drives i_retry_accept in the
+// next cycle and sets apr_pending and apr_retry N of SLOT in the cycle after
+// it, as the scheduler does, and the source offers queued beats one a cycle
+// from DELAY cycles after that handshake. Output lines:
 //
 //   llr CYCLE TAG EPOCH TRACK PASS ITER STEP FIRST ABORT FINAL LAST LLR0 .. LLR15
 //   sent RSLOT QUALITY
@@ -41,6 +45,8 @@
 //   accept CYCLE              an a-priori beat taken (valid and ready)
 //   tready CYCLE VALUE        a-priori TREADY, on every change
 //   stall                     a cycle with a-priori TVALID high and TREADY low
+//   wait CYCLE                the same, with its cycle
+//   retry CYCLE               a retry handshake
 //   drained
 //   reset                     when a reset or clear starts
 module sbr_llr_tb;
@@ -118,6 +124,10 @@ module sbr_llr_tb;
   int pass_pending;
   int pass_done;
   logic tready_seen;
+  logic retry_accept;
+  int retry_cycle;
+  int retry_slot;
+  int retry_number;
   read_t read_queue[NUM_REQ][$];
   int out_fd;
   int ready_percent;
@@ -139,6 +149,7 @@ module sbr_llr_tb;
       .i_issue_ctx        (issue_ctx),
       .i_issue_desc       (issue_desc),
       .i_sector_cfg       (sector_cfg),
+      .i_retry_accept     (retry_accept),
       .i_retire_valid     (retire_valid),
       .i_retire_desc      (retire_desc),
       .o_rslot_free_valid (rslot_free_valid),
@@ -191,6 +202,8 @@ module sbr_llr_tb;
       end
       if (apr_tready !== tready_seen) $fdisplay(out_fd, "tready %0d %0d", cycle, apr_tready);
       tready_seen = apr_tready;
+      if (apr_tvalid && !apr_tready) $fdisplay(out_fd, "wait %0d", cycle);
+      if (retry_accept) $fdisplay(out_fd, "retry %0d", cycle);
       if (llr_tvalid && llr_tready && llr_tlast && llr_tuser.final_packet && answer_finals > 0)
       begin
         answer_finals = answer_finals - 1;
@@ -315,9 +328,10 @@ module sbr_llr_tb;
   end
 
   task automatic quiet();
-    issue_valid = '0;
-    engine_out  = '0;
-    side        = '0;
+    issue_valid  = '0;
+    engine_out   = '0;
+    side         = '0;
+    retry_accept = 1'b0;
   endtask
 
   // Pass completion, two cycles after the sent window that ends the pass
@@ -330,6 +344,16 @@ module sbr_llr_tb;
       sector_cfg[pass_slot].apr_pending     = pass_pending[0];
       sector_cfg[pass_slot].iterations_done = 2'(pass_done);
       pass_cycle                            = -1;
+    end
+  endtask
+
+  // Retry taken, and shown on sector_cfg one cycle later
+  task automatic retry_watch();
+    if (retry_cycle >= 0 && cycle == retry_cycle) retry_accept = 1'b1;
+    if (retry_cycle >= 0 && cycle == retry_cycle + 1) begin
+      sector_cfg[retry_slot].apr_pending = 1'b1;
+      sector_cfg[retry_slot].apr_retry   = 2'(retry_number);
+      retry_cycle                        = -1;
     end
   endtask
 
@@ -381,6 +405,9 @@ module sbr_llr_tb;
     pass_pending   = 0;
     pass_done      = 0;
     tready_seen    = 1'b0;
+    retry_cycle    = -1;
+    retry_slot     = 0;
+    retry_number   = 0;
     quiet();
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
@@ -461,6 +488,7 @@ module sbr_llr_tb;
           @(negedge clk);
           quiet();
           pass_watch();
+          retry_watch();
         end
       end else if (command == "answer") begin
         for (int index = 0; index < 2; index++) count = $fscanf(fd, "%d", v[index]);
@@ -474,6 +502,14 @@ module sbr_llr_tb;
         pass_pending = v[2];
         pass_done    = v[3];
         pass_cycle   = -1;
+      end else if (command == "retry") begin
+        for (int index = 0; index < 3; index++) count = $fscanf(fd, "%d", v[index]);
+        retry_slot    = v[0];
+        retry_number  = v[1];
+        retry_cycle   = cycle + 1;
+        answer_finals = 0;
+        answer_cycle  = cycle + 1 + v[2];
+        answer_timed  = 1'b1;
       end else if (command == "drain") begin
         drain = 1'b1;
       end else if (command == "clear" || command == "reset") begin
@@ -486,7 +522,8 @@ module sbr_llr_tb;
         answer_timed  = 1'b0;
         pass_windows  = 0;
         pass_cycle    = -1;
-        drain = 1'b0;
+        retry_cycle   = -1;
+        drain         = 1'b0;
         if (command == "reset") rst_n = 1'b0;
         else clear = 1'b1;
         repeat (v[0]) begin
@@ -502,6 +539,7 @@ module sbr_llr_tb;
           @(negedge clk);
           quiet();
           pass_watch();
+          retry_watch();
         end
       end else begin
         $fatal(1, "unknown command %s", command);
