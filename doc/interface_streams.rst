@@ -72,7 +72,8 @@ are next to each other, lowest track first (for two tracks: step 0 T0, step 0
 T1, step 16 T0, and so on). The data steps of every detected track are sent,
 and TLAST is set on the sector's last beat. TREADY is low while the a-priori
 ring is full, in the three cycles after the handshake of every LLR beat with
-TLAST and ``final_packet`` set, and during a hardware reset.
+TLAST and ``final_packet`` set, in the cycle in which the scheduler takes a
+``RETRY`` command, and during a hardware reset.
 
 .. list-table:: ``i_apr_tuser`` (``apr_user_t``, 30 bits)
    :header-rows: 1
@@ -100,12 +101,15 @@ TLAST and ``final_packet`` set, and during a hardware reset.
 
 A sector waits for the a-priori data of a global iteration from the cycle
 after the handshake of the last LLR beat of the pass before it. A held sector
-waits for the data of a retry pass with a-priori input from the second cycle
-after the one in which ``o_apb_pready`` completes the ``RETRY`` write that
-starts the pass. For example, if the last LLR beat of the first pass is taken
-in cycle T, the decoder can present the first a-priori beat in cycle T + 1.
+waits for the data of a retry pass with a-priori input from the cycle after
+the one in which ``o_apb_pready`` completes the ``RETRY`` write that starts
+the pass. For example, if the last LLR beat of the first pass is taken in
+cycle T, the decoder can present the first a-priori beat in cycle T + 1.
 TREADY is low from T + 1 to T + 3, and the beat is taken in T + 4 if the
-ring has room.
+ring has room. In the same way, if the ``RETRY`` write completes in cycle W,
+the scheduler takes the command in W + 1 and the decoder can present the
+first beat of the retry's answer in that cycle. TREADY is low in W + 1, and
+the beat is taken in W + 2.
 
 A beat is accepted and dropped, and the a-priori discard counter advances,
 when no sector with that tag and epoch is waiting for a-priori data for the

@@ -57,12 +57,15 @@ Timing and layout
   43,397 cells at two taps a reader, so it is laid out with one, where the
   LMS error and step size reach 3 gradient products against 21 at full size.
 
-* Two paths in the LLR unit still run from an input port to an output port
-  without a register. Both start at ``i_rst_n``, which holds
+* Three paths in the LLR unit still run from an input port to an output
+  port without a register. Two start at ``i_rst_n``, which holds
   ``o_apr_tready`` and ``o_llr_tvalid`` low during reset, and each passes
   one AND gate behind the reset's buffers (+751.8 ps and +846.2 ps against
-  the layout SDC at the layout size). OpenSTA found no other such path in
-  the ``make synth-unit`` netlists at the layout size and at full size. The
+  the layout SDC at the layout size). The third runs from
+  ``i_retry_accept`` through one gate to ``o_apr_tready``, which is low in
+  the cycle of a retry handshake (:doc:`llr`). It is newer than the
+  ``make synth-unit`` netlists at the layout size and at full size and has
+  not been timed. OpenSTA found no other such path in those netlists. The
   path from ``i_apr_rd_word`` through the a-priori read grant to
   ``o_apr_rd_ready`` is gone, because ready now comes from a flop behind a
   one-entry request skid (:doc:`results` gives the floorplans before and

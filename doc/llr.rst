@@ -186,6 +186,18 @@ reaches ``i_sector_cfg`` within the hold. The hold costs at most three cycles
 of a-priori input for each final packet, which is a few cycles a pass, while
 the ring takes 16 LLRs a cycle and the decoder contract asks for 8.
 
+A retry has the same gap, one cycle long. The decoder can answer a retry with
+a-priori input from the cycle in which the scheduler takes the ``RETRY``
+command (``i_retry_accept``, the handshake of ``retry_valid`` and
+``retry_ready`` in ``sbr_top``), but the scheduler shows ``apr_pending`` and
+``apr_retry`` only in the next cycle. So ``o_apr_tready`` is low in the
+handshake cycle, and a beat presented then waits and is matched in the next
+one. We take ``i_retry_accept`` to ``o_apr_tready`` through one gate and no
+register, because a registered hold would come a cycle late.
+``sbr_top`` asserts that every retry with a-priori input reaches
+``i_sector_cfg`` in the cycle after its handshake. The scheduler takes no
+retry during a drain, so the drain behaves as before.
+
 ``o_apr_avail[slot]`` is ``STEP_BIAS + 16 * D`` when the beats of ``D``
 complete data words (all tracks) are in, and becomes
 ``STEP_BIAS + data_len + EDGE_STEPS`` when the sector's last beat is in, so

@@ -172,9 +172,11 @@ in the LLR unit harness, stops the run after 100,000 cycles.
      - Retirement order, packets and TUSER, the a-priori ring and its discard
        rule, an answer presented one to four cycles after the last LLR beat
        of a first pass or an iteration in every mode (no discard, TREADY held
-       for three cycles, data read back), the read port's skid and registered
-       ready, the ring's release
-       with interleaved three-track windows, a drain inside a packet and the
+       for three cycles, data read back), an answer to a retry presented in
+       the cycle of the retry handshake or the next in every mode (no
+       discard, TREADY low in the handshake cycle only, data read back), the
+       read port's skid and registered ready, the ring's release with
+       interleaved three-track windows, a drain inside a packet and the
        closing beat it adds (every field checked against :doc:`llr`), drain
        and clear, reset in mid-traffic, with the retirement checker of the
        formal proofs bound in.
@@ -406,8 +408,11 @@ watch every port. A cycle watchdog fails a run that hangs.
        release by the policy), a retry for a sector not held, held sectors
        filling the buffer until the next sector overflows, a soft reset with a
        sector held, a retry and a release with mode 3 refused ahead of a good
-       retry. Two held 4 KB sectors leave two segments, so the next
-       sector must end with its overflow at exactly step 4,096.
+       retry, and an answer to a retry with a-priori input whose first beat
+       is offered in the cycle after the ``RETRY`` write and must be taken
+       in the next (``apr_wait.txt``, ``apr.txt``) with no discard. Two held
+       4 KB sectors leave two segments, so the next sector must end with its
+       overflow at exactly step 4,096.
    * - ``test_top_random.py``
      - Constrained-random runs, one plan a seed: groups of up to four
        back-to-back noiseless sectors of 64 bits to 4 KB in mixed modes, with
