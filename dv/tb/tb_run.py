@@ -533,7 +533,9 @@ def final_beat_cycles(folder):
 def apriori_ready(cycle, final_beats):
     """First cycle from cycle on outside every final-packet hold of the
     a-priori port, final_beats being the sorted cycles of those LLR beats.
-    Holds that meet or overlap run on into each other."""
+    Holds that meet or overlap run on into each other. TREADY is also low in
+    the cycle the scheduler takes a RETRY command, which is left out here, so
+    only runs without a RETRY write can use this."""
     while True:
         first = bisect_left(final_beats, cycle - APR_FINAL_HOLD)
         last = bisect_left(final_beats, cycle)
