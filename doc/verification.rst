@@ -715,10 +715,11 @@ failures are raised together at the end, so one run gives every figure.
 
 The interface lets the block take an a-priori beat late while its ring is
 full, which it names only for an iteration that meets three-track first
-passes, and in the three cycles after the handshake of every LLR beat with
-TLAST and ``final_packet`` set. These runs have two-track sectors alone, so
-each answer's first beat must be taken in the first cycle from its offer that
-lies in none of those holds. The offer is the answer's delay after the
+passes, in the three cycles after the handshake of every LLR beat with TLAST
+and ``final_packet`` set, and in the cycle a retry is taken. These runs have
+two-track sectors alone and no retry, so each answer's first beat must be
+taken in the first cycle from its offer that lies in none of the
+final-packet holds. The offer is the answer's delay after the
 sector's last first-pass beat, or later while the answer ahead of it is still
 being sent. The test works it out from the recorded a-priori stream, paced as
 the stand-in paces it. At the bounds this is checked to the cycle. The random
