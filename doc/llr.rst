@@ -362,7 +362,8 @@ and ``o_llr_tvalid``, which hold the stream handshakes low in reset, and the
 worst slack of the unit is +133.9 ps, from
 ``i_apr_rd_word`` into ``grant_addr_r``. The request ports reached the grant
 registers with +131.3 ps before the skid, so the skid leaves the request side
-of the grant as it was.
+of the grant as it was. The retry gate on ``o_apr_tready`` adds a third such
+path, from ``i_retry_accept`` through one gate, which has not been timed.
 
 Registering the macro inputs adds the even bank's row to the grant registers.
 The ring alone (``make synth-unit UNIT=sbr_llr_apr FILELIST=rtl/sbr_llr.f``),
