@@ -220,7 +220,7 @@ For example, take a 4 KB two-track sector with one iteration followed by two
 4 KB three-track sectors, with the decoder at the bounds of its contract
 (``test_top_context_limit.py`` in ``make test-long``, on this release's
 RTL). The decoder offers the 4,608 a-priori beats in 9,216 cycles, and the block takes
-them in 17,247 cycles while every context is busy in 11,944 of the 18,494
+them in 17,250 cycles while every context is busy in 11,944 of the 18,494
 cycles of the three-track data. The three-track first passes end 1,476 and
 1,459 cycles after their last samples.
 

@@ -163,9 +163,9 @@ Some runs on this release's RTL came before a later change of it, and
 | Accuracy, three tracks | `make accuracy` | none, model alone | 26.07 dB and 25.78 dB, gap 0.29 dB |
 | Latency, 4 KB one-track sector | `make latency` | this release's | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | this release's | engine occupancy 92.2 % (target 85 %) with TREADY held low for 36 cycles after the 60th beat before the end of each first pass, no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,101 to 1,145 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats), a beat waiting through every cycle of all 200 holds |
-| Throughput, the same with a random decoder inside the contract, up to four TREADY holds a sector after random first-pass beats | `make throughput` | this release's | engine occupancy 92.4 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer taken when offered, 3,459 to 6,921 cycles after the first pass, the last first-pass LLR 1,065 to 1,196 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model, a beat waiting through every cycle of all 572 holds (1 to 33 cycles each) |
-| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's | 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | the previous release's | engine occupancy 92.2 % (target 85 %) with TREADY held low for 36 cycles after the 60th beat before the end of each first pass, no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,101 to 1,145 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats), a beat waiting through every cycle of all 200 holds |
+| Throughput, the same with a random decoder inside the contract, up to four TREADY holds a sector after random first-pass beats | `make throughput` | the previous release's | engine occupancy 92.4 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer taken when offered, 3,459 to 6,921 cycles after the first pass, the last first-pass LLR 1,065 to 1,196 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model, a beat waiting through every cycle of all 572 holds (1 to 33 cycles each) |
+| Robustness, 500 full-scale asperities at 26 dB | `make robustness` | the previous release's | 486 of 500 flagged within 8 bits (97.2 %, target 95 %), BER outside the spans 1.84e-3 against 1.52e-3 clean (1.21 times, limit 1.5), 25 false spans in 500 clean sectors (0.57 % of their data bits erased) |
 
 ### Decoder contract
 
@@ -176,8 +176,8 @@ Some runs on this release's RTL came before a later change of it, and
 | A-priori margin, the same sectors, first sector's answer late | `make test-long` | this release's | the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
 | TREADY margin, the same sectors, hold late in every first pass | `make test-long` | this release's | the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
 | Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | this release's | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see `doc/known_issues.rst`) |
-| Throughput, 10 4 KB two-track sectors with an iteration, at the contract's bounds and with a random decoder, every TREADY hold placed after a beat with another waiting | `make test-long` (`test_top_throughput_short`, `test_top_throughput_short_random`) | this release's | engine occupancy 77.8 % and 80.9 % (no target for 10 sectors), no overflow or abort, a-priori 7,000 cycles and 4,320 to 6,533 cycles after the first pass, no bit error in either pass, every beat equal to the model, a beat waiting through every cycle of every hold |
-| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's | no overflow, the iteration's a-priori taken in 17,247 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,121 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
+| Throughput, 10 4 KB two-track sectors with an iteration, at the contract's bounds and with a random decoder, every TREADY hold placed after a beat with another waiting | `make test-long` (`test_top_throughput_short`, `test_top_throughput_short_random`) | this release's | engine occupancy 77.8 % and 80.9 % (no target for 10 sectors), no overflow or abort, a-priori 7,000 cycles and 4,256 to 6,533 cycles after the first pass, no bit error in either pass, every beat equal to the model, a beat waiting through every cycle of every hold |
+| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's | no overflow, the iteration's a-priori taken in 17,250 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,123 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
 
 ### Detection
 
