@@ -258,11 +258,15 @@ Verification gaps
   14 dB, the sliced-bit search 9, 24, 28 and 32 of 32, the 224-bit first
   sector 16 of 16, and three-track soft sync 2 of 2 at 14 dB.
 
-* The 200-sector throughput run at the contract's bounds has not run with
-  the stricter a-priori check, which fails on an answer whose first beat is
-  not taken when it is offered (to the cycle at the bounds, within 16 cycles
-  for the random decoder). The run with the random decoder and the
-  10-sector runs pass with it.
+* The 200-sector throughput runs (``make throughput``) were not repeated on
+  this release's RTL, which holds a-priori TREADY low after every final LLR
+  packet and in the cycle a retry is taken. Their a-priori check now allows
+  for those holds, taking each answer's first beat in the first cycle
+  outside them, exactly at the bounds and within 16 cycles for the random
+  decoder. The 10-sector runs pass with it on this release's RTL, and in
+  them no first beat met a hold. On the previous release's RTL the run at
+  the contract's bounds had not run with the stricter check of that
+  release, and the run with the random decoder passed with it.
 
 * Every Verilator run starts from a random state drawn from a seed that the
   test fixes (:doc:`verification`), so a run tries one start pattern, and
@@ -375,6 +379,13 @@ Verification gaps
 
 Model
 -----
+
+* The model takes an a-priori beat that reaches the block before its
+  sector waits for it (before the cycle after the last LLR beat of the pass
+  it answers, or the cycle after the ``RETRY`` write) as if it had come in
+  time, where the block drops it and the rest of that answer. The tests
+  send every answer at or after that cycle, so their comparisons do not
+  meet the difference.
 
 * The reference model's sample path replays a recorded run about three
   times; the detection side of a 4 KB two-track sector with one iteration
