@@ -383,9 +383,9 @@ Model
 * The model takes an a-priori beat that reaches the block before its
   sector waits for it (before the cycle after the last LLR beat of the pass
   it answers, or the cycle after the ``RETRY`` write) as if it had come in
-  time, where the block drops it and the rest of that answer. The tests
-  send every answer at or after that cycle, so their comparisons do not
-  meet the difference.
+  time, where the block drops it and the rest of that answer. No test sends
+  an answer for a pass before its sector waits for it, so the comparisons
+  do not meet the difference.
 
 * The reference model's sample path replays a recorded run about three
   times; the detection side of a 4 KB two-track sector with one iteration
