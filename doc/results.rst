@@ -825,15 +825,16 @@ CI run
 ------
 
 One run of ``bash .ci/run`` on the final RTL and tests, from a fresh clone
-with an empty HOME on all 8 cores, took 745 s for its checks and ended with
-323 passed and 0 failed. ``make formal`` ran first and alone in 232 s, and
-then side by side ``make coverage`` took 432 s (319 tests passed), lint
-513 s, elaboration 316 s and mutants 300 s. No layout ran beside it, and
-the machine's memory in use peaked at about 10.7 GB. This release was not
-timed on two cores. The previous release took 1,640 s for its checks under
-``taskset -c 0,1`` (limit 100 minutes). This one adds CPU in ``make formal``, about
-two minutes for the metric-spread and the first bus proofs and about 170 s
-for the nine bus proofs closed later, and about 140 s of mutants.
+with an empty HOME on all 8 cores, took 1,089 s for its checks and ended with
+375 passed and 0 failed. ``make formal`` ran first and alone in 225 s, and
+then side by side ``make coverage`` took 787 s (371 tests passed), lint
+864 s, elaboration 426 s and mutants 286 s. A layout, the gate-level
+synthesis of the reduced top and long simulations shared the machine at a
+load of about 20, so these times are longer than on an idle machine, where
+the previous release's checks took 745 s. This release was not timed on two
+cores. The previous release took 1,640 s for its checks under ``taskset -c
+0,1`` (limit 100 minutes), and this one adds 16 short top-level runs to the
+test tier.
 
 Long runs
 ---------
