@@ -582,10 +582,10 @@ missed.
 Results
 ~~~~~~~
 
-One run of ``.ci/run`` on this release's RTL, on an 8-core machine, gave
-the figures below for ``make coverage``. The
-tier passed (297 tests, no known failure), and the coverage step took 422 s
-of wall time.
+One run of ``.ci/run`` on this release's RTL, on an 8-core machine shared
+with a layout and long simulations, gave the figures below for ``make
+coverage``. The tier passed (371 tests, no known failure), and the coverage
+step took 787 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -594,13 +594,13 @@ of wall time.
    * - Figure
      - Result
    * - Line points in ``rtl/``
-     - 97.3 % (980 of 1,007), target 90 %
+     - 97.8 % (1,027 of 1,050), target 90 %
    * - Branch points in ``rtl/``
-     - 99.0 % (1,400 of 1,414), target 90 %
+     - 99.2 % (1,430 of 1,442), target 90 %
    * - Cover points
      - 37 of 37 hit
 
-The lowest files are ``sbr_llr_apr.sv`` (87.3 % of line points) and
+The lowest files are ``sbr_llr_apr.sv`` (87.7 % of line points) and
 ``sbr_frontend_lane.sv`` (88.9 %). In both the unhit points are arms of
 functions called from continuous assignments (``track_count`` and
 ``times_tracks``, and the interpolator's ``coef_row``). We have not excluded
