@@ -74,7 +74,7 @@ specification and no test yet, and it is listed in :doc:`known_issues`.
      - A slow decoder makes the buffer overflow or the backlog grow.
      - The decoder contract in :doc:`interface`, and an a-priori ring of ten
        window ranges.
-     - ``test_top_decoder.py::test_top_decoder_at_bounds`` (every bound at once, no overflow) and ``::test_top_decoder_random_inside``, ``::test_top_decoder_whole_allowance``, ``::test_top_decoder_apriori_margin`` and ``::test_top_decoder_tready_margin`` (the whole TREADY allowance late in a first pass and in an iteration, and the measured margin past each bound), ``test_top_onetrack_control.py::test_top_onetrack_llr_backpressure`` (TREADY low for the contract's whole allowance), ``test_top_throughput.py`` (``make throughput``: occupancy 92.2 % at the bounds on this release's RTL and 92.4 % with the random decoder, both on this release's RTL, no overflow or abort, no bit error, README)
+     - ``test_top_decoder.py::test_top_decoder_at_bounds`` (every bound at once, no overflow) and ``::test_top_decoder_random_inside``, ``::test_top_decoder_whole_allowance``, ``::test_top_decoder_apriori_margin`` and ``::test_top_decoder_tready_margin`` (the whole TREADY allowance late in a first pass and in an iteration, and the measured margin past each bound), ``test_top_onetrack_control.py::test_top_onetrack_llr_backpressure`` (TREADY low for the contract's whole allowance), ``test_top_throughput.py`` (``make throughput``: occupancy 92.2 % at the bounds and 92.4 % with the random decoder, both on the previous release's RTL, no overflow or abort, no bit error, README)
    * - R9
      - serious
      - The 200-sector throughput proof alone fills the CI budget.
