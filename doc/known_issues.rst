@@ -102,9 +102,9 @@ Timing and layout
   of zero. On this release's RTL ``make synth-unit`` gives the register unit
   +5.3 ps, the AXI manager -7.9 ps, the front end -1.9 ps and the engine at
   its layout set -2.3 ps (:doc:`results`). Hold buffers are added in layout.
-  Of the units above, only the sync unit has layouts that pass on this
-  release's RTL (its preamble detector, writer and sector start FIFO), and
-  the register unit's fails.
+  Of the units above, the sync unit (its preamble detector, writer and
+  sector start FIFO) and the register unit have layouts that pass on this
+  release's RTL.
 
 * The reduced top's netlist (``make gate-netlist``) grew from 1,082,047 to
   1,115,868 cells (3.1 %) and lost 8 flip-flops between the run before the
@@ -116,7 +116,8 @@ Timing and layout
 * The full-size ``make synth`` was last run on the previous release's RTL.
   The units that changed since were synthesized alone with
   ``make synth-unit``, the engine only at its layout set, so the whole block
-  has no synthesis or timing figures of this release's RTL.
+  has no synthesis or timing figures of this release's RTL. The LLR unit's
+  a-priori holds of this release were not synthesized at all.
 
 * The full-size SOVA engine is 331,881 cells against 200,000. The 240
   reliability-update units are about 290,000 of them (1,209 cells each). The
@@ -306,13 +307,13 @@ Verification gaps
   unless a beat waited in the hold (``llr_wait.txt``). The throughput runs
   place theirs after the 60th beat before the end of each first pass, or,
   for the random decoder, in up to four stretches after random first-pass
-  beats. With this placement the 200-sector run at the bounds and the
-  10-sector runs (``test_top_throughput_short`` and
-  ``test_top_throughput_short_random``) pass on this release's RTL, and in
+  beats. With this placement the 200-sector run at the bounds (on the
+  previous release's RTL) and the 10-sector runs (``test_top_throughput_short``
+  and ``test_top_throughput_short_random``, on this release's RTL) pass, and in
   each a beat waited through every cycle of every hold (200 holds of
   36 cycles, ten holds of 36 cycles, and 27 random holds of 193 cycles in
-  all). The 200-sector run with the random decoder passes on this release's RTL,
-  from a random initial state and with the stricter a-priori check, and a
+  all). The 200-sector run with the random decoder passes on the previous
+  release's RTL, from a random initial state and with the stricter a-priori check, and a
   beat waited through every cycle of its 572 holds (1 to 33 cycles each).
   ``test_top_decoder_llr_backpressure_in_iteration`` holds for 67 cycles
   after the middle beat of its iteration, and the random tests
@@ -408,13 +409,13 @@ Model
 * The 200-sector runs of ``make throughput`` need the model for 20 to 30
   minutes and 4.8 GB on the cut after sector 100 (about 958,000 cycles), and
   the early comparisons of a running test add to the simulation's memory. On
-  this release's RTL the two runs were therefore simulated side by side with
+  the previous release's RTL the two runs were therefore simulated side by side with
   the test's script alone (1.87 million cycles in 12 minutes and 0.3 GB
   each, after a 7-minute build of the top). The test then checked the
   finished recordings one after the other (``SBR_TB_RECORDED=1``), and the
   check of the run at the bounds took 24 minutes and 4.8 GB. While layouts
   shared the machine the out-of-memory killer stopped earlier attempts at
-  the sector-100 comparison four times. On this release's RTL it stopped the
+  the sector-100 comparison four times. On that RTL it stopped the
   random decoder's check three times, at 2.6 GB, at 4.2 GB and once in the
   simulation, before the run passed whole (38.8 minutes with its
   comparisons while running) on a machine with one layout beside it.

@@ -742,7 +742,7 @@ run of the same sectors without asperities. The spans that the status records
 of that clean run count are the false alarms. A few sectors are compared with
 the model bit for bit.
 
-``make robustness`` on this release's RTL, with the timing detector's residual
+``make robustness`` on the previous release's RTL, with the timing detector's residual
 limit on words read without K and the AGC's slower data tracking, gave the
 figures below.
 
