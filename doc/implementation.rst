@@ -818,11 +818,11 @@ the shared 8-core machine. Times are wall-clock.
      - Result
    * - Synthesis
      - ``make gate-netlist``
-     - 2,074 s in all, with the mapping at 2.38 GB at its peak.
+     - 1,946 s in all, with the mapping at 2.38 GB at its peak.
    * - Netlist
      - ``make gate-netlist``
-     - Through the hierarchy the reduced top is 1,115,868 standard cells and
-       304 RAM macros, with 101,291 flip-flops and 14 clock gates.
+     - Through the hierarchy the reduced top is 1,114,403 standard cells and
+       304 RAM macros, with 101,293 flip-flops and 14 clock gates.
    * - Simulation view
      - ``make gate-reset``
      - Yosys wrote it in 192 s in the run before the command range check. It needs about 6.7 GB.
@@ -837,7 +837,7 @@ the shared 8-core machine. Times are wall-clock.
    * - One-track test, whole netlist
      - ``make gate-test``
      - Passes. Both sectors sync, and all 64 LLR beats, every AFE code and
-       every status word equal the model's. The build and run took 712 s. On
+       every status word equal the model's. The build and run took 570 s. On
        the previous release's RTL the 13 block libraries took at most 947 MB
        each in Verilator, built two at a time, and the testbench's
        verilation 2.41 GB.
