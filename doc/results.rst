@@ -839,25 +839,24 @@ test tier.
 Long runs
 ---------
 
-On this release's RTL, before the ACS's trellis parameters (whose default
-build Yosys finds equivalent to the ACS before them), one ``pytest -m long``
-run on three workers passed all 113 long top-level runs of the capture,
-statistics, defect, defect-sync, one-track, one-track control, two-track,
-three-track, iteration, latency, retry, re-sync, occupancy, context budget,
-random, decoder (15) and noiseless sweep (24) files and the two 10-sector
-throughput runs in 28.5 minutes. It printed the latency, three-track,
-context budget, decoder margin and 10-sector throughput figures of the
-README. The long random seeds and the iteration backpressure test then got
-holds that must meet a waiting beat, and they pass on the final RTL. With the
-new hold placement the 200-sector throughput run at the contract's bounds
-passes on this release's RTL, and the one with a random decoder passes on
-it too, from a random initial state and with the stricter a-priori check.
+On this release's RTL, ``pytest -m long`` on two or three workers passed
+every long top-level run but the 200-sector throughput runs and the
+robustness run: 49 runs of the capture, statistics, defect, defect-sync,
+one-track, one-track control, two-track, three-track and re-sync files, the
+decoder (15), iteration, context budget and retry files with the two
+10-sector throughput runs (33 runs with the files' short tests), and the
+noiseless sweep (24), the eight long random seeds, the occupancy run and the
+accuracy-SNR runs (35). ``make latency`` ran as well. Together they printed
+the latency, three-track, context budget, decoder margin, accuracy-SNR and
+10-sector throughput figures of the README. Every simulation started from a
+random initial state drawn from the test's fixed seed. The runs shared the
+machine with a layout and the CI run, so their times are not given.
 
-Those long runs started every simulation from zeros. The long tier was
-then run from random initial states with the quick top-level tests, and 195
-of 197 passed. The two that failed compared runs of different seeds value
-for value and now share one seed, and both pass
-(:doc:`known_issues`).
+The 200-sector throughput runs and the robustness run are of the previous
+release's RTL. There, with the hold placement of that release, the
+200-sector run at the contract's bounds passed, and the one with a random
+decoder passed too, from a random initial state and with that release's
+stricter a-priori check.
 
 No commit of this release changes the reference model (``dv/model``). Its
 last changes came in the previous release: the preamble frequency estimate,

@@ -183,7 +183,7 @@ Some runs on this release's RTL came before a later change of it, and
 
 | Check | Make target | RTL | Result |
 | --- | --- | --- | --- |
-| RTL against the model at the accuracy run's SNR | `make test-long` | one and two tracks older than the previous release's, three tracks this release's | one track 1 bit error in 3,024, two tracks 11 in 6,048 (23.5 dB, `test_accuracy.py`), three tracks 13 in 9,072 (26 dB), every beat equal to the model |
+| RTL against the model at the accuracy run's SNR | `make test-long` | this release's | one track 0 bit errors in 3,024, two tracks 3 in 6,048 (23.5 dB, `test_accuracy.py`), three tracks 13 in 9,072 (26 dB), every beat equal to the model |
 | Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's | 24 runs without a bit error and equal to the model, each sector's status records in pass order |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | this release's | 2 short seeds pass, and the 8 long seeds pass |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | none, model alone | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
