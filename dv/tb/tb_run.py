@@ -832,3 +832,16 @@ def describe_differences(records):
         return "every unit boundary of the sample path agrees with the model"
     return "\n".join(f"first difference at cycle {cycle}, {what}: block {got}, model {want}"
                      for cycle, what, got, want in found)
+
+
+def planned_bursts(address, beats, burst_beats):
+    """(address, AxLEN) of each burst of beats 16-byte beats from address, at
+    most burst_beats a burst and never across a 4 KB boundary."""
+    plan = []
+    while beats:
+        room = (4096 - address % 4096) // 16
+        length = min(burst_beats, room, beats)
+        plan.append((address, length - 1))
+        address += length * 16
+        beats -= length
+    return plan

@@ -8,8 +8,6 @@ from test_top_onetrack import (check_sector, check_status, compare_with_model, f
 from tb_run import BEAT_BITS, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE
 from tb_regs import AXI_CFG, BLOCK_STATUS, CTRL, CTRL_ENABLE, NBR_IN_TIME, PREPARED
 
-BEAT_BYTES = 16
-PAGE_BYTES = 4096
 BURST_BEATS = 256
 AXI_INCR = 1
 AXI_SIZE_16 = 4
@@ -77,18 +75,6 @@ PUSH_TRANSFERS = 6
 GAP_MARGIN_CYCLES = 100
 
 
-def planned_bursts(address, beats):
-    """(address, ARLEN) of each burst under the 4 KB rule."""
-    plan = []
-    while beats:
-        room = (PAGE_BYTES - address % PAGE_BYTES) // BEAT_BYTES
-        length = min(BURST_BEATS, room, beats)
-        plan.append((address, length - 1))
-        address += length * BEAT_BYTES
-        beats -= length
-    return plan
-
-
 def read_bursts(records):
     """Every read burst with its AR fields, ARVALID's rise and its R beats."""
     beats = [(int(r[0]), int(r[1]), int(r[3]), int(r[4]))
@@ -144,7 +130,7 @@ def test_top_axi_outstanding_lowered(offset):
     assert bursts[0]["valid_from"] < first, "the first burst did not wait for ARREADY"
 
     # Attributes, burst plan and every beat of the fetch
-    plan = planned_bursts(LIMIT_ADDR, LIMIT_LEN // BEAT_BITS)
+    plan = tb_run.planned_bursts(LIMIT_ADDR, LIMIT_LEN // BEAT_BITS, BURST_BEATS)
     assert [(b["addr"], b["len"]) for b in bursts] == plan
     for burst in bursts:
         assert (burst["id"], burst["size"], burst["burst"], burst["cache"], burst["prot"]) == \

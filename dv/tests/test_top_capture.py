@@ -17,7 +17,6 @@ EQ_LATENCY = 14
 FE_BITS = 10
 BEAT_BYTES = 16
 BURST_BEATS = 16
-PAGE_BYTES = 4096
 OUTSTANDING = 4
 FIFO_BEATS = 64
 CAPTURE_ID = 1
@@ -147,23 +146,11 @@ def write_bursts(records):
     return bursts
 
 
-def planned_bursts(address, beats):
-    """(address, AWLEN) of a whole window: 16 beats, or fewer to the next 4 KB."""
-    plan = []
-    while beats:
-        room = (PAGE_BYTES - address % PAGE_BYTES) // BEAT_BYTES
-        length = min(BURST_BEATS, room, beats)
-        plan.append((address, length - 1))
-        address += length * BEAT_BYTES
-        beats -= length
-    return plan
-
-
 def check_bursts(bursts, address, beats, whole=True):
     """Attributes, the 4 KB rule and the outstanding limit. A whole window has
     exactly its planned bursts. A window cut short has a prefix of them, whose
     last one may be shorter."""
-    plan = planned_bursts(address, beats)
+    plan = tb_run.planned_bursts(address, beats, BURST_BEATS)
     got = [(burst["addr"], burst["len"]) for burst in bursts]
     if whole:
         assert got == plan, f"bursts {got}, planned {plan}"
