@@ -573,7 +573,7 @@ hold repair the layout was made with:
      - not finished: CTS repair 1,676 hold buffers and detailed placement passes, global routing adds 815 and leaves +428.0 ps of setup; detailed routing not run
    * - ``sbr_axi``
      - whole
-     - this release's
+     - earlier
      - current
      - —
      - —
@@ -588,7 +588,7 @@ hold repair the layout was made with:
      - stopped in the repair after global routing (1,703 hold endpoints from -127.0 ps at a neighbor-buffer macro's write enable)
    * - ``sbr_axi``
      - whole
-     - this release's
+     - earlier
      - reference pin
      - —
      - —
@@ -603,7 +603,7 @@ hold repair the layout was made with:
      - not finished: CTS repair 6,685 hold buffers and detailed placement passes, global routing leaves +186.0 ps of setup and +10.4 ps of hold at that macro pin; detailed routing not run
    * - ``sbr_llr``
      - layout set, one lane
-     - this release's
+     - earlier
      - current
      - —
      - —
@@ -616,6 +616,10 @@ hold repair the layout was made with:
      - —
      - —
      - stopped in global routing after its repair added 3,460 hold buffers (CTS 576)
+
+The rows of the AXI manager and the LLR unit marked earlier are of the RTL
+before this release's changes of those units (the AXI manager's fetch
+progress, the LLR unit's a-priori holds).
 
 Every unit of the layout list has a row. A unit whose layout did not finish
 has a dash for the figures of the report and says in its last column how far
