@@ -35,15 +35,16 @@ Timing and layout
 * Layout sign-off (``make pnr-unit``) is met on this release's RTL by the
   SOVA engine at its layout set, the register unit, the scheduler at its
   layout set, the front-end lane, the sync unit's soft mark search, sector
-  start FIFO (``sbr_fifo``), preamble detector and writer, ``sbr_defect``
-  and ``sbr_timing``, and on RTL that this release does not change by the
-  BMU lane and the equalizer track at its layout size. The engine passed in
-  its fifth attempt, the first with the 20 ps hold margin, and the register
-  unit and the scheduler in their third, the first with the ports on a
-  reference pin (:doc:`results`).
+  start FIFO (``sbr_fifo``), preamble detector and writer, ``sbr_defect``,
+  ``sbr_timing`` and the AXI manager, and on RTL that this release does not
+  change by the BMU lane and the equalizer track at its layout size. The
+  engine passed in its fifth attempt, the first with the 20 ps hold margin,
+  the register unit and the scheduler in their third, the first with the
+  ports on a reference pin, and the AXI manager in its fourth, the second on
+  this release's RTL, at 35 % utilization (:doc:`results`).
 
-* The sync unit's sequencer, the reduced sample buffer, the AXI manager and
-  the LLR unit have no finished layout, and each is a listed miss. With the
+* The sync unit's sequencer, the reduced sample buffer and the LLR unit
+  have no finished layout, and each is a listed miss. With the
   earlier port clock latencies the first two failed their hold repair after
   CTS: detailed placement failed on the sample buffer at 45 %, and the
   sequencer's repair reached its buffer limit at 7 % after its pin
@@ -53,12 +54,10 @@ Timing and layout
   engine and 14.2 GB on the register unit, so on this 24 GB machine one
   such run goes at a time, and the sample buffer was not routed in the time
   left. The sequencer's detailed routing passed 20 GB in its first
-  iteration on its 7 % die and was stopped. The AXI manager's first layout
-  was stopped in global routing for the reference-pin flow, and its second
-  passes CTS (6,685 hold buffers) and global routing (+186.0 ps of setup,
-  +10.4 ps of hold) and was not routed in detail. The LLR unit's only
-  layout, with the earlier latencies, was stopped in global routing after
-  its repair had added 3,460 hold buffers.
+  iteration on its 7 % die and was stopped. The LLR unit's only layout, of
+  the RTL before this release's a-priori holds and with the earlier
+  latencies, was stopped in global routing after its repair had added 3,460
+  hold buffers.
 
 * After clock-tree synthesis the layout's port delays refer to the clock
   pin of the unit's flip-flop nearest the mean arrival at both corners
@@ -68,8 +67,8 @@ Timing and layout
   inputs at the slow corner. OpenSTA does not remove the clock path common
   to the reference pin and a capturing flip-flop, which makes input hold
   checks pessimistic by up to 15 ps (fast corner) or 22 ps (slow corner).
-  Every passing layout in the table but the register unit's and the
-  scheduler's was made before this change: the BMU
+  Every passing layout in the table but the register unit's, the
+  scheduler's and the AXI manager's was made before this change: the BMU
   lane and the equalizer track with one latency for both corners, the
   defect and timing units with early and late latencies without the 50 ps
   margin, and the others with that margin. That a neighbor's clock arrives

@@ -601,6 +601,36 @@ hold repair the layout was made with:
      - —
      - —
      - not finished: CTS repair 6,685 hold buffers and detailed placement passes, global routing leaves +186.0 ps of setup and +10.4 ps of hold at that macro pin; detailed routing not run
+   * - ``sbr_axi``
+     - whole
+     - this release's
+     - reference pin
+     - —
+     - —
+     - 45 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - fails: detailed placement after the CTS hold repair (5,218 buffers for 1,684 endpoints, 9 unplaced)
+   * - ``sbr_axi``
+     - whole
+     - this release's
+     - reference pin
+     - 46,581
+     - 40
+     - 37 %
+     - +196.2
+     - +45.0
+     - +700.5
+     - +7.4
+     - 0
+     - 4,807 s
+     - 3,061 s, 21.1 GB
+     - passes
    * - ``sbr_llr``
      - layout set, one lane
      - earlier
@@ -648,9 +678,14 @@ on this 24 GB machine only one of them can route at a time. The sequencer's
 die at 7 % utilization is about 790 um on a side for its 8,210 port bits,
 and its detailed routing passed 20 GB in its first iteration, so it was
 stopped. The AXI manager's repair after CTS added 6,685 hold buffers for
-1,878 endpoints, and the worst hold endpoint in both of its layouts is a
-neighbor-buffer macro's write enable. Where those buffers went was not
-analysed.
+1,878 endpoints in its earlier reference-pin layout, and the worst hold
+endpoint in both of its earlier layouts is a neighbor-buffer macro's write
+enable. Where those buffers went was not analysed. On this release's RTL
+the repair added 5,218 buffers for 1,684 endpoints at 45 %, and detailed
+placement failed. At 35 % it added 3,499 buffers for 1,668 endpoints after
+CTS and 16 after global routing, and the unit signs off. Its detailed
+routing peaked at 21.1 GB, nearly the whole machine, and a gate-level
+build beside it was stopped to leave it room.
 
 The engine's row is its fifth attempt and the first with the 20 ps hold
 margin. The earlier four are described under `Earlier layouts`_.

@@ -44,6 +44,11 @@ PNR_UTILIZATION_sbr_regs := 30
 # With the ports on a reference pin it signs off at 35 % (doc/results.rst).
 PNR_UTILIZATION_sbr_scheduler := 35
 
+# The AXI manager's hold repair after CTS added 5,218 buffers at 45 %, and
+# detailed placement could not place 9 of them. It signs off at 35 %
+# (doc/results.rst).
+PNR_UTILIZATION_sbr_axi := 35
+
 # The sequencer has 8,210 port bits for a small core, which need a die edge
 # of about 790 um at the pin pitch (8 % gave 785 um).
 PNR_UTILIZATION_sbr_sync_seq := 7
