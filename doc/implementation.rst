@@ -843,7 +843,7 @@ the shared 8-core machine. Times are wall-clock.
        verilation 2.41 GB.
    * - One-track test, engines from the netlist
      - ``make gate-test-engine``
-     - Passes, with the same comparison. The build and run took 330 s.
+     - Passes, with the same comparison. The build and run took 223 s.
    * - One-track test, port units from the netlist
      - ``make gate-test-ports``
-     - Passes, with the same comparison. The build and run took 138 s.
+     - Passes, with the same comparison. The build and run took 94 s.

@@ -211,8 +211,8 @@ Some runs on this release's RTL came before a later change of it, and
 | --- | --- | --- | --- |
 | Synthesis of the reduced top | `make gate-netlist` | this release's | 1,114,403 cells with the hierarchy kept, 101,293 flip-flops, 304 RAM macros and 14 clock gates, 1,946 s (mapping 2.38 GB at its peak) |
 | Reset from X, reduced top | `make gate-reset` | this release's | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, on the simulation view of the netlist, about 4 minutes to write the view and 6 to compile and run) |
-| Two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's | passes, every LLR beat, AFE code and status word equal to the model (330 s to build and run) |
-| The same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's | passes, every LLR beat, AFE code and status word equal to the model (138 s to build and run) |
+| Two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's | passes, every LLR beat, AFE code and status word equal to the model (223 s to build and run) |
+| The same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's | passes, every LLR beat, AFE code and status word equal to the model (94 s to build and run) |
 | The same test on the whole netlist | `make gate-test` | this release's | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 570 s to build and run) |
 
 ### Regression
