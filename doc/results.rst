@@ -863,17 +863,16 @@ does not enter it.
 CI run
 ------
 
-One run of ``bash .ci/run`` on the final RTL and tests, from a fresh clone
-with an empty HOME on all 8 cores, took 1,089 s for its checks and ended with
-375 passed and 0 failed. ``make formal`` ran first and alone in 225 s, and
-then side by side ``make coverage`` took 787 s (371 tests passed), lint
-864 s, elaboration 426 s and mutants 286 s. A layout, the gate-level
-synthesis of the reduced top and long simulations shared the machine at a
-load of about 20, so these times are longer than on an idle machine, where
-the previous release's checks took 745 s. This release was not timed on two
-cores. The previous release took 1,640 s for its checks under ``taskset -c
-0,1`` (limit 100 minutes), and this one adds 16 short top-level runs to the
-test tier.
+The last run of ``bash .ci/run`` on the final RTL and tests, from a fresh
+clone with an empty HOME on all 8 cores, took 811 s for its checks and ended
+with 375 passed and 0 failed. ``make formal`` ran first and alone in 234 s,
+and then side by side ``make coverage`` took 525 s (371 tests passed), lint
+577 s, elaboration 318 s and mutants 315 s. Only the end of a gate-level
+test shared the machine with it. An earlier run of this release, beside a
+layout and long simulations at a load of about 20, took 1,089 s with the
+same counts. This release was not timed on two cores. The previous release
+took 1,640 s for its checks under ``taskset -c 0,1`` (limit 100 minutes),
+and this one adds 16 short top-level runs to the test tier.
 
 Long runs
 ---------

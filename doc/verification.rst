@@ -582,10 +582,9 @@ missed.
 Results
 ~~~~~~~
 
-One run of ``.ci/run`` on this release's RTL, on an 8-core machine shared
-with a layout and long simulations, gave the figures below for ``make
-coverage``. The tier passed (371 tests, no known failure), and the coverage
-step took 787 s of wall time.
+The last run of ``.ci/run`` on this release's RTL, on an 8-core machine,
+gave the figures below for ``make coverage``. The tier passed (371 tests, no
+known failure), and the coverage step took 525 s of wall time.
 
 .. list-table::
    :header-rows: 1

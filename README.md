@@ -219,7 +219,7 @@ Some runs on this release's RTL came before a later change of it, and
 
 | Check | Make target | RTL | Result |
 | --- | --- | --- | --- |
-| Mutants, 46 rows, 30 drawn and 16 picked by hand in the units the draw left with two rows or fewer | `make mutants` | this release's | 44 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 286 s in the CI run of `doc/results.rst` |
+| Mutants, 46 rows, 30 drawn and 16 picked by hand in the units the draw left with two rows or fewer | `make mutants` | this release's | 44 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 315 s in the CI run of `doc/results.rst` |
 | Coverage of `rtl/` over the test tier | `make coverage` | this release's | line points 97.8 % (1,027 of 1,050), branch points 99.2 % (1,430 of 1,442), target 90 % each; 37 of 37 cover points hit |
 | Unit and top-level tests | `make coverage` (the `make test` tier) | this release's | 371 passed in the CI run of `doc/results.rst`, every simulation from a random initial state, no known failure, long runs deselected |
 
