@@ -118,6 +118,7 @@ module sbr_regs
   // APB state
   logic pready_r;
   logic pslverr_r;
+  logic cleared_in_access_r;
   logic [APB_DATA_W-1:0] prdata_r;
   logic zone_read_r;
   logic access_first;
@@ -317,15 +318,17 @@ module sbr_regs
   // APB response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pready_r    <= 1'b0;
-      pslverr_r   <= 1'b0;
-      prdata_r    <= '0;
-      zone_read_r <= 1'b0;
+      pready_r            <= 1'b0;
+      pslverr_r           <= 1'b0;
+      cleared_in_access_r <= 1'b0;
+      prdata_r            <= '0;
+      zone_read_r         <= 1'b0;
     end else begin
-      pready_r    <= access_first;
-      pslverr_r   <= access_first && decode_error;
-      prdata_r    <= (access_first && !i_pwrite && !decode_error) ? read_data : '0;
-      zone_read_r <= access_first && zone_access && !i_pwrite;
+      pready_r            <= access_first;
+      pslverr_r           <= access_first && decode_error;
+      cleared_in_access_r <= access_first && o_clear;
+      prdata_r            <= (access_first && !i_pwrite && !decode_error) ? read_data : '0;
+      zone_read_r         <= access_first && zone_access && !i_pwrite;
     end
   end
 
@@ -472,7 +475,9 @@ module sbr_regs
   // Status queue
   assign o_status_ready = i_rst_n && !status_full;
   assign status_push    = i_status_valid && o_status_ready;
-  assign status_pop     = reg_write(REG_STATUS_POP);
+  // A pop is decided on the queue of the first access cycle. When that cycle
+  // is the clear cycle the queue it saw is gone, so the pop is dropped.
+  assign status_pop     = reg_write(REG_STATUS_POP) && !cleared_in_access_r;
 
   sbr_fifo #(
       .WIDTH($bits(status_t)),
@@ -701,6 +706,9 @@ module sbr_regs
   a_retry_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_retry_valid |-> 2'(o_retry.mode) != MODE_UNUSED);
+
+  a_pop_of_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) status_pop |-> !status_empty);
 
   a_notes_follow_records :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unused_note_level == status_level);
