@@ -716,10 +716,13 @@ module sbr_top
   end
 
   // A retry sets apr_pending with its own retry number, a pass completion
-  // with 0.
+  // with 0. A drain ends every sector as aborted, and the pass that a waiting
+  // sector then runs moves iterations_done with no final beat before it. An
+  // aborted sector never takes a-priori data, so its passes are left out.
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       pass_shown[slot] = sector_cfg[slot].valid && cfg_valid_r[slot]
+          && !sector_cfg[slot].aborted
           && ((sector_cfg[slot].apr_pending && !cfg_pending_r[slot]
                && sector_cfg[slot].apr_retry == '0)
               || sector_cfg[slot].iterations_done != cfg_iterations_r[slot]);
