@@ -594,6 +594,8 @@ module sbr_regs
   assign o_irq      = |(irq_status & irq_enable_r);
 
   // Datapath soft reset
+  // A write of soft_reset whose first access cycle is the clear cycle met a
+  // soft reset in progress, so it starts none.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reset_state_r <= RESET_IDLE;
@@ -601,7 +603,9 @@ module sbr_regs
     end else begin
       case (reset_state_r)
         RESET_IDLE: begin
-          if (reg_write(REG_CTRL) && i_pstrb[0] && i_pwdata[1]) reset_state_r <= RESET_DRAIN;
+          if (reg_write(REG_CTRL) && i_pstrb[0] && i_pwdata[1] && !cleared_in_access_r) begin
+            reset_state_r <= RESET_DRAIN;
+          end
         end
         RESET_DRAIN: begin
           if (&i_drained) reset_state_r <= RESET_CLEAR;

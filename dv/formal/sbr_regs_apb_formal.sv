@@ -244,14 +244,16 @@ module sbr_regs_apb_formal
   logic inv_queues;
 
   always_comb begin
-    inv_registers = {u_regs.pready_r, u_regs.pslverr_r, u_regs.prdata_r, u_regs.zone_read_r,
+    inv_registers = {u_regs.pready_r, u_regs.pslverr_r, u_regs.cleared_in_access_r,
+                     u_regs.prdata_r, u_regs.zone_read_r,
                      u_regs.zone_read_due_r, u_regs.enable_r, u_regs.capture_enable_r,
                      u_regs.axi_cache_r, u_regs.axi_prot_r, u_regs.nbr_outstanding_r,
                      u_regs.capture_addr_r, u_regs.capture_beats_r, u_regs.capture_cfg_r,
                      u_regs.reader_fail_clear_r, u_regs.irq_enable_r, u_regs.irq_sticky_r,
                      u_regs.cmd_word_r, u_regs.err_count_r, u_regs.cmd_dropped_r,
                      u_regs.reset_state_r, u_regs.epoch_r, u_regs.retry_valid_r} ==
-                    {u_copy.pready_r, u_copy.pslverr_r, u_copy.prdata_r, u_copy.zone_read_r,
+                    {u_copy.pready_r, u_copy.pslverr_r, u_copy.cleared_in_access_r,
+                     u_copy.prdata_r, u_copy.zone_read_r,
                      u_copy.zone_read_due_r, u_copy.enable_r, u_copy.capture_enable_r,
                      u_copy.axi_cache_r, u_copy.axi_prot_r, u_copy.nbr_outstanding_r,
                      u_copy.capture_addr_r, u_copy.capture_beats_r, u_copy.capture_cfg_r,
