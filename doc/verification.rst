@@ -252,6 +252,9 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        mid-transfer, on three seeds, and back-to-back transfers with PSEL
        held high. Commands and retries out of range go between good ones,
        and only the good ones may reach the preparer and the scheduler.
+       ``STATUS_POP`` (with 1 to 3 records queued), ``CMD_PUSH``, ``RETRY``
+       and ``CTRL.soft_reset`` writes whose first access cycle is one cycle
+       before, at and one cycle after the soft reset's clear cycle.
    * - ``test_axi.py``
      - AXI manager: fetch bursts (attributes, 4 KB boundaries, the
        outstanding limit), error bits and written bounds, the lanes' buffer

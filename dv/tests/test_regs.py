@@ -23,3 +23,20 @@ def test_regs_back_to_back(binary):
     result = run_sim(binary, ["seed=4", "back_to_back"], timeout=120, seed=4)
     assert "back-to-back transfers only" in result.stdout
     assert "TB PASS" in result.stdout, result.stdout[-3000:]
+
+
+def test_regs_clear_race(binary):
+    # STATUS_POP, CMD_PUSH and RETRY writes whose first access cycle is one
+    # cycle before, at and one cycle after the soft reset's clear cycle. An
+    # assertion that fires stops the run, which then raises here.
+    result = run_sim(binary, ["seed=5", "clear_race"], timeout=120, seed=5)
+    assert "Assertion failed" not in result.stdout + result.stderr
+    assert "soft resets with a write around the clear cycle" in result.stdout
+    assert "TB PASS" in result.stdout, result.stdout[-3000:]
+
+
+def test_regs_ctrl_clear_race(binary):
+    # A CTRL write of soft_reset one cycle before, at and one cycle after the
+    # clear cycle: only the last may start a new soft reset
+    result = run_sim(binary, ["seed=6", "ctrl_clear_race"], timeout=120, seed=6)
+    assert "TB PASS" in result.stdout, result.stdout[-3000:]

@@ -1048,6 +1048,283 @@ module sbr_regs_tb
     write(CMD_DROPPED, 0);
   endtask
 
+  // Transfers that meet the soft reset's clear cycle
+  //
+  // A soft reset is started through CTRL and i_drained is raised for one
+  // cycle only, so o_clear is high in the cycle after it. A write is placed
+  // so that its first access cycle is offset cycles from the clear cycle (-1
+  // before it, 0 at it, 1 after it). The bench checks from o_clear and its
+  // own APB phases that the placement happened as meant. Every decision of
+  // the write is taken on the block's state in the first access cycle, and
+  // the queues are emptied at the end of the clear cycle.
+  localparam int CLEAR_AT = 4;
+  localparam logic [31:0] IRQ_RESET_DONE = 32'h200;
+
+  int race_epoch = 0;
+  int race_runs = 0;
+
+  function automatic status_t random_status();
+    status_t record;
+    record =
+        status_t'($bits(status_t)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom}));
+    record.pass = pass_e'($urandom_range(2));
+    return record;
+  endfunction
+
+  // One soft reset with a write around its clear cycle. With push_after set,
+  // the record is offered to the status queue in the first cycle after the
+  // clear cycle. Returns the PSLVERR of the write.
+  task automatic write_around_clear(input string what, input logic [15:0] addr,
+                                    input logic [31:0] data, input int offset, input bit push_after,
+                                    input status_t record, output bit error);
+    int first;
+    int first_seen;
+    int clear_seen;
+    int ready_seen;
+    write(CTRL, 32'h2);
+    if (!drain) fail($sformatf("%s: no drain after the soft reset write", what));
+    $display("TB INFO: %s", what);
+    race_runs++;
+    first      = CLEAR_AT + offset;
+    first_seen = -1;
+    clear_seen = -1;
+    ready_seen = 0;
+    error      = 1'b0;
+    for (int k = 0; k <= CLEAR_AT + 4; k++) begin
+      drained      = (k == CLEAR_AT - 1) ? '1 : '0;
+      status_valid = push_after && k == CLEAR_AT + 1;
+      if (status_valid) status = record;
+      if (k == first - 1) begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        paddr   = addr;
+        pwrite  = 1'b1;
+        pwdata  = data;
+        pstrb   = 4'hF;
+      end else if (k == first) begin
+        penable = 1'b1;
+      end else if (k == first + 2) begin
+        psel    = 1'b0;
+        penable = 1'b0;
+        pwrite  = 1'b0;
+        pstrb   = '0;
+      end
+      if (psel && penable && !pready) begin
+        if (first_seen >= 0) fail($sformatf("%s: more than one wait state", what));
+        first_seen = k;
+      end
+      if (psel && penable && pready) begin
+        ready_seen++;
+        error = pslverr;
+      end
+      if (clear) begin
+        if (clear_seen >= 0) fail($sformatf("%s: clear high for more than one cycle", what));
+        clear_seen = k;
+      end
+      if (status_valid && !status_ready)
+        fail($sformatf("%s: record after the clear refused", what));
+      step();
+    end
+    drained      = '0;
+    status_valid = 1'b0;
+    if (clear_seen != CLEAR_AT) begin
+      fail($sformatf("%s: clear in cycle %0d, expected %0d", what, clear_seen, CLEAR_AT));
+    end
+    if (first_seen < 0 || clear_seen < 0 || first_seen - clear_seen != offset) begin
+      fail($sformatf(
+           "%s: first access cycle %0d, clear cycle %0d, not %0d apart",
+           what,
+           first_seen,
+           clear_seen,
+           offset
+           ));
+    end
+    if (ready_seen != 1) fail($sformatf("%s: %0d PREADY cycles", what, ready_seen));
+
+    // The soft reset has finished: the next epoch and bit 9 set
+    race_epoch = (race_epoch + 1) % 4;
+    expect_read(IRQ_STATUS, IRQ_RESET_DONE, IRQ_RESET_DONE);
+    write(IRQ_CLEAR, IRQ_RESET_DONE);
+  endtask
+
+  // No soft reset in progress, and the epoch of the soft resets so far
+  task automatic expect_idle(input string what);
+    if (drain || clear) fail($sformatf("%s: drain or clear after the soft reset", what));
+    expect_read(BLOCK_STATUS, 32'(race_epoch) << 2, 32'h0000_000D);
+  endtask
+
+  // Records are read with their contents and popped once each, in order
+  task automatic pop_records(input string what, input status_t records[$]);
+    foreach (records[n]) begin
+      expect_read(BLOCK_STATUS, 32'(records.size() - n) << 8, 32'hF00);
+      for (int w = 0; w < 6; w++) begin
+        logic [31:0] data;
+        logic [31:0] want;
+        read(STATUS_WORD0 + 16'(4 * w), data);
+        want = status_word(records[n], w, '0);
+        if (data != want) begin
+          fail($sformatf("%s: record %0d word %0d %h, expected %h", what, n, w, data, want));
+        end
+      end
+      write(STATUS_POP, 0);
+    end
+    expect_read(BLOCK_STATUS, 0, 32'hF00);
+    expect_read(STATUS_WORD0, 0);
+    expect_read(IRQ_STATUS, 0, 1);
+    write(STATUS_POP, 0, 4'hF, 1'b1);
+  endtask
+
+  task automatic check_clear_race();
+    logic [31:0] words[4];
+    logic [31:0] value;
+    int dropped;
+    bit error;
+    pending_t entry;
+
+    capture_status = '0;
+    write(CTRL, 0);
+    write(CMD_DROPPED, 0);
+    write(IRQ_CLEAR, 32'hFFF);
+    read(BLOCK_STATUS, value);
+    race_epoch = int'(value[3:2]);
+
+    // STATUS_POP with 1, 2 and 3 records queued. It is refused only when its
+    // first access cycle sees the emptied queue, after the clear cycle.
+    for (int records = 1; records <= 3; records++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        for (int push_after = 0; push_after < 2; push_after++) begin
+          string   what;
+          status_t after;
+          status_t fresh [$];
+          what = $sformatf("STATUS_POP, %0d records, offset %0d", records, offset);
+          if (push_after) what = {what, ", record after the clear"};
+          for (int n = 0; n < records; n++) push_status(random_status());
+          expect_read(BLOCK_STATUS, 32'(records) << 8, 32'hF00);
+          after = random_status();
+          write_around_clear(what, STATUS_POP, 0, offset, push_after[0], after, error);
+          expect_idle(what);
+          if (error != (offset > 0)) fail($sformatf("%s: PSLVERR %0d", what, error));
+          fresh = {};
+          if (push_after) begin
+            // The record offered in the first cycle after the clear is in the
+            // queue, whatever the pop did
+            fresh.push_back(after);
+          end else begin
+            // The clear emptied the queue
+            expect_read(BLOCK_STATUS, 0, 32'hF00);
+            expect_read(STATUS_WORD0, 0);
+            expect_read(IRQ_STATUS, 0, 1);
+            write(STATUS_POP, 0, 4'hF, 1'b1);
+          end
+          // Records pushed after the soft reset
+          repeat (2) begin
+            status_t record;
+            record = random_status();
+            push_status(record);
+            fresh.push_back(record);
+          end
+          pop_records(what, fresh);
+        end
+      end
+    end
+
+    // CMD_PUSH is refused while the soft reset is busy, the clear cycle
+    // included, and the refused pushes are counted in CMD_DROPPED
+    void'(random_command(words));
+    words[0][21] = 1'b0;
+    for (int w = 0; w < 4; w++) write(CMD_WORD0 + 16'(4 * w), words[w]);
+    dropped = 0;
+    for (int offset = -1; offset <= 1; offset++) begin
+      string what;
+      what = $sformatf("CMD_PUSH, offset %0d", offset);
+      write_around_clear(what, CMD_PUSH, $urandom, offset, 1'b0, '0, error);
+      expect_idle(what);
+      if (error != (offset <= 0)) fail($sformatf("%s: PSLVERR %0d", what, error));
+      if (offset <= 0) dropped++;
+      expect_read(CMD_DROPPED, dropped);
+      expect_read(BLOCK_STATUS, (offset > 0) ? 32'h10 : 32'h0, 32'hF0);
+      expect_read(IRQ_STATUS, 0, IRQ_CMD_RANGE);
+      for (int w = 0; w < 4; w++) expect_read(CMD_WORD0 + 16'(4 * w), words[w]);
+    end
+
+    // The accepted command reaches the sequencer as staged
+    fill_zone(int'(words[0][10:8]));
+    entry.cmd   = command_of(words);
+    entry.zone  = int'(entry.cmd.zone);
+    entry.fixed = 1'b0;
+    pending.push_back(entry);
+    slots_on = 1'b1;
+    write(CTRL, 1);
+    for (int guard = 0; guard < 2000 && pending.size() != 0; guard++) step();
+    if (pending.size() != 0) fail("CMD_PUSH after the clear: command never prepared");
+    write(CTRL, 0);
+    slots_on = 1'b0;
+    expect_read(BLOCK_STATUS, 0, 32'h70F0);
+
+    // RETRY likewise, and a refused retry is not counted
+    for (int offset = -1; offset <= 1; offset++) begin
+      string what;
+      logic [31:0] data;
+      what = $sformatf("RETRY, offset %0d", offset);
+      data = ($urandom & 32'h0003_F0FF) | (32'($urandom_range(2)) << 8);
+      write_around_clear(what, RETRY, data, offset, 1'b0, '0, error);
+      expect_idle(what);
+      if (error != (offset <= 0)) fail($sformatf("%s: PSLVERR %0d", what, error));
+      expect_read(BLOCK_STATUS, (offset > 0) ? 32'h4000 : 32'h0, 32'h4000);
+      expect_read(CMD_DROPPED, dropped);
+      expect_read(IRQ_STATUS, 0, IRQ_RETRY_RANGE);
+      if (retry_valid != (offset > 0)) fail($sformatf("%s: retry_valid %0d", what, retry_valid));
+      if (retry_valid && (retry.tag != data[7:0] || 2'(retry.mode) != data[9:8]
+          || retry.llr_scale != data[15:12] || retry.release_hold != data[16]
+          || retry.apriori != data[17])) begin
+        fail($sformatf("%s: retry fields", what));
+      end
+      retry_ready = 1'b1;
+      step();
+      retry_ready = 1'b0;
+    end
+    $display("TB INFO: %0d soft resets with a write around the clear cycle", race_runs);
+  endtask
+
+  // A CTRL write with soft_reset set around the clear cycle. While a soft
+  // reset is in progress, the clear cycle included, writing 1 has no effect,
+  // and that is decided in the first access cycle; from the first cycle after
+  // the clear it starts a new soft reset. The other CTRL bits are written.
+  task automatic check_clear_race_ctrl();
+    logic [31:0] value;
+    bit error;
+    capture_status = '0;
+    write(CTRL, 0);
+    write(IRQ_CLEAR, 32'hFFF);
+    read(BLOCK_STATUS, value);
+    race_epoch = int'(value[3:2]);
+    for (int offset = -1; offset <= 1; offset++) begin
+      string what;
+      bit again;
+      what = $sformatf("CTRL soft_reset, offset %0d", offset);
+      write_around_clear(what, CTRL, 32'h6, offset, 1'b0, '0, error);
+      if (error) fail($sformatf("%s: PSLVERR", what));
+      again = offset > 0;
+      step();
+      if (drain != again) begin
+        fail($sformatf("%s: %s soft reset started", what, again ? "no" : "a second"));
+      end
+      expect_read(CTRL, again ? 32'h6 : 32'h4, 32'h7);
+      if (drain) begin
+        // Finish the soft reset that runs, whether expected or not
+        drained = '1;
+        step();
+        drained = '0;
+        step();
+        if (drain) fail($sformatf("%s: no end of the second soft reset", what));
+        race_epoch = (race_epoch + 1) % 4;
+        write(IRQ_CLEAR, IRQ_RESET_DONE);
+      end
+      write(CTRL, 0);
+      expect_idle(what);
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1061,6 +1338,16 @@ module sbr_regs_tb
     if ($test$plusargs("back_to_back")) begin
       check_back_to_back();
       $display("TB INFO: back-to-back transfers only");
+      finish_run();
+    end
+
+    if ($test$plusargs("ctrl_clear_race")) begin
+      check_clear_race_ctrl();
+      finish_run();
+    end
+
+    if ($test$plusargs("clear_race")) begin
+      check_clear_race();
       finish_run();
     end
 
