@@ -889,6 +889,17 @@ Where requests meet
        enters one cycle later.
    * - ``STATUS_POP`` on an empty queue
      - ``PSLVERR``, nothing changes.
+   * - ``STATUS_POP`` whose first access cycle is the clear cycle of a soft
+       reset, with a record queued
+     - No ``PSLVERR``, and nothing is popped because the clear has emptied
+       the queue. One cycle earlier the pop and the clear happen together,
+       and one cycle later the queue is empty and the write ends with
+       ``PSLVERR``.
+   * - ``CTRL`` write with ``soft_reset`` set whose first access cycle is the
+       clear cycle
+     - The soft reset in progress makes the bit have no effect, although the
+       write's ``PREADY`` cycle comes after the clear. The other fields are
+       written.
    * - ``RETRY`` for a sector that is not held, that is running a retry
        pass, or that has used every retry of its policy
      - Accepted by the register block, rejected by the scheduler, counted in
@@ -937,8 +948,11 @@ writes during the soft reset end with ``PSLVERR`` (a refused push is counted in
 ``CMD_DROPPED``), because the queue and the retry would be cleared anyway.
 Status records pushed during the drain are accepted and then cleared with the
 queue. A transfer in progress when the soft reset starts or ends completes
-normally, and an access in the first cycle after it sees the cleared queues
-and the new epoch.
+normally. Its read data and every decision are taken in its first access
+cycle, so a transfer whose first access cycle is the clear cycle still sees
+the soft reset in progress and the queues before the clear (see the table
+above). An access in the first cycle after the clear cycle sees the cleared
+queues and the new epoch.
 
 After a hardware reset every register holds its reset value, the queues are
 empty, the epoch is 0 and no soft reset is in progress. The zone table RAM

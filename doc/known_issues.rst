@@ -9,16 +9,6 @@ is marked that way.
 Function
 --------
 
-* A ``STATUS_POP`` write whose first access cycle is the cycle in which the
-  datapath soft reset's ``o_clear`` is high, with a record in the status
-  queue, is checked against the queue before the clear empties it, so it
-  ends without ``PSLVERR`` and then pops the emptied queue in the next cycle.
-  In simulation the status queue's underflow assertion stops the run. What
-  the queue holds after it was not examined. This was found by reading the
-  register block and confirmed in a directed bench of that unit alone. No
-  test of the project covers it, and the register unit, which has a signed-
-  off layout, was not changed.
-
 * The interface gives no least time from a ``CMD_PUSH`` to the read gate of
   its sector. Read from the RTL and measured in one directed bench of the
   register block (empty queue, free slot, no neighbor fetch), the prepared
@@ -28,6 +18,39 @@ Function
   sector is ignored with ``EV_CMD_EMPTY``, and the command waits for the
   next read gate. A neighbor fetch adds to the time. No project test
   measures the figure.
+
+* A capture takes its step count at the sync pulse of its sector only if no
+  capture is busy then, and arming checks for a busy capture again at the
+  start record, four cycles later (two with the soft mark search). When the
+  previous capture ends in between (its last write response from one cycle
+  before to two cycles after the sync pulse), the new capture is armed but
+  counts the steps of the earlier sector. In a scratch bench of the capture
+  unit its window then started at the oldest word of the delay line, 436
+  steps early, and the record showed a normal capture. This was found by
+  reading the RTL, no project test covers it, and it is not mended.
+
+* A read gate that stays high through a datapath soft reset counts as a new
+  rise after the clear, because the clear returns the sequencer's gate delay
+  line to low, as :doc:`sync` allows. The sequencer then finds no command and
+  counts ``EV_CMD_EMPTY`` once more. Seen in a scratch bench of the sequencer
+  only.
+
+* A zone-table write with a partial ``PSTRB`` whose ``PREADY`` cycle is the
+  first cycle with ``i_rst_n`` low completes on APB, but its merged word is
+  written to the RAM one cycle later by a register that the reset clears, so
+  the word is not written. A write with every strobe set is written in the
+  ``PREADY`` cycle and kept. Found by reading the RTL, not simulated.
+
+* The a-priori port decides TREADY a cycle ahead, so a beat taken in the
+  first cycle of a drain is handled as outside the drain. A beat that matches
+  no waiting slot is then counted in ``ERR_COUNT5``, where :doc:`llr` drops
+  the rest of a packet in progress uncounted. Found by reading the RTL, not
+  simulated.
+
+* A status record takes the capture fields when its tag and epoch match the
+  latest capture. The epoch has two bits, so after four soft resets a sector
+  that reuses the tag of an old capture and has no capture of its own shows
+  that capture's outcome. This is what :doc:`interface_registers` states.
 
 Timing and layout
 -----------------

@@ -182,7 +182,9 @@ counts the sent window in the next one and shows the completed pass on
 third, and a change of ``iterations_done`` restarts the slot at the end of
 that cycle. A beat presented during the hold waits and is matched against
 the new state in the fourth cycle. ``sbr_top`` asserts that a completed pass
-reaches ``i_sector_cfg`` within the hold. The hold costs at most three cycles
+reaches ``i_sector_cfg`` within the hold. A sector aborted by a drain takes no
+a-priori data, and the pass it completes during the drain follows no final
+beat, so the check leaves aborted sectors out. The hold costs at most three cycles
 of a-priori input for each final packet, which is a few cycles a pass, while
 the ring takes 16 LLRs a cycle and the decoder contract asks for 8.
 

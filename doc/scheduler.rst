@@ -193,8 +193,9 @@ window every 55 cycles or so.
 
 After an abort, every first-pass window whose core starts below
 ``end_step`` is still issued, and no other. Windows already in flight run to
-their end. Every pass of an aborted sector follows the same rule, an aborted
-sector runs no iteration passes and its segments are released as usual.
+their end. Every pass of an aborted sector follows the same rule, and its
+segments are released as usual. A sector found aborted when a pass completes
+starts no iteration pass.
 
 Context budget
 --------------
@@ -512,7 +513,10 @@ The lanes then erase every step of every sector in flight and wait for
 nothing, so each busy context runs to its ``last_step`` and ``o_drained``
 rises. An end record that arrives during the drain changes none of the three
 fields. Passes can complete during the drain and make status records, which
-the clear throws away with the status queue.
+the clear throws away with the status queue. An iteration pass that waits
+for its a-priori data when the drain starts issues no further window, so it
+completes during the drain and moves ``iterations_done`` without a final
+LLR packet.
 ``i_clear`` returns every slot, context, retirement slot and flag to its reset
 state in one cycle. While ``i_rst_n`` is low, and in the first cycle after it
 rises, ``o_slot_free_valid``, ``o_retry_ready``, ``o_dec_rd_ready`` and every
