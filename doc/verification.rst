@@ -326,7 +326,13 @@ watch every port. A cycle watchdog fails a run that hangs.
        hardware reset in mid-traffic with an access in the first cycle after.
        Each kind of command out of range pushed between good sectors, which
        must run bit-exact with the model while the bad ones never fetch or
-       start.
+       start. A ``STATUS_POP``, a ``CMD_PUSH``, a ``RETRY`` and a status word
+       read whose first access cycle is one before, at and one after the soft
+       reset's clear cycle, with one to three records queued: PSLVERR, the
+       read data, ``CMD_DROPPED`` and the rejected retries as the register
+       rules give them, the queues empty and the epoch advanced after it, and
+       the next sectors' records once each as the model has them. Each run
+       checks in ``clear.txt`` that its transfer fell where it was placed.
    * - ``test_top_media.py``
      - The head, media and AFE models against the interface contract.
    * - ``test_top_onetrack.py``

@@ -121,7 +121,7 @@ def check_status(record, tag, data_len, sync_fail=False):
         assert record[1] & 0xFFFF == tb_run.STEP_BIAS + data_len + 32
 
 
-def compare_with_model(records, epoch=None, status_mask=None):
+def compare_with_model(records, epoch=None, status_mask=None, block_status=None):
     """Every LLR beat, AFE code and status word against the reference model. On
     a mismatch the sample path's unit boundaries show where block and model part.
     Returns the model's result.
@@ -131,14 +131,16 @@ def compare_with_model(records, epoch=None, status_mask=None):
     timing. Of a sector cut by a hardware reset, every track and pass the
     block sent must begin the model's beats of the sector run to its end.
     status_mask (six words) leaves out status fields that a test checks itself.
+    block_status gives the block's records, as six words each, for a run that
+    reads status words other than whole records in order.
     """
     try:
-        return compare_ports(records, epoch, status_mask)
+        return compare_ports(records, epoch, status_mask, block_status)
     except AssertionError as error:
         raise AssertionError(f"{error}\n{tb_run.describe_differences(records)}") from None
 
 
-def compare_ports(records, epoch=None, status_mask=None):
+def compare_ports(records, epoch=None, status_mask=None, block_status=None):
     result = tb_run.model_top().run(records.folder)
 
     def beats_by_pass(beats):
@@ -168,7 +170,9 @@ def compare_ports(records, epoch=None, status_mask=None):
         if cycle >= tb_run.FIRST_COMPARED_CYCLE:
             assert afe[cycle] == (phase, freq), f"AFE codes in cycle {cycle}"
     mask = status_mask or (0xFFFFFFFF,) * 6
-    got_status = [tuple(w & m for w, m in zip(r, mask)) for r in tb_run.status_records(records)]
+    if block_status is None:
+        block_status = tb_run.status_records(records)
+    got_status = [tuple(w & m for w, m in zip(r, mask)) for r in block_status]
     want_status = [tuple(w & m for w, m in zip(r, mask)) for r in result.status]
     assert tb_run.model_top().same_records(got_status, want_status), \
         f"status records: block {got_status}, model {want_status}"

@@ -3,6 +3,8 @@
 import random
 import sys
 
+import pytest
+
 from conftest import ROOT
 
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
@@ -10,11 +12,13 @@ import tb_run  # noqa: E402
 import test_top_onetrack as onetrack  # noqa: E402
 from sbr_model import records as model_records  # noqa: E402
 from tb_run import Script  # noqa: E402
-from tb_regs import (AXI_CFG, BLOCK_STATUS, CAPTURE_ADDR_HI, CAPTURE_ADDR_LO,  # noqa: E402
+from tb_regs import (AXI_CFG, BLOCK_STATUS, BUSY, CAPTURE_ADDR_HI, CAPTURE_ADDR_LO,  # noqa: E402
                      CAPTURE_BEATS, CAPTURE_CFG, CAPTURE_STATUS, CAPTURE_WRITTEN, CMD_DROPPED,
-                     CMD_PUSH, CMD_WORD, CTRL, ERR_COUNT, IRQ_CLEAR, IRQ_ENABLE, IRQ_STATUS,
-                     IRQ_CMD_RANGE, IRQ_RETRY_RANGE, NBR_ENABLE, PREPARED, READER_FAIL, RETRY,
-                     STATUS_POP, STATUS_WORD)
+                     CMD_PUSH, CMD_WORD, CTRL, CTRL_ENABLE, CTRL_SOFT_RESET, ERR_COUNT,
+                     IRQ_CLEAR, IRQ_ENABLE, IRQ_STATUS, IRQ_CMD_RANGE, IRQ_RETRY_RANGE,
+                     IRQ_SOFT_RESET_DONE, NBR_ENABLE, PREPARED, PREPARING, READER_FAIL, RETRY,
+                     RETRY_PENDING, RETRY_REJECT_COUNT, STATUS_AVAILABLE, STATUS_LEVEL, STATUS_POP,
+                     STATUS_WORD)
 
 ZONE = 0x2000
 
@@ -394,3 +398,244 @@ def test_top_regs_cmd_range():
     for index, (tag, length) in enumerate(good):
         onetrack.check_sector(records, index, tag, length)
     onetrack.compare_with_model(records)
+
+
+# An access whose first access cycle meets the soft reset's clear
+#
+# The register block takes the read data and every decision that depends on
+# the block's state (an empty status queue, a soft reset in progress) in the
+# first cycle of the access phase, and a write takes effect at the end of its
+# PREADY cycle. The clear empties the queues and increments the epoch at the
+# end of its own cycle, and o_drain falls then. So an access whose first access
+# cycle is the clear cycle still sees the old queues and the soft reset in
+# progress, and completes normally, and one a cycle later sees the cleared
+# queues and the new epoch.
+#
+# With nothing in flight the clear is high three cycles after the CTRL write's
+# PREADY cycle. That comes from the units' drained flags, which the interface
+# does not time, so every run reads in clear.txt and apb.txt where the clear
+# and its transfer fell, and fails if the transfer missed its placement.
+CLEAR_AFTER_WRITE = 3
+# With apb_gap 0 the next transfer's setup cycle is the cycle after the CTRL
+# write's PREADY cycle, plus the idle cycles asked for, and its PREADY cycle,
+# which apb.txt records, follows its first access cycle
+FIRST_ACCESS_AFTER_WRITE = 2
+FIRST_ACCESS_BEFORE_RECORD = 1
+# First access cycle of the transfer against the clear cycle
+PLACEMENTS = {"before": -1, "at": 0, "after": 1}
+EPOCH = 0x3 << EPOCH_SHIFT
+
+# Finished one-track sectors of one beat each, whose records wait in the
+# status queue when the soft reset starts, and the sectors run after it
+QUEUED_TAG = 0x40
+QUEUED_LEN = 16
+NEXT_SECTORS = [(0x50, 64), (0x51, 16)]
+# No sector has this tag, so the scheduler rejects a retry that the register
+# block takes
+RETRY_TAG = 0x7E
+# The next sectors are laid before the soft reset, so that the command pushed
+# in the meeting has K in memory. Their first gap must also cover the
+# transfers from the laying to the first push (four staging words, the CTRL
+# write, the meeting, the poll, the checks and the push), at most this many of
+# four cycles each.
+LAID_AHEAD_TRANSFERS = 40
+
+
+def meeting_slverr(kind, offset):
+    """PSLVERR of the transfer. A STATUS_POP is refused on an empty queue,
+    which it sees only from the cycle after the clear. CMD_PUSH and RETRY are
+    refused while the soft reset is in progress, which it is up to the end of
+    the clear cycle. A read of a status word is never refused."""
+    if kind == "pop":
+        return int(offset > 0)
+    if kind in ("push", "retry"):
+        return int(offset <= 0)
+    return 0
+
+
+def settled_bits(kind, offset):
+    """BLOCK_STATUS bits known to be clear just after the soft reset. A retry
+    taken after the clear is pending until the scheduler takes it, which the
+    interface does not time, so retry_pending is checked only at the end then."""
+    return 0 if kind == "retry" and offset > 0 else RETRY_PENDING
+
+
+def meeting_access(s, kind, offset):
+    slverr = meeting_slverr(kind, offset)
+    if kind == "pop":
+        s.write_expect(STATUS_POP, 1, slverr=slverr)
+    elif kind == "push":
+        s.write_expect(CMD_PUSH, 1, slverr=slverr)
+    elif kind == "retry":
+        s.write_expect(RETRY, RETRY_TAG, slverr=slverr)
+    else:
+        # The head record's tag, epoch 0 and the first pass while the queue
+        # still holds it, 0 once it is cleared. The whole word is checked
+        # against the head record after the run.
+        if offset <= 0:
+            s.expect(STATUS_WORD[0], QUEUED_TAG, 0xFFF)
+        else:
+            s.expect(STATUS_WORD[0], 0)
+
+
+def stage_command(s, tag, data_len):
+    """The command words of a one-track sector as push_sector_command writes
+    them, without the push."""
+    address = onetrack.nbr_addr(tag)
+    s.write_expect(CMD_WORD[0], tag | 8 << 24 | NBR_ENABLE)
+    s.write_expect(CMD_WORD[1], data_len)
+    s.write_expect(CMD_WORD[2], address & 0xFFFFFFFF)
+    s.write_expect(CMD_WORD[3], address >> 32)
+
+
+def meeting_script(kind, placement, queued):
+    """Records queued, the soft reset, the access placed against its clear,
+    then the queues and the next sectors."""
+    offset = PLACEMENTS[placement]
+    accepted_push = kind == "push" and offset > 0
+    dropped = int(kind == "push" and not accepted_push)
+    rejected = int(kind == "retry" and offset > 0)
+
+    s = onetrack.setup(data_len=QUEUED_LEN)
+    onetrack.back_to_back(s, [(QUEUED_TAG + index, QUEUED_LEN, 0) for index in range(queued)],
+                          push_writes=5)
+    s.add("wait_llr", queued, 40000)
+    s.idle(200)
+    # Nothing in flight, the records queued, the head record read
+    s.expect(BLOCK_STATUS, queued << STATUS_LEVEL_SHIFT)
+    for addr in STATUS_WORD:
+        s.read(addr)
+
+    push_writes = -(-APB_TRANSFER_CYCLES * LAID_AHEAD_TRANSFERS
+                    // (tb_run.APB_CYCLES * (len(NEXT_SECTORS) - 1)))
+    tb_run.lay_sectors(s, [(length, onetrack.nbr_addr(tag)) for tag, length in NEXT_SECTORS],
+                       push_writes=push_writes)
+    stage_command(s, *NEXT_SECTORS[0])
+
+    s.set("apb_gap", 0)
+    s.write_expect(CTRL, CTRL_ENABLE | CTRL_SOFT_RESET)
+    idle = CLEAR_AFTER_WRITE + offset - FIRST_ACCESS_AFTER_WRITE
+    if idle:
+        s.idle(idle)
+    meeting_access(s, kind, offset)
+    s.set("apb_gap", 1)
+    s.poll(BLOCK_STATUS, BUSY, 0, reads=16)
+
+    # Queues cleared, epoch 1: no record, no word, no pop
+    s.read(BLOCK_STATUS)
+    for addr in STATUS_WORD:
+        s.expect(addr, 0)
+    s.write_expect(STATUS_POP, 1, slverr=1)
+    s.expect(BLOCK_STATUS, 1 << EPOCH_SHIFT,
+             EPOCH | STATUS_LEVEL | BUSY | settled_bits(kind, offset))
+    s.expect(CMD_DROPPED, dropped)
+    s.expect(IRQ_STATUS, IRQ_SOFT_RESET_DONE,
+             IRQ_SOFT_RESET_DONE | STATUS_AVAILABLE | IRQ_CMD_RANGE | IRQ_RETRY_RANGE)
+    s.expect(CTRL, CTRL_ENABLE)
+
+    # The next sectors. A refused push left the staging words as they were.
+    if not accepted_push:
+        s.write_expect(CMD_PUSH, 1)
+    onetrack.push_sector_command(s, *NEXT_SECTORS[1])
+    last_tag, last_len = NEXT_SECTORS[-1]
+    onetrack.finish_sectors(s, last_len // 16, len(NEXT_SECTORS), tag=last_tag)
+
+    # Each record came out once, and nothing else was counted
+    s.expect(BLOCK_STATUS, 1 << EPOCH_SHIFT)
+    s.write_expect(STATUS_POP, 1, slverr=1)
+    s.expect(CMD_DROPPED, dropped)
+    s.expect(RETRY_REJECT_COUNT, rejected)
+    s.expect(IRQ_STATUS, 0, STATUS_AVAILABLE | IRQ_CMD_RANGE | IRQ_RETRY_RANGE)
+    return s
+
+
+def check_meeting(records, kind, placement, queued):
+    offset = PLACEMENTS[placement]
+    apb = records.apb()
+
+    # Where the clear and the transfer fell
+    writes = [index for index, a in enumerate(apb)
+              if a.write and a.addr == CTRL and a.data & CTRL_SOFT_RESET]
+    assert len(writes) == 1, f"soft reset writes at {[apb[i].cycle for i in writes]}"
+    write, access = apb[writes[0]], apb[writes[0] + 1]
+    clear = [int(row[0]) for row in tb_run.trace(records.folder, "clear.txt")]
+    assert len(clear) == 1, f"clear in cycles {clear}"
+    first_access = access.cycle - FIRST_ACCESS_BEFORE_RECORD
+    assert first_access - clear[0] == offset, \
+        (f"{kind} {placement} the clear not hit: CTRL write's PREADY in cycle {write.cycle}, "
+         f"clear in {clear[0]}, first access cycle {first_access}")
+    assert access.slverr == meeting_slverr(kind, offset)
+
+    # The head record as read before the soft reset, and the status words read
+    # after it
+    status_reads = [r for r in records.reads() if STATUS_WORD[0] <= r.addr <= STATUS_WORD[-1]]
+    head = tuple(r.data for r in status_reads[:6])
+    assert all(r.cycle < write.cycle for r in status_reads[:6])
+    onetrack.check_status(head, QUEUED_TAG, QUEUED_LEN)
+    assert head[0] >> 8 & 0xF == 0, f"head record {head[0]:08x}: epoch or pass"
+    if kind == "read":
+        assert access.data == (head[0] if offset <= 0 else 0), \
+            f"STATUS_WORD0 in the first access cycle {first_access}: {access.data:08x}"
+
+    # First BLOCK_STATUS read after the soft reset: epoch 1, queues empty, and
+    # the pushed command alone when the push was taken
+    zero_from = next(r.cycle for r in status_reads if r.cycle > access.cycle)
+    after = [r.data for r in records.reads(BLOCK_STATUS) if access.cycle < r.cycle < zero_from][-1]
+    assert after & (EPOCH | BUSY | STATUS_LEVEL | settled_bits(kind, offset)) == 1 << EPOCH_SHIFT, \
+        f"BLOCK_STATUS {after:08x} after the soft reset"
+    level, preparing = after >> CMD_LEVEL_SHIFT & 0xF, bool(after & PREPARING)
+    if kind == "push" and offset > 0:
+        assert level + preparing == 1, f"BLOCK_STATUS {after:08x}: the pushed command"
+    else:
+        assert after & (CMD_LEVEL | PREPARING | PREPARED) == 0, f"BLOCK_STATUS {after:08x}"
+
+    # The queued sectors before, the next sectors after, once each
+    for index in range(queued):
+        onetrack.check_sector(records, index, QUEUED_TAG + index, QUEUED_LEN)
+    beats = records.llr()
+    assert not [b for b in beats if b.abort], "a beat with abort set"
+    for index, (tag, length) in enumerate(NEXT_SECTORS):
+        assert {b.epoch for b in beats if b.tag == tag} == {1}, f"tag {tag:#x} epochs"
+        onetrack.check_sector(records, queued + index, tag, length, epoch=1)
+    reads = status_reads[-6 * len(NEXT_SECTORS):]
+    after_records = [tuple(r.data for r in reads[i:i + 6]) for i in range(0, len(reads), 6)]
+    assert sorted(r[0] & 0xFFF for r in after_records) == \
+        [tag | 1 << 8 for tag, _ in NEXT_SECTORS], \
+        f"records after the soft reset: {[f'{r[0]:08x}' for r in after_records]}"
+    for record in after_records:
+        length = dict(NEXT_SECTORS)[record[0] & 0xFF]
+        onetrack.check_status(record, record[0] & 0xFF, length)
+
+    # The model pops the head only with a pop taken no later than the clear
+    popped = [head] if kind == "pop" and offset < 0 else []
+    result = onetrack.compare_with_model(records, block_status=popped + after_records)
+    assert len(result.retry_rejects) == int(kind == "retry" and offset > 0)
+
+
+def run_meeting(kind, placement, queued):
+    s = meeting_script(kind, placement, queued)
+    records = tb_run.run(s, f"regs_meet_{kind}_{placement}_{queued}")
+    check_meeting(records, kind, placement, queued)
+
+
+@pytest.mark.parametrize("queued", [1, 2, 3])
+@pytest.mark.parametrize("placement", list(PLACEMENTS))
+def test_top_regs_soft_reset_pop(placement, queued):
+    """A STATUS_POP whose first access cycle is one before, at or one after
+    the soft reset's clear cycle, with one to three records queued. Before and
+    at the clear it ends without PSLVERR, after it with PSLVERR. No assertion
+    may stop the run, the queue is empty after the soft reset, and the next
+    sectors' records come out once each, as the model has them."""
+    run_meeting("pop", placement, queued)
+
+
+@pytest.mark.parametrize("queued", [1, 2, 3])
+@pytest.mark.parametrize("placement", list(PLACEMENTS))
+@pytest.mark.parametrize("kind", ["push", "retry", "read"])
+def test_top_regs_soft_reset_meets(kind, placement, queued):
+    """The same placements for the other accesses decided in the first access
+    cycle. CMD_PUSH and RETRY are refused while the soft reset is in progress,
+    up to the clear cycle, a refused push counted in CMD_DROPPED, and taken
+    from the cycle after. A status word read up to the clear cycle gives the
+    head record, and 0 after it."""
+    run_meeting(kind, placement, queued)
