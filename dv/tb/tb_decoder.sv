@@ -77,6 +77,11 @@ module tb_decoder
   int pass_tracks[int];
   longint pass_end[int];
 
+  // The same ends track by track for the script's wait_pass, which needs them
+  // whether or not an answer has taken the pass: the cycle of the edge that
+  // took each track's closing beat, by pass key and track
+  longint final_close[int];
+
   // Written bits of the a-priori answers, set by the script
   tb_media media;
 
@@ -174,8 +179,31 @@ module tb_decoder
     key  = pass_key(int'(user.tag), int'(user.epoch), int'(user.iteration));
     if (!(i_llr_tvalid && o_llr_tready && i_llr_tlast && user.final_packet) || user.abort) return;
     if (user.pass != PASS_FIRST && user.pass != PASS_ITER) return;
+    final_close[key*NUM_TRACKS+int'(user.track)] = cycle;
     pass_tracks[key] = (pass_tracks.exists(key) ? pass_tracks[key] : 0) | (1 << user.track);
-    pass_end[key]    = cycle;
+    pass_end[key] = cycle;
+  endfunction
+
+  // Cycle of the edge that took the last closing beat of a pass on the
+  // tracks in the mask, or -1 while one of them has not closed
+  function automatic longint pass_closed(int tag, int epoch, int tracks, int iteration);
+    int key = pass_key(tag, epoch, iteration) * NUM_TRACKS;
+    longint last = -1;
+    for (int track = 0; track < NUM_TRACKS; track++) begin
+      if (!tracks[track]) continue;
+      if (!final_close.exists(key + track)) return -1;
+      if (final_close[key+track] > last) last = final_close[key+track];
+    end
+    return last;
+  endfunction
+
+  // Forgets those ends once the script has waited for them, so that a later
+  // sector with the same tag and epoch is waited for afresh
+  function automatic void forget_pass(int tag, int epoch, int tracks, int iteration);
+    int key = pass_key(tag, epoch, iteration) * NUM_TRACKS;
+    for (int track = 0; track < NUM_TRACKS; track++) begin
+      if (tracks[track]) final_close.delete(key + track);
+    end
   endfunction
 
   // An answer is queued once every track in its mask has closed its final

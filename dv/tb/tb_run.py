@@ -65,6 +65,12 @@ class Script:
     def idle(self, cycles):
         return self.add("idle", cycles)
 
+    def wait_pass(self, tag, epoch, tracks, iteration=0, cycles=30000):
+        """Wait for the final packets of a pass (0 the first, i iteration i) on
+        the tracks in the mask. The next command starts in the second cycle
+        after the edge that took the last of them."""
+        return self.add("wait_pass", tag, epoch, tracks, iteration, cycles)
+
     def reset(self, cycles):
         return self.add("reset", cycles)
 

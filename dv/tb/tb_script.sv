@@ -236,6 +236,42 @@ module tb_script
 `endif
   endtask
 
+  // Waits until every track in the mask has closed its final packet of a pass
+  // (0 the first pass, i > 0 iteration i) and returns just after edge T + 1,
+  // T being the edge that took the last of those beats, so that the next
+  // command starts in cycle T + 2. The decoder notes each beat in its block at
+  // edge T, so we look at the falling edges, where that is done. A pass that
+  // closed before the command leaves cycle T + 2 behind, which fails the run.
+  task automatic wait_pass(int tag, int epoch, int tracks, int iteration, int limit);
+    for (int i = 0; i < limit; i++) begin
+      longint closed;
+      @(negedge i_clk);
+      closed = tb_top.u_decoder.pass_closed(tag, epoch, tracks, iteration);
+      if (closed >= 0) begin
+        if (closed != tb_top.cycle - 1)
+          fail($sformatf(
+               "wait_pass tag %0d epoch %0d pass %0d: closed at edge %0d, before the command",
+               tag,
+               epoch,
+               iteration,
+               closed
+               ));
+        tb_top.u_decoder.forget_pass(tag, epoch, tracks, iteration);
+        @(posedge i_clk);
+        return;
+      end
+    end
+    fail($sformatf(
+         "wait_pass tag %0d epoch %0d pass %0d: tracks %0d not closed in %0d cycles",
+         tag,
+         epoch,
+         iteration,
+         tracks,
+         limit
+         ));
+    @(posedge i_clk);
+  endtask
+
   // Waits for a number of LLR beats in all, or of one tag when tag >= 0
   task automatic wait_llr(longint beats, int limit, int tag);
     longint seen = 0;
@@ -308,6 +344,8 @@ module tb_script
         "wait_gate": wait_until("gate", word[1].atoi());
         "wait_irq": wait_until("irq", word[1].atoi());
         "wait_soft_reset": wait_soft_reset(word[1].atoi());
+        "wait_pass":
+        wait_pass(word[1].atoi(), word[2].atoi(), word[3].atoi(), word[4].atoi(), word[5].atoi());
         "wait_llr": wait_llr(word[1].atoi(), word[2].atoi(), (word[3] == "") ? -1 : word[3].atoi());
         "irq_expect": begin
           @(negedge i_clk);
