@@ -390,6 +390,21 @@ watch every port. A cycle watchdog fails a run that hangs.
        every port must equal the model. Where the block holds TREADY, the
        cycle in which the first beat was offered is read from
        ``apr_wait.txt``.
+   * - ``test_top_soft_reset_apriori.py``
+     - A datapath soft reset written while a sector waits for the a-priori
+       data of its next iteration, timed with the script's ``wait_pass``:
+       the ``CTRL`` write's setup phase 2, 3, 5 or 40 cycles after the edge
+       that took the last first-pass beat of a 288-bit sector in each mode
+       with 1, 2 or 3 iterations, 2 cycles after the last beat of iteration 1
+       of a sector waiting for its second answer, and 130 cycles after the
+       first pass of the first of four sectors of mixed modes in flight. The
+       write's cycle is checked in ``apb.txt`` against ``llr.txt``. No
+       assertion may fire, the soft reset must complete (``CTRL.soft_reset``
+       and busy clear, epoch 1, the done bit set), the cut sectors must close
+       their packets and the waiting one send nothing more, a late answer in
+       the old epoch must be dropped and counted in ``ERR_COUNT5``, and a
+       sector with the same tag after the soft reset must run every pass with
+       clean records and equal the model.
    * - ``test_top_decoder.py``
      - The decoder contract: 4 KB two-track sectors with an iteration with the
        decoder at every bound at once, TREADY low for the whole allowance late

@@ -155,12 +155,13 @@ def check_with_model(records, epoch=None):
     return result
 
 
-def check_status(record, tag, data_len, pass_=PASS_FIRST, iteration=0, noiseless=False):
+def check_status(record, tag, data_len, pass_=PASS_FIRST, iteration=0, noiseless=False,
+                 epoch=0):
     """Fields of a clean sector's record. On a noiseless sector every detected
     track also finds the mark at the same lane, so sync_miss is clear."""
     word0 = record[0]
     assert word0 & 0xFF == tag, f"status {word0:08x}"
-    assert (word0 >> 8) & 0x3 == 0, f"epoch in {word0:08x}"
+    assert (word0 >> 8) & 0x3 == epoch, f"epoch in {word0:08x}"
     assert ((word0 >> 10) & 0x3, (word0 >> 12) & 0x3) == (pass_, iteration), \
         f"pass and iteration in {word0:08x}"
     assert not word0 & (SYNC_FAIL | ABORT_BITS | READER_FAILED), f"error bits in {word0:08x}"
