@@ -52,6 +52,15 @@ Function
   that reuses the tag of an old capture and has no capture of its own shows
   that capture's outcome. This is what :doc:`interface_registers` states.
 
+* The reference model keeps the sequencer's ``mode`` and ``slot`` at the last
+  sector's values after a hardware reset or a soft reset's clear, where the
+  block returns them to 0 as :doc:`sync` states. From the cycle after the
+  clear the model's equalizer then uses the last sector's mode. In the
+  full-size runs of ``test_top_soft_reset_apriori.py`` the difference never
+  reached the ports, but in one three-track run of the reduced build the AFE
+  codes and the next sector's LLRs differed from the model. The model is not
+  mended in this release.
+
 Timing and layout
 -----------------
 
