@@ -72,7 +72,7 @@ Timing and layout
   change by the BMU lane and the equalizer track at its layout size. The
   engine passed in its fifth attempt, the first with the 20 ps hold margin,
   the register unit and the scheduler in their third, the first with the
-  ports on a reference pin, and the AXI manager in its fourth, the second on
+  ports on a reference pin (the register unit again on its final RTL), and the AXI manager in its fourth, the second on
   this release's RTL, at 35 % utilization (:doc:`results`).
 
 * The sync unit's sequencer, the reduced sample buffer and the LLR unit
@@ -142,8 +142,11 @@ Timing and layout
   register block's command range check and the run after it. The range
   check is the only change of synthesized RTL between them, and a few
   comparators and two sticky bits should not add that many cells. The cause
-  was not looked for. On this release's RTL the netlist is 1,114,403 cells
-  with 101,293 flip-flops.
+  was not looked for. On this release's RTL before the register block's
+  mends for the soft reset's clear cycle the netlist was 1,114,403 cells
+  with 101,293 flip-flops, and after them it is 1,087,522 cells with
+  101,294. The mends add one flip-flop and two gates, so the count moves by
+  more than the RTL explains in both directions.
 
 * The full-size ``make synth`` was last run on the previous release's RTL.
   The units that changed since were synthesized alone with

@@ -131,8 +131,8 @@ period of input delay on every port.
      - Hold slack
    * - ``sbr_regs``
      - ``make synth-unit UNIT=sbr_regs FILELIST=rtl/sbr_regs.f``
-     - 26,437
-     - +892.4 ps
+     - 26,483
+     - +904.1 ps
      - +5.3 ps
    * - ``sbr_axi`` with capture
      - ``make synth-unit UNIT=sbr_axi FILELIST=rtl/sbr_axi.f``
@@ -468,7 +468,7 @@ hold repair the layout was made with:
      - fails: detailed placement after the CTS hold repair, at 45 % and at 30 % utilization
    * - ``sbr_regs``
      - whole
-     - this release's
+     - this release's before the clear-cycle mends
      - reference pin
      - 30,425
      - 8
@@ -480,6 +480,21 @@ hold repair the layout was made with:
      - 0
      - 4,982 s
      - 2,089 s, 14.2 GB
+     - passes
+   * - ``sbr_regs``
+     - whole
+     - this release's
+     - reference pin
+     - 30,066
+     - 8
+     - 32 %
+     - +442.5
+     - +43.5
+     - +775.4
+     - +10.8
+     - 0
+     - 3,633 s
+     - 2,071 s, 13.9 GB
      - passes
    * - ``sbr_scheduler``
      - layout set
@@ -649,7 +664,13 @@ hold repair the layout was made with:
 
 The rows of the AXI manager and the LLR unit marked earlier are of the RTL
 before this release's changes of those units (the AXI manager's fetch
-progress, the LLR unit's a-priori holds).
+progress, the LLR unit's a-priori holds). The register unit's layout before
+the clear-cycle mends is kept for comparison. The mends add one flip-flop,
+which drops a status pop or a soft reset start whose first access cycle is
+the clear cycle. The unit was laid out again on the final RTL with the same
+configuration. Its detailed routing was killed once by the machine's
+out-of-memory killer, at 12.6 GB beside two simulations, and the flow
+resumed from global routing, so its flow time leaves the killed part out.
 
 Every unit of the layout list has a row. A unit whose layout did not finish
 has a dash for the figures of the report and says in its last column how far
