@@ -818,11 +818,12 @@ the shared 8-core machine. Times are wall-clock.
      - Result
    * - Synthesis
      - ``make gate-netlist``
-     - 1,946 s in all, with the mapping at 2.38 GB at its peak.
+     - 2,384 s in all beside a layout and long simulations, with the
+       mapping at 2.38 GB at its peak.
    * - Netlist
      - ``make gate-netlist``
-     - Through the hierarchy the reduced top is 1,114,403 standard cells and
-       304 RAM macros, with 101,293 flip-flops and 14 clock gates.
+     - Through the hierarchy the reduced top is 1,087,522 standard cells and
+       304 RAM macros, with 101,294 flip-flops and 14 clock gates.
    * - Simulation view
      - ``make gate-reset``
      - Yosys wrote it in 192 s in the run before the command range check. It needs about 6.7 GB.
