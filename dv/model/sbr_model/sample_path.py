@@ -29,21 +29,29 @@ SEQ_KEYS = ("pop", "active", "mode", "slot", "preamble", "data", "sync_pulse", "
             "nbr_use", "seed_set", "step", "command")
 
 
-def neighbor_fetches(commands, axi_r, package=FULL):
+def neighbor_fetches(commands, axi_r, package=FULL, axi_ar=()):
     """K bits, error flags and completion cycle of every fetched command.
 
     Fetches are served in push order with ARID 0, so R beats are handed out to
-    them in that order.
+    them in that order. With the recorded AR requests, a fetch starts at the
+    burst that reads its command's neighbor address, so a command that a
+    datapath clear dropped before its fetch takes no beats.
     """
     beats = [(int(row[0]), int(row[2], 16), int(row[3])) for row in axi_r]
+    taken_by = _fetch_beats(commands, beats, axi_ar) if len(axi_ar) else None
     fetches = {}
     position = 0
     for index, command in enumerate(commands):
         if not command.nbr_enable:
             continue
         count = -(-command.data_len // BEAT_BITS)
-        taken = beats[position:position + count]
-        position += count
+        if taken_by is None:
+            taken = beats[position:position + count]
+            position += count
+        elif index in taken_by:
+            taken = taken_by[index][:count]
+        else:
+            continue
         bits = np.zeros(command.data_len, dtype=np.int64)
         errors = np.zeros(command.data_len, bool)
         for number, (_, data, resp) in enumerate(taken):
@@ -56,6 +64,35 @@ def neighbor_fetches(commands, axi_r, package=FULL):
                           "first_beat": taken[0][0] if taken else None,
                           "error_bits": int(errors.sum())}
     return fetches
+
+
+def _fetch_beats(commands, beats, axi_ar):
+    """R beats of every command whose fetch has an AR in the recording. A
+    fetch is the run of bursts from the one at the command's neighbor address,
+    each burst reading on where the one before ended."""
+    bursts, position = [], 0
+    for row in axi_ar:
+        length = int(row[3]) + 1
+        bursts.append((int(row[2], 16), length, beats[position:position + length]))
+        position += length
+    taken_by = {}
+    following = 0
+    for index, command in enumerate(commands):
+        if not command.nbr_enable:
+            continue
+        first = next((number for number in range(following, len(bursts))
+                      if bursts[number][0] == command.nbr_addr), None)
+        if first is None:
+            continue
+        taken, address, following = [], command.nbr_addr, first
+        count = -(-command.data_len // BEAT_BITS)
+        while (following < len(bursts) and len(taken) < count
+               and bursts[following][0] == address):
+            address += bursts[following][1] * BEAT_BITS // 8
+            taken += bursts[following][2]
+            following += 1
+        taken_by[index] = taken
+    return taken_by
 
 
 def neighbor_store(command, fetch, package=FULL):
@@ -100,12 +137,12 @@ def fetch_starts(commands, axi_ar):
     for index, command in enumerate(commands):
         if not command.nbr_enable:
             continue
-        while position < len(requests) and requests[position][1] != command.nbr_addr:
-            position += 1
-        if position == len(requests):
-            break
-        starts[index] = requests[position][0]
-        position += 1
+        found = next((number for number in range(position, len(requests))
+                      if requests[number][1] == command.nbr_addr), None)
+        if found is None:
+            continue
+        starts[index] = requests[found][0]
+        position = found + 1
     return starts
 
 
@@ -118,7 +155,8 @@ def _nbr_complete(total, commands, fetches, starts=None):
     of it. That fetch is accepted only once an older sector has ended, so the
     syncs that read the bit see the block's value, unless the fetch's first AR
     waits past its own sector's sync behind other bursts. With neither the bit
-    stays set to the end of a recording cut short.
+    stays set to the end of a recording cut short. A command dropped by a
+    datapath clear before its fetch is passed over.
     """
     starts = starts or {}
     mask = np.zeros(total, dtype=np.int64)
@@ -127,7 +165,8 @@ def _nbr_complete(total, commands, fetches, starts=None):
         if fetch is None or fetch["complete"] is None:
             continue
         stop = total
-        later = [i for i in range(index + 4, len(commands), 4) if commands[i].nbr_enable][:1]
+        later = [i for i in range(index + 4, len(commands), 4)
+                 if commands[i].nbr_enable and i in fetches][:1]
         if later:
             following = starts.get(later[0], fetches[later[0]]["first_beat"])
             stop = following if following is not None else total
@@ -168,10 +207,11 @@ def _fail_clear(total, writes):
 def _drain_and_epoch(total, ctrl, clears, resets):
     """o_drain from the cycle after a soft-reset write through its clear, or
     through a hardware reset that comes first, and the epoch, which steps at
-    the end of every clear and is 0 after reset."""
+    the end of every clear and is 0 after reset. A write whose first access
+    cycle, the one before its record, falls in a drain has no effect."""
     drain = np.zeros(total, dtype=np.int64)
     for cycle, value in ctrl:
-        if value & SOFT_RESET:
+        if value & SOFT_RESET and not drain[cycle - 1]:
             later = [stop for stop in sorted(clears | resets) if stop > cycle]
             drain[cycle + 1:(later[0] + 1 if later else total)] = 1
     epoch = np.zeros(total, dtype=np.int64)
@@ -304,7 +344,7 @@ def run(adc, commands, ctrl, axi_r, package=FULL, clears=(), fail_clears=(), axi
     index in push order appended.
     """
     total = len(adc)
-    fetches = neighbor_fetches(commands, axi_r, package)
+    fetches = neighbor_fetches(commands, axi_r, package, axi_ar)
     resets = {cycle for cycle in range(total) if not adc[cycle][1]}
     drain, epoch = _drain_and_epoch(total, ctrl, set(clears), resets)
     replay = _Replay(adc, commands, fetches, _enable(total, ctrl),
