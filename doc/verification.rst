@@ -464,6 +464,31 @@ watch every port. A cycle watchdog fails a run that hangs.
        iterations fed the written bits, judged a-posteriori. A beat must have
        waited in every hold (``llr_wait.txt``). Two short seeds run in
        ``make test`` and eight longer ones in ``make test-long``.
+   * - ``test_top_soft_reset_random.py``
+     - Datapath soft resets at drawn moments among groups of one to three
+       back-to-back sectors in mixed modes and lengths (64 to 1,008 bits),
+       with or without K, iterations answered 0 to 40 cycles after their
+       pass, held sectors retried with and without a-priori input, random
+       TREADY or holds, and K in time or late. Each soft reset comes 0 to 8
+       cycles after a pass, inside an a-priori answer, after a ``RETRY``
+       write, around a ``STATUS_POP`` or a ``CMD_PUSH``, in mid-pass, while
+       a group is prepared or read, or with the status queue full, and some
+       are written twice back to back or followed by pops in the drain.
+       Every soft reset must end once with the next epoch, empty queues and
+       the done interrupt. ``CMD_PUSH`` and ``RETRY`` must end with
+       ``PSLVERR`` exactly when their first access cycle falls in a drain.
+       No LLR beat of an epoch may leave after its clear, the drain may send
+       only the output FIFO's beats and one closing beat, and every packet
+       of a cut sector must be its window's packet or the start of it closed
+       by that beat. A-priori beats in a drain must finish the packet in
+       progress. ``ERR_COUNT5`` must count every beat after a clear for a
+       sector of an earlier epoch and no other, apart from beats within four
+       cycles of a soft-reset write, which may go either way. Every record
+       is read once, each sector's records are the first of its passes in
+       order, and the sectors after the last soft reset must complete and
+       equal the model in every beat and record, with the AFE codes of the
+       whole run. Three seeds of at least 14 soft resets run in ``make test``
+       and six of at least 30 in ``make test-long``.
    * - ``test_top_axi_manager.py``
      - A slot reused by a shorter sector without a neighbor fetch after a
        sector with one, and ``AXI_CFG.outstanding`` lowered from 6 to 0 at
