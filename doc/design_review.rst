@@ -53,7 +53,7 @@ specification and no test yet, and it is listed in :doc:`known_issues`.
      - A soft reset with every port busy leaves late read data, short write
        bursts, a dropped TVALID or a packet without TLAST.
      - Drain before clearing, as described in :doc:`interface`.
-     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_scheduler.py`` (drain with windows waiting), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack_control.py::test_top_onetrack_soft_reset_mid_traffic`` and ``test_top_onetrack_soft_reset_fetch_outstanding`` (soft reset with a neighbor fetch still returning beats and an a-priori packet arriving), ``test_top_decoder.py::test_top_decoder_soft_reset_mid_iteration`` (iteration LLRs and a-priori both in flight), ``test_top_capture.py`` (soft reset in mid-burst)
+     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_scheduler.py`` (drain with windows waiting), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack_control.py::test_top_onetrack_soft_reset_mid_traffic`` and ``test_top_onetrack_soft_reset_fetch_outstanding`` (soft reset with a neighbor fetch still returning beats and an a-priori packet arriving), ``test_top_decoder.py::test_top_decoder_soft_reset_mid_iteration`` (iteration LLRs and a-priori both in flight), ``test_top_capture.py`` (soft reset in mid-burst), ``test_regs.py::test_regs_clear_race`` and ``::test_regs_ctrl_clear_race`` and ``test_top_regs.py::test_top_regs_soft_reset_pop`` and ``::test_top_regs_soft_reset_meets`` (register accesses whose first access cycle is one before, at and one after the clear cycle), ``test_top_soft_reset_random.py`` (soft resets at drawn moments of random traffic)
    * - R6
      - serious
      - A saturated wrong-sign a-priori added before one clip makes both
@@ -136,7 +136,7 @@ specification and no test yet, and it is listed in :doc:`known_issues`.
        reused tag picks up old LLRs.
      - A-priori beats for a sector and pass not awaiting them are accepted and
        discarded. An epoch field on both streams changes with each soft reset.
-     - ``test_llr_unit.py::test_apriori_ring`` (discards), ``test_top_iteration.py::test_top_iteration_apriori_not_waited_for`` (beats of another sector and of an old epoch), ``test_top_decoder.py::test_top_decoder_apriori_not_waited_for`` (out of order, other sector, other epoch, after the pass) and ``::test_top_decoder_soft_reset_mid_iteration``
+     - ``test_llr_unit.py::test_apriori_ring`` (discards), ``test_top_iteration.py::test_top_iteration_apriori_not_waited_for`` (beats of another sector and of an old epoch), ``test_top_decoder.py::test_top_decoder_apriori_not_waited_for`` (out of order, other sector, other epoch, after the pass) and ``::test_top_decoder_soft_reset_mid_iteration``, ``test_top_soft_reset_apriori.py`` (a soft reset while a sector of each mode with one to three iterations waits for its answer, then a late answer of the old epoch)
    * - S2
      - serious
      - A neighbor fetch started at read gate can never finish before sync (288
