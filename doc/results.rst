@@ -911,14 +911,18 @@ the latency, three-track, context budget, decoder margin, accuracy-SNR and
 random initial state drawn from the test's fixed seed. The runs shared the
 machine with a layout and the CI run, so their times are not given.
 
-The 200-sector throughput runs and the robustness run are of the previous
-release's RTL. There, with the hold placement of that release, the
-200-sector run at the contract's bounds passed, and the one with a random
-decoder passed too, from a random initial state and with that release's
-stricter a-priori check.
+The two 200-sector runs of ``make throughput`` and ``make robustness`` ran
+on the final RTL. The two 200-sector tests ran as two pytest processes side
+by side (28.5 and 28.8 minutes), and the robustness run took 431 s. They ran
+before the reference model learned to pass over a command that a soft reset
+drops before its fetch, which none of them does.
 
-No commit of this release changes the reference model (``dv/model``). Its
-last changes came in the previous release: the preamble frequency estimate,
+This release changes the reference model (``dv/model``) in one place. The
+sample-path model now hands neighbor beats to a command by the address its
+fetch reads, so a command that a soft reset drops before its fetch gets no
+beats, and it ignores a ``CTRL.soft_reset`` write whose first access cycle
+falls in a soft reset. The model's earlier changes came in the previous
+release: the preamble frequency estimate,
 which a first sector after reset or clear loads only when its data start
 without K, and the replay memory fix, which keeps the timing model's tracking
 flags for the last cycles only and leaves every record unchanged (checked

@@ -163,8 +163,8 @@ Some runs on this release's RTL came before a later change of it, and
 | Accuracy, three tracks | `make accuracy` | none, model alone | 26.07 dB and 25.78 dB, gap 0.29 dB |
 | Latency, 4 KB one-track sector | `make latency` | this release's | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
 | Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
-| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | the previous release's | engine occupancy 92.2 % (target 85 %) with TREADY held low for 36 cycles after the 60th beat before the end of each first pass, no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,101 to 1,145 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats), a beat waiting through every cycle of all 200 holds |
-| Throughput, the same with a random decoder inside the contract, up to four TREADY holds a sector after random first-pass beats | `make throughput` | the previous release's | engine occupancy 92.4 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer taken when offered, 3,459 to 6,921 cycles after the first pass, the last first-pass LLR 1,065 to 1,196 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model, a beat waiting through every cycle of all 572 holds (1 to 33 cycles each) |
+| Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | this release's | engine occupancy 92.2 % (target 85 %) with TREADY held low for 36 cycles after the 60th beat before the end of each first pass, no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,101 to 1,146 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats), a beat waiting through every cycle of all 200 holds |
+| Throughput, the same with a random decoder inside the contract, up to four TREADY holds a sector after random first-pass beats | `make throughput` | this release's | engine occupancy 92.4 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer taken when offered, 3,475 to 6,921 cycles after the first pass, the last first-pass LLR 1,065 to 1,199 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model, a beat waiting through every cycle of all 572 holds (1 to 33 cycles each) |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's | 481 of 500 flagged within 8 bits (96.2 %, target 95 %), BER outside the spans 1.76e-3 against 1.56e-3 clean (1.13 times, limit 1.5), 19 false spans in 500 clean sectors (0.45 % of their data bits erased) |
 
 ### Decoder contract
