@@ -806,8 +806,8 @@ top module into ``sbr_top``.
 Results
 ~~~~~~~
 
-The figures below are from one run of each target on this release's RTL, on
-the shared 8-core machine. Times are wall-clock.
+The figures below are from one run of each target on this release's final
+RTL, on the shared 8-core machine. Times are wall-clock.
 
 .. list-table::
    :header-rows: 1
@@ -831,20 +831,19 @@ the shared 8-core machine. Times are wall-clock.
      - ``make gate-reset``
      - Passes. The handshake outputs are low from the second edge under
        reset, and every control output is known in each of the 200 cycles
-       after it. In the run before the command range check Icarus took 396 s to compile the view and run the test, and
-       its compile needs 7.35 GB. It ran beside a layout in detailed routing,
-       and the out-of-memory killer stopped the layout rather than the
-       compile.
+       after it. The target took 632 s in all, writing the view, compiling
+       it in Icarus and running the test. In an earlier run the compile
+       needed 7.35 GB, so it is not run beside a layout in detailed routing.
    * - One-track test, whole netlist
      - ``make gate-test``
      - Passes. Both sectors sync, and all 64 LLR beats, every AFE code and
-       every status word equal the model's. The build and run took 570 s. On
+       every status word equal the model's. The build and run took 404 s. On
        the previous release's RTL the 13 block libraries took at most 947 MB
        each in Verilator, built two at a time, and the testbench's
        verilation 2.41 GB.
    * - One-track test, engines from the netlist
      - ``make gate-test-engine``
-     - Passes, with the same comparison. The build and run took 223 s.
+     - Passes, with the same comparison. The build and run took 174 s.
    * - One-track test, port units from the netlist
      - ``make gate-test-ports``
-     - Passes, with the same comparison. The build and run took 94 s.
+     - Passes, with the same comparison. The build and run took 76 s.

@@ -898,18 +898,15 @@ and this one adds 16 short top-level runs to the test tier.
 Long runs
 ---------
 
-On this release's RTL, ``pytest -m long`` on two or three workers passed
-every long top-level run but the 200-sector throughput runs and the
-robustness run: 49 runs of the capture, statistics, defect, defect-sync,
-one-track, one-track control, two-track, three-track and re-sync files, the
-decoder (15), iteration, context budget and retry files with the two
-10-sector throughput runs (33 runs with the files' short tests), and the
-noiseless sweep (24), the eight long random seeds, the occupancy run and the
-accuracy-SNR runs (35). ``make latency`` ran as well. Together they printed
-the latency, three-track, context budget, decoder margin, accuracy-SNR and
-10-sector throughput figures of the README. Every simulation started from a
-random initial state drawn from the test's fixed seed. The runs shared the
-machine with a layout and the CI run, so their times are not given.
+On this release's final RTL and tests, ``pytest -m long`` on four workers
+passed all 165 long runs but the two 200-sector throughput runs and the
+robustness target in 1,131 s, the six long seeds of the random soft reset
+test and the model-alone runs (``test_timing.py``,
+``test_timing_first_sector.py``, ``test_sync.py``) among them. ``make
+latency`` ran as well. Together they printed the latency, three-track,
+context budget, decoder margin, accuracy-SNR, sync mark and 10-sector
+throughput figures of the README, each the same as recorded before. Every simulation started from a random initial state
+drawn from the test's fixed seed.
 
 The two 200-sector runs of ``make throughput`` and ``make robustness`` ran
 on the final RTL. The two 200-sector tests ran as two pytest processes side
@@ -927,12 +924,7 @@ which a first sector after reset or clear loads only when its data start
 without K, and the replay memory fix, which keeps the timing model's tracking
 flags for the last cycles only and leaves every record unchanged (checked
 byte for byte on a 40,056-cycle cut). The long runs that use the model alone
-(``test_timing.py``, ``test_timing_first_sector.py`` and ``test_sync.py``)
-passed on the final timing model before the memory fix was merged, and were
-not rerun after it, except the two open-loop rows of
-``test_detector_without_k_at_offset`` (:doc:`timing`). ``make accuracy`` was
-last run before both changes, which it does not enter, because it uses ideal
-timing and a fixed gain. The README's sync mark counts were recorded on the
-model before the frequency estimate. The later pass of ``test_sync.py``
-confirms the soft search's 32 of 32 at 18, 20 and 24 dB, which it asserts,
-but the README's other counts were not updated from it.
+passed on the final model in the long tier above, and ``test_sync.py`` gave
+the README's sync mark counts again. ``make accuracy`` was last run before
+the frequency estimate and the memory fix, which it does not enter, because
+it uses ideal timing and a fixed gain.

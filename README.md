@@ -151,8 +151,6 @@ pytest and pytest-xdist, which `.ci/run` installs.
 ## Measured results
 
 Every row names the make target that measured it and the RTL it ran on.
-Some runs on this release's RTL came before a later change of it, and
-`doc/results.rst` says which.
 
 ### Performance
 
@@ -187,7 +185,7 @@ Some runs on this release's RTL came before a later change of it, and
 | Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's | 24 runs without a bit error and equal to the model, each sector's status records in pass order |
 | Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | this release's | 2 short seeds pass, and the 8 long seeds pass |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | none, model alone | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
-| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | none, model before the preamble frequency estimate (see `doc/results.rst`) | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
+| Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | none, model alone | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
 
 ### Formal proofs
 
@@ -210,10 +208,10 @@ Some runs on this release's RTL came before a later change of it, and
 | Check | Make target | RTL | Result |
 | --- | --- | --- | --- |
 | Synthesis of the reduced top | `make gate-netlist` | this release's | 1,087,522 cells with the hierarchy kept, 101,294 flip-flops, 304 RAM macros and 14 clock gates, 2,384 s on a shared machine (mapping 2.38 GB at its peak) |
-| Reset from X, reduced top | `make gate-reset` | this release's | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, on the simulation view of the netlist, about 4 minutes to write the view and 6 to compile and run) |
-| Two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's | passes, every LLR beat, AFE code and status word equal to the model (223 s to build and run) |
-| The same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's | passes, every LLR beat, AFE code and status word equal to the model (94 s to build and run) |
-| The same test on the whole netlist | `make gate-test` | this release's | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 570 s to build and run) |
+| Reset from X, reduced top | `make gate-reset` | this release's | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, on the simulation view of the netlist, 632 s to write the view, compile and run) |
+| Two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's | passes, every LLR beat, AFE code and status word equal to the model (174 s to build and run) |
+| The same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's | passes, every LLR beat, AFE code and status word equal to the model (76 s to build and run) |
+| The same test on the whole netlist | `make gate-test` | this release's | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 404 s to build and run) |
 
 ### Regression
 
