@@ -133,7 +133,8 @@ can't drop TVALID:
    beat under TVALID to change. If that beat did not end its packet, one more
    beat follows with zero data, TLAST, the abort flag and the final-packet
    flag set.
-#. A-priori beats are accepted and discarded up to the next TLAST.
+#. An a-priori packet in progress is accepted and discarded up to its
+   TLAST, and ``o_apr_tready`` then stays low for the rest of the soft reset.
 #. The datapath clears, the epoch increments and the done bit is set.
 
 A-priori beats that arrive after the soft reset carry the old epoch in TUSER
