@@ -885,15 +885,14 @@ CI run
 ------
 
 The last run of ``bash .ci/run`` on the final RTL and tests, from a fresh
-clone with an empty HOME on all 8 cores, took 811 s for its checks and ended
-with 375 passed and 0 failed. ``make formal`` ran first and alone in 234 s,
-and then side by side ``make coverage`` took 525 s (371 tests passed), lint
-577 s, elaboration 318 s and mutants 315 s. Only the end of a gate-level
-test shared the machine with it. An earlier run of this release, beside a
-layout and long simulations at a load of about 20, took 1,089 s with the
-same counts. This release was not timed on two cores. The previous release
-took 1,640 s for its checks under ``taskset -c 0,1`` (limit 100 minutes),
-and this one adds 16 short top-level runs to the test tier.
+clone with an empty HOME on all 8 cores and alone on the machine, took 656 s
+for its checks and ended with 459 passed and 0 failed. ``make formal`` ran
+first and alone in 191 s, and then side by side ``make coverage`` took 465 s
+(455 tests passed), lint 451 s, elaboration 208 s and mutants 245 s. Later
+commits change documents only. This release was not timed on two cores.
+The release two before it took 1,640 s for its checks under
+``taskset -c 0,1`` (limit 100 minutes), and the test tier has grown by 16
+short top-level runs in the previous release and 84 short runs in this one.
 
 Long runs
 ---------

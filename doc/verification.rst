@@ -632,8 +632,8 @@ Results
 ~~~~~~~
 
 The last run of ``.ci/run`` on this release's RTL, on an 8-core machine,
-gave the figures below for ``make coverage``. The tier passed (371 tests, no
-known failure), and the coverage step took 525 s of wall time.
+gave the figures below for ``make coverage``. The tier passed (455 tests, no
+known failure), and the coverage step took 465 s of wall time.
 
 .. list-table::
    :header-rows: 1
