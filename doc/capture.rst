@@ -124,8 +124,10 @@ search) when all of these hold:
 
 Otherwise the sector is not captured, and nothing records that. The sync mark
 of a sector that arrives while a capture is busy does not move that capture's
-window, which stays tied to the steps of its own sector. A sector whose
-mark is never found is never captured. ``CAPTURE_ADDR`` and ``CAPTURE_BEATS``
+window, which stays tied to the steps of its own sector. Whether a capture is
+busy is decided at the start record, so a sector whose sync pulse comes just
+before the previous capture ends is still captured, from the steps of its own
+sector. A sector whose mark is never found is never captured. ``CAPTURE_ADDR`` and ``CAPTURE_BEATS``
 are sampled when the capture is armed. ``CAPTURE_CFG`` is used as it is in
 every cycle, because it selects what enters the delay line, so firmware must
 not change it between pushing a capture command and the end of its capture.
@@ -215,8 +217,10 @@ Soft reset
 During the drain of a datapath soft reset the capture takes no more words and
 issues no new burst. An AW that is already presented stays valid until its
 handshake. Every beat still owed to a burst already issued goes out with
-``WSTRB`` zero and ``WDATA`` zero, and a beat that was already presented when
-the drain began keeps its data and strobes, as AXI requires. The capture
+``WSTRB`` zero and ``WDATA`` zero. A beat that was presented before the
+drain began keeps its data and strobes, as AXI requires, and so does a beat
+loaded in the cycle before the drain, whose ``WVALID`` rises in the drain's
+first cycle. The capture
 reports drained once every issued burst has had its response, and the beats
 left in the FIFO without a burst are dropped by the clear. ``aborted`` and
 ``done`` are set if the capture had not finished.

@@ -91,6 +91,8 @@ module sbr_capture
   logic signed [LABEL_W-1:0] label_offset;
 
   // Step numbering
+  logic [STEP_W-1:0] sector_step;
+  logic [STEP_W-1:0] sector_step_r;
   logic [STEP_W-1:0] fe_step;
   logic [STEP_W-1:0] fe_step_r;
   logic signed [LABEL_W-1:0] word_label_r;
@@ -214,17 +216,22 @@ module sbr_capture
   );
 
   // Step numbering
-  // The sequencer's step is valid only inside a sector, so it is taken at the
-  // sync pulse and counted on from there. A busy capture keeps counting the
-  // steps of its own sector.
-  assign fe_step = (i_seq.sync_pulse && !busy_r) ? i_seq.step : fe_step_r;
+  // The sequencer's step is valid only inside a sector, so the latest
+  // sector's step is taken at every sync pulse and counted on from there.
+  // The words are numbered from that count whenever no capture is busy, so a
+  // capture armed in the cycle its predecessor ends numbers them from its
+  // own sector. A busy capture keeps counting the steps of its own sector.
+  assign sector_step = i_seq.sync_pulse ? i_seq.step : sector_step_r;
+  assign fe_step     = busy_r ? fe_step_r : sector_step;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      sector_step_r  <= '0;
       fe_step_r      <= '0;
       word_label_r   <= '0;
       sync_history_r <= '0;
     end else begin
+      sector_step_r  <= sector_step + STEP_W'(LANES);
       fe_step_r      <= fe_step + STEP_W'(LANES);
       word_label_r   <= $signed({2'b00, fe_step}) + LABEL_BASE + label_offset;
       sync_history_r <= {sync_history_r[SYNC_TO_START-2:0], i_seq.sync_pulse};

@@ -3,6 +3,7 @@ module tb_apb_host
   import sbr_pkg::*;
 (
     input  logic                    i_clk,
+    input  logic                    i_rst_n,
     output logic [  APB_ADDR_W-1:0] o_paddr,
     output logic                    o_psel,
     output logic                    o_penable,
@@ -34,10 +35,12 @@ module tb_apb_host
   // Called just after a rising edge, returns just after the edge that
   // completes the transfer. The setup phase is the cycle of the call.
   // Inputs are sampled at the falling edge, where they have settled.
+  // The host shares the block's reset, so a transfer still waiting for
+  // PREADY when a reset takes hold is dropped at that edge.
   task automatic access (input bit write, input logic [APB_ADDR_W-1:0] addr,
                          input logic [APB_DATA_W-1:0] data, input logic [APB_DATA_W/8-1:0] strb,
                          output logic [APB_DATA_W-1:0] rdata, output bit slverr,
-                         output bit timeout);
+                         output bit timeout, output bit dropped);
     int waited = 0;
     bit done = 1'b0;
     int ending;
@@ -54,6 +57,7 @@ module tb_apb_host
 
     o_penable <= 1'b1;
     timeout = 1'b0;
+    dropped = 1'b0;
     rdata   = '0;
     slverr  = 1'b0;
     while (!done) begin
@@ -62,6 +66,9 @@ module tb_apb_host
         rdata  = i_prdata;
         slverr = i_pslverr;
         done   = 1'b1;
+      end else if (!i_rst_n) begin
+        dropped = 1'b1;
+        done    = 1'b1;
       end else if (waited == MAX_WAIT) begin
         timeout = 1'b1;
         done    = 1'b1;
@@ -72,13 +79,15 @@ module tb_apb_host
 
     // Idle values wait for the falling edge and are skipped if the next
     // transfer has started. Driving PSEL low here loses to the next setup
-    // phase's PSEL in the same time step in the top-level build.
+    // phase's PSEL in the same time step in the top-level build. A dropped
+    // transfer ends the same way, without the gap, because the reset holds
+    // the host.
     o_penable <= 1'b0;
     ending = transfers;
     fork
       idle_after(ending);
     join_none
-    repeat (gap) @(posedge i_clk);
+    if (!dropped) repeat (gap) @(posedge i_clk);
   endtask
 
   task automatic idle_after(int transfer);

@@ -47,15 +47,17 @@ module tb_checks
 );
 
   // The first edge of a reset loads the flops, so the reset rules start one
-  // edge after the simulation does. In a reset in mid-traffic they hold from
-  // the first cycle with i_rst_n low, which a ready or valid straight from a
-  // flop can only meet if it is gated with i_rst_n.
+  // edge after the simulation does. In a reset in mid-traffic the stream and
+  // AXI rules hold from the first cycle with i_rst_n low, which a ready or
+  // valid straight from a flop can only meet if it is gated with i_rst_n.
   logic started = 1'b0;
   always @(posedge i_clk) started <= 1'b1;
 
-  // No port accepts or offers a transfer in reset
+  // No port accepts or offers a transfer in reset. PREADY is low from the
+  // first edge with i_rst_n low through the cycle after the last one, so a
+  // transfer whose PREADY cycle is the first cycle of a reset completes.
   a_reset_apb_pready :
-  assert property (@(posedge i_clk) started && !i_rst_n |-> !i_pready);
+  assert property (@(posedge i_clk) started && !$past(i_rst_n) |-> !i_pready);
   a_reset_llr_tvalid :
   assert property (@(posedge i_clk) started && !i_rst_n |-> !i_llr_tvalid);
   a_reset_apr_tready :

@@ -74,6 +74,12 @@ class Script:
     def reset(self, cycles):
         return self.add("reset", cycles)
 
+    def write_reset(self, addr, data, strb, offset, cycles):
+        """A write with i_rst_n low from offset cycles after its first access
+        cycle, for the given number of cycles."""
+        return self.add("apb_write_reset", f"{addr:04x}", f"{data & 0xFFFFFFFF:08x}", f"{strb:x}",
+                        offset, cycles)
+
     def text(self):
         return "\n".join(self.lines + ["finish"]) + "\n"
 

@@ -178,10 +178,11 @@ module tb_script
     logic [APB_DATA_W-1:0] care;
     bit slverr;
     bit timeout;
+    bit dropped;
     wanted = data.atohex();
     care   = (mask == "") ? '1 : mask.atohex();
     tb_top.u_apb.access(write, address.atohex(), wanted, (strobe == "") ? 4'hf : strobe.atohex(),
-                        rdata, slverr, timeout);
+                        rdata, slverr, timeout, dropped);
     if (timeout) fail($sformatf("APB %s %s: no PREADY", write ? "write" : "read", address));
     if (check) begin
       if (slverr != expect_error)
@@ -201,8 +202,9 @@ module tb_script
     logic [APB_DATA_W-1:0] rdata;
     bit slverr;
     bit timeout;
+    bit dropped;
     for (int i = 0; i < reads; i++) begin
-      tb_top.u_apb.access(1'b0, address.atohex(), '0, '0, rdata, slverr, timeout);
+      tb_top.u_apb.access(1'b0, address.atohex(), '0, '0, rdata, slverr, timeout, dropped);
       if ((rdata & mask.atohex()) == value.atohex()) return;
     end
     fail($sformatf("APB poll %s: %h after %0d reads", address, rdata, reads));
@@ -291,6 +293,33 @@ module tb_script
     tb_top.rst_n <= 1'b1;
   endtask
 
+  // A write with a hardware reset placed against it. i_rst_n falls at the
+  // start of the cycle offset cycles after the first access cycle and stays
+  // low for the given number of cycles. The write ends at PREADY if that comes
+  // before the reset takes hold and is dropped otherwise, and the command
+  // returns once both the reset and the transfer are over.
+  task automatic write_with_reset(string address, string data, string strobe, int offset,
+                                  int cycles);
+    logic [APB_DATA_W-1:0] rdata;
+    bit slverr;
+    bit timeout;
+    bit dropped;
+    bit released = 1'b0;
+    fork
+      begin
+        repeat (offset + 1) @(posedge i_clk);
+        tb_top.rst_n <= 1'b0;
+        repeat (cycles) @(posedge i_clk);
+        tb_top.rst_n <= 1'b1;
+        released = 1'b1;
+      end
+    join_none
+    tb_top.u_apb.access(1'b1, address.atohex(), data.atohex(), strobe.atohex(), rdata, slverr,
+                        timeout, dropped);
+    if (timeout) fail($sformatf("APB write %s: no PREADY", address));
+    wait (released);
+  endtask
+
   initial begin
     string path;
     string folder;
@@ -340,6 +369,8 @@ module tb_script
         "apb_poll": poll(word[1], word[2], word[3], word[4].atoi());
         "idle": repeat (word[1].atoi()) @(posedge i_clk);
         "reset": hardware_reset(word[1].atoi());
+        "apb_write_reset":
+        write_with_reset(word[1], word[2], word[3], word[4].atoi(), word[5].atoi());
         "sector": start_sector();
         "wait_gate": wait_until("gate", word[1].atoi());
         "wait_irq": wait_until("irq", word[1].atoi());

@@ -159,6 +159,7 @@ module tb_top;
 
   tb_apb_host u_apb (
       .i_clk    (clk),
+      .i_rst_n  (rst_n),
       .o_paddr  (paddr),
       .o_psel   (psel),
       .o_penable(penable),

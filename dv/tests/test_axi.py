@@ -24,6 +24,9 @@ RUNS = {
     # AXI_CFG.outstanding lowered around a held AR handshake
     "limit_lowered_ready_at_once": (14, ["scenario=limit_lowered", "ar_wait=0"]),
     "limit_lowered_ready_held": (15, ["scenario=limit_lowered", "ar_wait=3"]),
+    # An error beat taken in cycles -2 to 2 of a soft reset, whose drain rises
+    # in cycle 1
+    "error_beat_around_drain": (16, ["scenario=drain_error"]),
 }
 
 

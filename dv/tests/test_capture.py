@@ -54,7 +54,7 @@ def simulate(binary, name, **knobs):
     folder.mkdir(parents=True, exist_ok=True)
     args = [f"outdir={folder}"]
     for key, value in knobs.items():
-        args.append(f"{key}={value:x}" if key == "addr" else f"{key}={value}")
+        args.append(f"{key}={value:x}" if key.endswith("addr") else f"{key}={value}")
     result = run_sim(binary, args, timeout=300, seed=knobs.get("seed"))
     assert "TB PASS" in result.stdout, result.stdout[-3000:]
     run = Run()
@@ -68,7 +68,8 @@ def simulate(binary, name, **knobs):
             continue
         cycle, sync, step, start, drain = (int(x) for x in words[:5])
         run.stim.append(dict(cycle=cycle, sync=sync, step=step, start=start, drain=drain,
-                             adc=int(words[5], 16), fe=int(words[6], 16), eq=int(words[7], 16)))
+                             adc=int(words[5], 16), fe=int(words[6], 16), eq=int(words[7], 16),
+                             busy=int(words[8])))
     for line in (folder / "aw.txt").read_text().splitlines():
         c, a, length, ident, size, burst, lock, cache, prot = line.split()
         run.aw.append(dict(cycle=int(c), addr=int(a, 16), len=int(length) + 1, id=int(ident),
@@ -103,10 +104,10 @@ def word_bytes(row, source, track):
     return out
 
 
-def expected_stream(run, source, track, start, beats, start_gap=4):
-    """Bytes the capture must write, and the port cycle of its first word."""
-    sync = next(r for r in run.stim if r["sync"])
-    arm = next(r["cycle"] for r in run.stim if r["start"])
+def expected_stream(run, source, track, start, beats, start_gap=4, sector=0):
+    """Bytes the capture of a sector must write, and the port cycle of its first word."""
+    sync = [r for r in run.stim if r["sync"]][sector]
+    arm = [r["cycle"] for r in run.stim if r["start"]][sector]
     assert arm == sync["cycle"] + start_gap
 
     def label(cycle):
@@ -355,3 +356,88 @@ def test_capture_zero_beats(binary):
     run = simulate(binary, "zero", seed=11, source=FE, start=0, beats=0)
     assert run.aw == [] and run.w == []
     assert run.status["valid"] == 1 and run.status["done"] == 1 and run.status["busy"] == 0
+
+
+def stream_from(run, source, track, first, length):
+    """Bytes of the words from port cycle first on."""
+    by_cycle = {r["cycle"]: r for r in run.stim}
+    stream = []
+    cycle = first
+    while len(stream) < length and cycle in by_cycle:
+        stream += word_bytes(by_cycle[cycle], source, track)
+        cycle += 1
+    return stream[:length]
+
+
+def written_bytes(run, low, high):
+    """Bytes of the strobed beats from address low up to high, in address order."""
+    beats = sorted((w for w in run.w if low <= w["addr"] < high and w["strb"]),
+                   key=lambda w: w["addr"])
+    assert [w["addr"] for w in beats] == [low + 16 * n for n in range(len(beats))]
+    return [byte for w in beats for byte in beat_bytes(w["data"])]
+
+
+@pytest.mark.parametrize("gap,start", [(4, 16), (2, -58)], ids=["hard_mark", "soft_mark"])
+def test_capture_armed_as_previous_ends(binary, gap, start):
+    """The previous capture's write response comes in each cycle from four
+    before the next sector's sync pulse to three after its start record. A
+    sector whose start record finds busy low is captured from its own window
+    at the new address, and one that finds busy high is not captured."""
+    first_addr, second_addr = 0x20_0000_1000, 0x20_0000_8000
+    beats = 12
+    second_sync = 180
+    offsets = range(-4, gap + 4)
+    second_bursts = [(hex(base), length) for base, length in expected_bursts(second_addr, beats)]
+    outcome, wanted, races = {}, {}, []
+    for offset in offsets:
+        knobs = dict(seed=14, source=ADC, start=start, lane=1, beats=beats, addr=first_addr,
+                     start_gap=gap, second_sync_at=second_sync, second_gap=gap,
+                     second_addr=second_addr, first_b_at=second_sync + offset)
+        run = simulate(binary, f"armed_as_ends_{gap}_{offset}", **knobs)
+        by_cycle = {r["cycle"]: r for r in run.stim}
+        assert [r["cycle"] for r in run.stim if r["sync"]] == [100, second_sync]
+        assert [r["cycle"] for r in run.stim if r["start"]] == [100 + gap, second_sync + gap]
+        assert run.b and run.b[0]["cycle"] == second_sync + offset, "first response misplaced"
+        check_protocol(run, first_addr)
+
+        # The first capture is whole whatever follows it
+        stream, _, _ = expected_stream(run, ADC, 0, start, beats, start_gap=gap)
+        first_aw = [(aw["addr"], aw["len"]) for aw in run.aw if aw["addr"] < second_addr]
+        assert first_aw == expected_bursts(first_addr, beats)
+        assert written_bytes(run, first_addr, second_addr) == stream
+
+        # What the chapter allows for the second sector, from busy in its start record cycle
+        armed = not by_cycle[second_sync + gap]["busy"]
+        if armed and by_cycle[second_sync]["busy"]:
+            races.append(offset)
+        stream, first, _ = expected_stream(run, ADC, 0, start, beats, start_gap=gap, sector=1)
+        if armed:
+            wanted[offset] = dict(bursts=second_bursts, first_word=0, tag=hex(0x77), beats=beats)
+        else:
+            wanted[offset] = dict(bursts=[], first_word=None, tag=hex(TAG), beats=beats)
+
+        # What happened, with the first captured word counted from the window's
+        # first word
+        written = written_bytes(run, second_addr, second_addr + 0x1000)
+        first_word = None
+        if written:
+            oldest = second_sync + gap + 1 - DELAY
+            first_word = next((cycle - first for cycle in range(oldest, first + 60)
+                               if stream_from(run, ADC, 0, cycle, len(written)) == written),
+                              "none")
+        outcome[offset] = dict(
+            bursts=[(hex(aw["addr"]), aw["len"]) for aw in run.aw if aw["addr"] >= second_addr],
+            first_word=first_word, tag=hex(run.status["tag"]), beats=run.status["beats"])
+        assert run.status["done"] == 1 and run.status["busy"] == 0
+        assert (run.status["overrun"], run.status["aborted"], run.status["errors"]) == (0, 0, 0)
+
+    wrong = {offset: (outcome[offset], wanted[offset]) for offset in offsets
+             if outcome[offset] != wanted[offset]}
+    assert not wrong, "\n".join(f"response at S{offset:+d}: got {have}, expected {want}"
+                                for offset, (have, want) in wrong.items())
+
+    # Both outcomes were seen, the captured ones first, and busy fell between
+    # a sync pulse and its start record in at least one run
+    armed = [offset for offset in offsets if wanted[offset]["bursts"]]
+    assert armed and armed == list(offsets)[:len(armed)] and len(armed) < len(offsets)
+    assert races, "busy never fell between the sync pulse and the start record"

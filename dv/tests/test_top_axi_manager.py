@@ -1,12 +1,14 @@
-"""Neighbor fetch against the AXI chapter: a slot reused without a fetch, and
-the outstanding limit lowered while a read burst waits for ARREADY."""
+"""Neighbor fetch against the AXI chapter: a slot reused without a fetch, the
+outstanding limit lowered while a read burst waits for ARREADY, and an error
+beat around the start of a soft reset's drain."""
 
 import pytest
 
 from test_top_onetrack import (check_sector, check_status, compare_with_model, finish_sectors,
                                lay_sector, push_sector_command, setup, tb_run)
 from tb_run import BEAT_BITS, FIRST_SECTOR_PREAMBLE, MIN_PREAMBLE
-from tb_regs import AXI_CFG, BLOCK_STATUS, CTRL, CTRL_ENABLE, NBR_IN_TIME, PREPARED
+from tb_regs import (AXI_CFG, BLOCK_STATUS, CTRL, CTRL_ENABLE, CTRL_SOFT_RESET, NBR_ERROR_COUNT,
+                     NBR_IN_TIME, PREPARED)
 
 BURST_BEATS = 256
 AXI_INCR = 1
@@ -165,3 +167,89 @@ def test_top_axi_outstanding_lowered(offset):
     assert status[0][0] & NBR_IN_TIME and status[0][3] & 0xFFFF == 0, f"status {status[0]}"
     check_sector(records, 0, LIMIT_TAG, LIMIT_LEN)
     compare_with_model(records)
+
+
+# A fetch of 8 beats in one burst, with SLVERR on beat 1, long before the soft
+# reset, on beat 4, whose handshake the sweep moves across the soft reset's
+# cycle 0, and on beat 5, which comes in the drain. At a fixed latency of 4 the
+# first beat's handshake comes 5 cycles after the AR handshake, which the hold
+# places 401 cycles after the hold command, and the next ones 6 cycles apart.
+ERROR_LEN = 8 * BEAT_BITS
+ERROR_ADDR = 0x8_0002_0000
+ERROR_TAG = 0x41
+ERROR_BEATS = (1, 4, 5)
+SWEPT_BEAT = 4
+ERROR_LATENCY = 4
+ERROR_BEAT_CYCLES = ERROR_LATENCY + 2
+SLVERR = 2
+
+# Idle cycles between the CTRL write that starts the block and the soft
+# reset's write that should put the swept beat's handshake in the write's
+# PREADY cycle. The sweep runs three cycles either side, so it still crosses
+# cycle 0 if this estimate is two cycles off.
+SWEEP_CENTRE = (AR_HOLD + 1 + ERROR_LATENCY + 1 + SWEPT_BEAT * ERROR_BEAT_CYCLES
+                - PUSH_TRANSFERS * TRANSFER_CYCLES - APB_RECORD_DELAY)
+SWEEP = range(SWEEP_CENTRE - 3, SWEEP_CENTRE + 4)
+
+
+def error_beat_run(delay):
+    """One run of the sweep: the soft reset's write delay cycles after the
+    block is started, then ERR_COUNT4 read once the soft reset is done. No
+    sector is laid, so the command waits in its slot until the soft reset."""
+    s = setup(data_len=ERROR_LEN)
+    s.set("axi_lat_min", ERROR_LATENCY).set("axi_lat_max", ERROR_LATENCY)
+    for beat in ERROR_BEATS:
+        s.add("axi_error", beat)
+    s.add("axi_ar_hold", AR_HOLD)
+    push_sector_command(s, ERROR_TAG, ERROR_LEN, nbr=ERROR_ADDR)
+    s.write_expect(CTRL, CTRL_ENABLE)
+    s.idle(delay)
+    s.write_expect(CTRL, CTRL_ENABLE | CTRL_SOFT_RESET)
+    s.add("wait_soft_reset", 5000)
+    s.read(NBR_ERROR_COUNT)
+    return tb_run.run(s, f"axi_error_soft_reset_{delay}")
+
+
+def error_beat_outcome(records):
+    """Cycle of every R beat's handshake counted from the soft reset's cycle 0,
+    the beats answered with SLVERR, and ERR_COUNT4 after the soft reset. Cycle
+    0 is the PREADY cycle of the CTRL write, which is the cycle its record
+    carries."""
+    writes = [a for a in records.apb()
+              if a.write and a.addr == CTRL and a.data & CTRL_SOFT_RESET]
+    assert len(writes) == 1 and writes[0].slverr == 0, f"soft reset writes {writes}"
+    start = writes[0].cycle
+    clears = [int(row[0]) for row in tb_run.trace(records.folder, "clear.txt")]
+    assert len(clears) == 1 and clears[0] > start, \
+        f"clears in cycles {clears}, soft reset written in {start}"
+    beats = [(int(row[0]) - start, int(row[3]))
+             for row in tb_run.trace(records.folder, "axi_r.txt")]
+    assert len(beats) == ERROR_LEN // BEAT_BITS, f"{len(beats)} R beats"
+    assert beats[-1][0] < clears[0] - start, "the clear came before the last beat"
+    cycles = [cycle for cycle, _ in beats]
+    errors = [index for index, (_, response) in enumerate(beats) if response == SLVERR]
+    assert errors == list(ERROR_BEATS), f"SLVERR on beats {errors}"
+    counts = [a.data & 0xFFFF for a in records.reads(NBR_ERROR_COUNT) if a.cycle > clears[0]]
+    assert len(counts) == 1, f"ERR_COUNT4 read {len(counts)} times after the clear"
+    return cycles, errors, counts[0]
+
+
+def test_top_axi_error_beat_at_soft_reset():
+    """The swept beat's handshake falls in cycle 0 of the soft reset in one
+    run, and in cycles -1 and 1 in others. In every run ERR_COUNT4 must count
+    exactly the SLVERR beats taken before the drain's first cycle, cycle 1."""
+    seen = {}
+    problems = []
+    for delay in SWEEP:
+        cycles, errors, count = error_beat_outcome(error_beat_run(delay))
+        seen[cycles[SWEPT_BEAT]] = delay
+        error_cycles = [cycles[beat] for beat in errors]
+        expected = sum(1 for cycle in error_cycles if cycle < 1)
+        line = (f"delay {delay}: SLVERR beats in cycles {error_cycles} of the soft reset, "
+                f"ERR_COUNT4 {count}, expected {expected}")
+        print(line)
+        if count != expected:
+            problems.append(line)
+    missing = [cycle for cycle in (-1, 0, 1) if cycle not in seen]
+    assert not missing, f"no run put the swept beat in cycles {missing}, runs {seen}"
+    assert not problems, "\n".join(problems)

@@ -228,6 +228,104 @@ def test_top_regs_hw_reset_mid_traffic():
     assert setups and setups[0].cycle == first_after + 2, "first access not in the first cycle"
 
 
+# A zone-table write against a hardware reset
+#
+# A write takes effect at the end of its PREADY cycle, and PREADY is low only
+# from the first edge with i_rst_n low. So a write whose PREADY cycle is the
+# first cycle of a reset completes at that edge and must be in the table after
+# the reset, which keeps the RAM. A write with i_rst_n low from its first
+# access cycle never reaches PREADY and must leave the word as it was.
+# The reset starts this many cycles after the write's first access cycle.
+RESET_PLACEMENTS = {"first_access": 0, "pready": 1, "after_pready": 2}
+# With apb_gap 1 an idle cycle and the setup cycle come between a transfer's
+# PREADY cycle and the next transfer's first access cycle
+FIRST_ACCESS_AFTER_RECORD = 3
+
+
+def zone_reset_cases(rng):
+    """(placement, PSTRB, zone, word, old, new) of every case. Every byte of
+    the new word differs from the old one, so each strobe shows."""
+    cases = []
+    for placement in RESET_PLACEMENTS:
+        for strb in range(16):
+            index = len(cases)
+            old = rng.getrandbits(32)
+            flips = sum(rng.randrange(1, 256) << (8 * byte) for byte in range(4))
+            cases.append((placement, strb, index % 8, 2 * index + 1, old, old ^ flips))
+    return cases
+
+
+@pytest.mark.parametrize("cycles", [1, 3, 6])
+def test_top_regs_zone_write_reset(cycles):
+    """Every PSTRB with i_rst_n low from the write's first access cycle, from
+    its PREADY cycle and from the cycle after, for the given reset length. The
+    word is read back after the reset, with its neighbor and word 0 of every
+    zone, which no case writes."""
+    rng = random.Random(7 + cycles)
+    cases = zone_reset_cases(rng)
+    sentinels = {zone: rng.getrandbits(32) for zone in range(8)}
+    s = disabled_start()
+    for zone, value in sentinels.items():
+        s.write_expect(zone_addr(zone, 0), value)
+    neighbors = {}
+    for placement, strb, zone, word, old, new in cases:
+        neighbors[(zone, word)] = rng.getrandbits(32)
+        s.write_expect(zone_addr(zone, word + 1), neighbors[(zone, word)])
+        s.write_expect(zone_addr(zone, word), old)
+        s.write_reset(zone_addr(zone, word), new, strb, RESET_PLACEMENTS[placement], cycles)
+        s.read(zone_addr(zone, word))
+        s.read(zone_addr(zone, word + 1))
+    for zone in sentinels:
+        s.read(zone_addr(zone, 0))
+    records = tb_run.run(s, f"regs_zone_reset_{cycles}")
+
+    rst_n = {row[0]: row[1] for row in records.adc()}
+    apb = records.apb()
+    problems = []
+    for placement, strb, zone, word, old, new in cases:
+        addr = zone_addr(zone, word)
+        where = f"{placement} PSTRB {strb:x} zone {zone} word {word}"
+        before = [i for i, r in enumerate(apb) if r.write and r.addr == addr and r.data == old]
+        assert len(before) == 1, f"{where}: writes of the old word {before}"
+        first_access = apb[before[0]].cycle + FIRST_ACCESS_AFTER_RECORD
+        reset_from = first_access + RESET_PLACEMENTS[placement]
+
+        # Where the reset fell
+        held = [rst_n[c] for c in range(reset_from - 1, reset_from + cycles + 1)]
+        assert held == [1] + [0] * cycles + [1], \
+            f"{where}: i_rst_n {held} from cycle {reset_from - 1}, reset expected from {reset_from}"
+        written = [r for r in apb if r.write and r.addr == addr and r.data == new]
+        if placement == "first_access":
+            assert not written, f"{where}: the write completed in cycle {written[0].cycle}"
+            expected = old
+        else:
+            assert len(written) == 1, f"{where}: {len(written)} records of the write"
+            record = written[0]
+            assert record.cycle == first_access + 1, \
+                f"{where}: PREADY in cycle {record.cycle}, expected {first_access + 1}"
+            assert (record.strb, record.slverr) == (strb, 0), \
+                f"{where}: PSTRB {record.strb:x} PSLVERR {record.slverr}"
+            assert rst_n[record.cycle] == (0 if placement == "pready" else 1), \
+                f"{where}: i_rst_n {rst_n[record.cycle]} in the PREADY cycle {record.cycle}"
+            expected = strobe_merge(old, new, strb)
+
+        # Read back after the reset
+        reads = [r for r in apb if not r.write and r.addr == addr and r.cycle > reset_from]
+        neighbor = [r for r in apb if not r.write and r.addr == addr + 4 and r.cycle > reset_from]
+        assert reads and neighbor, f"{where}: no read after the reset"
+        if reads[0].data != expected:
+            problems.append(f"{where}: old {old:08x} new {new:08x}, read {reads[0].data:08x}, "
+                            f"expected {expected:08x}")
+        if neighbor[0].data != neighbors[(zone, word)]:
+            problems.append(f"{where}: word {word + 1} read {neighbor[0].data:08x}, expected "
+                            f"{neighbors[(zone, word)]:08x}")
+    for zone, value in sentinels.items():
+        got = records.reads(zone_addr(zone, 0))[-1].data
+        if got != value:
+            problems.append(f"zone {zone} word 0: read {got:08x}, expected {value:08x}")
+    assert not problems, f"{len(problems)} of {len(cases)} cases:\n" + "\n".join(problems)
+
+
 def test_top_regs_cmd_empty_counter_and_irq():
     s = disabled_start()
     s.set("data_len", 128)

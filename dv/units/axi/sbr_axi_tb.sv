@@ -237,8 +237,10 @@ module sbr_axi_tb
   int max_in_flight = 0;
   int beat_in_burst = 0;
 
-  // Directed runs drive ARREADY themselves and can hold back read data
+  // Directed runs drive ARREADY or the R channel themselves and can hold back
+  // read data
   bit ar_directed = 1'b0;
+  bit r_directed = 1'b0;
   bit r_block = 1'b0;
 
   // A burst takes its attributes and its outstanding limit from AXI_CFG as it
@@ -291,7 +293,7 @@ module sbr_axi_tb
           beat_in_burst++;
         end
       end
-      if (!(rvalid && !rready)) begin
+      if (!r_directed && !(rvalid && !rready)) begin
         if (bursts.size() > 0 && !r_block && $urandom_range(99) >= gap_percent) begin
           logic [AXI_ADDR_W-1:0] beat_addr;
           beat_addr = bursts[0].addr + AXI_ADDR_W'(16 * beat_in_burst);
@@ -760,6 +762,97 @@ module sbr_axi_tb
     ar_directed = 1'b0;
   endtask
 
+  // Error pulses, counted in the cycles the register block would count them
+  int error_pulses = 0;
+  always @(posedge clk) if (rst_n && ev_nbr_error) error_pulses++;
+
+  // A soft reset's drain rises in cycle 1, and a fetch of three beats has its
+  // beats' R handshakes in cycles -6 (OKAY), at (SLVERR) and 4 (SLVERR, last).
+  // Only a beat taken before cycle 1 may be written and counted, so the beat
+  // at cycle 4 never is.
+  task automatic run_drain_error(input int at);
+    localparam int BEATS = 3;
+    int slot;
+    int first_beat;
+    int last_beat;
+    int written;
+    int error_bits;
+    int pulses_before;
+    int pulses;
+    bit kept;
+    int beat;
+    logic [AXI_ADDR_W-1:0] addr;
+
+    slot       = (at + 8) % NUM_SLOTS;
+    first_beat = -6;
+    last_beat  = 4;
+    kept       = at <= 0;
+    salt       = $urandom;
+    r_directed = 1'b1;
+    rvalid     = 1'b0;
+    addr       = random_addr();
+    addr[11:0] = 12'h100;
+    new_sector(slot, addr, BEATS * 128);
+    send_fetch(slot, sectors[slot].addr, sectors[slot].len);
+    send_start(slot);
+    for (int guard = 0; guard < 100 && bursts.size() == 0; guard++) step();
+    if (bursts.size() != 1 || bursts[0].beats != BEATS) fail("fetch not addressed as one burst");
+    repeat (4) step();
+    pulses_before = error_pulses;
+
+    // Drive each cycle's inputs from cycle -8 on
+    beat = 0;
+    for (int cycle = -8; cycle <= last_beat + 4; cycle++) begin
+      drain  = cycle >= 1;
+      rvalid = cycle == first_beat || cycle == at || cycle == last_beat;
+      if (rvalid) begin
+        logic [AXI_ADDR_W-1:0] beat_addr;
+        if (!rready) fail("RREADY low before the drain ends");
+        beat_addr = sectors[slot].addr + AXI_ADDR_W'(16 * beat);
+        for (int k = 0; k < 16; k++) rdata_axi[8*k+:8] = mem_byte(beat_addr + AXI_ADDR_W'(k));
+        rresp = (cycle == first_beat) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+        rlast = cycle == last_beat;
+        beat++;
+      end
+      step();
+    end
+    rvalid = 1'b0;
+    rlast  = 1'b0;
+
+    // Kept beats only, in the progress outputs and the pulse count
+    written    = int'(nbr_written[slot]);
+    error_bits = int'(nbr_error_bits[slot]);
+    pulses     = error_pulses - pulses_before;
+    if (written != STEP_BIAS + 128 * (kept ? 2 : 1)) begin
+      fail($sformatf("error beat at cycle %0d: written %0d, expected %0d", at, written,
+                     STEP_BIAS + 128 * (kept ? 2 : 1)));
+    end
+    if (error_bits != (kept ? 128 : 0)) begin
+      fail($sformatf("error beat at cycle %0d: %0d error bits, expected %0d", at, error_bits,
+                     kept ? 128 : 0));
+    end
+    if (pulses != (kept ? 1 : 0)) begin
+      fail($sformatf("error beat at cycle %0d: %0d error pulses, expected %0d", at, pulses,
+                     kept ? 1 : 0));
+    end
+    $display("TB INFO: error beat at cycle %0d: %0d error pulses, written %0d, %0d error bits",
+             at, pulses, written, error_bits);
+
+    // Drained once the last beat is in, then cleared
+    for (int guard = 0; guard < 20 && !drained; guard++) step();
+    if (!drained) fail("drain never finished");
+    if (in_flight != 0) fail("drained with bursts in flight");
+    clear = 1'b1;
+    step();
+    clear = 1'b0;
+    drain = 1'b0;
+    r_directed = 1'b0;
+    repeat (4) step();
+    if (error_pulses - pulses_before != pulses) fail("error pulse after the drain");
+    if (nbr_complete != '0 || nbr_error_bits[slot] != '0) fail("progress not reset by clear");
+    checked_cases++;
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("scenario=%s", scenario));
@@ -794,6 +887,8 @@ module sbr_axi_tb
       run_slot_reuse(1'b1);
     end else if (scenario == "limit_lowered") begin
       run_limit_lowered();
+    end else if (scenario == "drain_error") begin
+      for (int at = -2; at <= 2; at++) run_drain_error(at);
     end else if (scenario != "") begin
       fail({"unknown scenario ", scenario});
     end

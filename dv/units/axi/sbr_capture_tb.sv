@@ -22,11 +22,14 @@ module sbr_capture_tb
   int sync_at = 100;
   int start_gap = 4;
   int second_sync_at = -1;
+  int second_gap = 4;
+  longint second_addr = -1;
   int capture_bit = 1;
   int capture_enable = 1;
   int aw_percent = 100;
   int w_percent = 100;
   int b_delay = 2;
+  int first_b_at = -1;
   int stall_at = -1;
   int stall_len = 0;
   int error_burst = -1;
@@ -127,8 +130,8 @@ module sbr_capture_tb
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
-      $fdisplay(stim_file, "%0d %0d %0d %0d %0d %h %h %h", cycle, seq.sync_pulse, seq.step,
-                sector_start_valid, drain, adc, fe, eq);
+      $fdisplay(stim_file, "%0d %0d %0d %0d %0d %h %h %h %0d", cycle, seq.sync_pulse, seq.step,
+                sector_start_valid, drain, adc, fe, eq, status.busy);
       if (awvalid && awready) begin
         $fdisplay(aw_file, "%0d %h %0d %0d %0d %0d %0d %0d %0d", cycle, awaddr, awlen, awid,
                   awsize, awburst, awlock, awcache, awprot);
@@ -184,6 +187,10 @@ module sbr_capture_tb
         if (beat_in_burst == bursts[0].len) begin
           response_t response;
           response.due  = cycle + longint'(b_delay);
+          // The first response can be held so that its handshake falls in a set cycle
+          if (bursts_done == 0 && response.due < longint'(first_b_at) - 1) begin
+            response.due = longint'(first_b_at) - 1;
+          end
           response.resp = (bursts_done == error_burst || error_all != 0) ?
               AXI_RESP_SLVERR : AXI_RESP_OKAY;
           response.id   = bursts[0].id;
@@ -232,11 +239,14 @@ module sbr_capture_tb
     void'($value$plusargs("sync_at=%d", sync_at));
     void'($value$plusargs("start_gap=%d", start_gap));
     void'($value$plusargs("second_sync_at=%d", second_sync_at));
+    void'($value$plusargs("second_gap=%d", second_gap));
+    void'($value$plusargs("second_addr=%h", second_addr));
     void'($value$plusargs("capture=%d", capture_bit));
     void'($value$plusargs("enable=%d", capture_enable));
     void'($value$plusargs("aw_percent=%d", aw_percent));
     void'($value$plusargs("w_percent=%d", w_percent));
     void'($value$plusargs("b_delay=%d", b_delay));
+    void'($value$plusargs("first_b_at=%d", first_b_at));
     void'($value$plusargs("stall_at=%d", stall_at));
     void'($value$plusargs("stall_len=%d", stall_len));
     void'($value$plusargs("error_burst=%d", error_burst));
@@ -294,10 +304,16 @@ module sbr_capture_tb
         seq.sync_pulse = next == longint'(second_sync_at);
         seq.step       = STEP_W'(135 - lane + 4 * int'(next - longint'(second_sync_at)));
       end
-      if (second_sync_at >= 0 && next == longint'(second_sync_at + 4)) begin
+      if (second_sync_at >= 0 && next == longint'(second_sync_at + second_gap)) begin
         sector_start_valid   = 1'b1;
         sector_start.cmd.tag = 8'h77;
       end
+
+      // A new capture address, written while the first capture is busy
+      if (second_addr >= 0 && next == longint'(sync_at + start_gap + 1)) begin
+        ctrl.capture_addr = AXI_ADDR_W'(second_addr);
+      end
+
       if (drain_at >= 0 && next == longint'(drain_at)) drain = 1'b1;
       clear = 1'b0;
       if (drain && drained && drained_at < 0) begin
@@ -306,7 +322,8 @@ module sbr_capture_tb
         drain      = 1'b0;
       end
       if (next > longint'(sync_at + 8) && !drain && !clear && !status.busy && bursts.size() == 0 &&
-          responses.size() == 0 && !bvalid && cycle > longint'(stall_at + stall_len)) begin
+          responses.size() == 0 && !bvalid && cycle > longint'(stall_at + stall_len) &&
+          next > longint'(second_sync_at + second_gap + 8)) begin
         break;
       end
     end
