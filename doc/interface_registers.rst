@@ -864,6 +864,9 @@ before the RAM serves it. A read still reaches the RAM in the first access
 cycle, and a write with all four strobes set in the second. A write with a
 strobe clear must merge first, so it reaches the RAM in the cycle after
 ``PREADY``, which is still before the next APB access can read the table.
+It is written even when that cycle is the first of a hardware reset, because
+the write completed on APB. A write whose ``PREADY`` never comes, because the
+reset takes hold in its first access cycle, writes nothing.
 When a command is taken in the second access cycle of such a write, its load
 waits one cycle for the RAM and the command is offered one cycle later. A
 load that read the written word in the cycle before takes the merged word

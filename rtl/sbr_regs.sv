@@ -181,6 +181,7 @@ module sbr_regs
   retry_t retry_r;
   logic zone_read_nxt;
   logic zone_write_nxt;
+  logic zone_write_done;
   logic zone_full_word;
   logic [APB_DATA_W-1:0] zone_rdata;
   logic [APB_DATA_W-1:0] zone_wdata;
@@ -358,6 +359,7 @@ module sbr_regs
   assign zone_read_missed = i_penable && !zone_read_due_r;
   assign zone_write_nxt = zone_access && i_pwrite
       && ((access_first && zone_full_word) || (write_ok && !zone_full_word));
+  assign zone_write_done = zone_write_nxt && write_ok;
   assign zone_wdata = (zone_rdata & ~write_mask) | (i_pwdata & write_mask);
 
   // Writable registers
@@ -647,6 +649,7 @@ module sbr_regs
       .i_fetch_ready    (i_fetch_ready),
       .i_zone_read      (zone_read_nxt),
       .i_zone_write     (zone_write_nxt),
+      .i_zone_write_done(zone_write_done),
       .i_zone_addr      (i_paddr[2+:ZONE_ADDR_W]),
       .i_zone_wdata     (zone_wdata),
       .o_zone_rdata     (zone_rdata),

@@ -40,6 +40,7 @@ module sbr_regs_prep
     // APB side of the zone table, requests for the next cycle
     input  logic                        i_zone_read,
     input  logic                        i_zone_write,
+    input  logic                        i_zone_write_done,
     input  logic      [ZONE_ADDR_W-1:0] i_zone_addr,
     input  logic      [ APB_DATA_W-1:0] i_zone_wdata,
     output logic      [ APB_DATA_W-1:0] o_zone_rdata,
@@ -155,10 +156,12 @@ module sbr_regs_prep
   // a load, because APB zone accesses wait while reading_r is set.
   assign ram_enable_nxt = i_zone_read || i_zone_write || load_read_nxt;
 
+  // A write whose PREADY cycle is the first cycle of a hardware reset has
+  // completed, so its request is still taken. Nothing else is.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ram_enable_r <= 1'b0;
-      ram_write_r  <= 1'b0;
+      ram_enable_r <= i_zone_write_done;
+      ram_write_r  <= i_zone_write_done;
       load_read_r  <= 1'b0;
     end else begin
       ram_enable_r <= ram_enable_nxt;

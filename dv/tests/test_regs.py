@@ -40,3 +40,12 @@ def test_regs_ctrl_clear_race(binary):
     # clear cycle: only the last may start a new soft reset
     result = run_sim(binary, ["seed=6", "ctrl_clear_race"], timeout=120, seed=6)
     assert "TB PASS" in result.stdout, result.stdout[-3000:]
+
+
+def test_regs_zone_write_reset_race(binary):
+    # A zone write with every PSTRB value and a hardware reset of 1 to 6
+    # cycles from its first access cycle, its PREADY cycle or the cycle after.
+    # Only the write cut before PREADY is lost.
+    result = run_sim(binary, ["seed=7", "zone_reset_race"], timeout=120, seed=7)
+    assert "289 zone writes cut by a reset" in result.stdout, result.stdout[-3000:]
+    assert "TB PASS" in result.stdout, result.stdout[-3000:]

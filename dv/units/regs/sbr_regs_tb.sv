@@ -1325,6 +1325,93 @@ module sbr_regs_tb
     end
   endtask
 
+  // A zone write with a hardware reset that starts in its first access cycle
+  // (RESET_IN_ACCESS), in its PREADY cycle (RESET_IN_READY) or in the cycle
+  // after it (RESET_AFTER_READY), held low for a number of cycles. The write
+  // completes unless the reset starts before PREADY, and the RAM keeps what it
+  // holds across the reset.
+  localparam int RESET_IN_ACCESS = 0;
+  localparam int RESET_IN_READY = 1;
+  localparam int RESET_AFTER_READY = 2;
+
+  int zone_resets = 0;
+
+  task automatic zone_write_into_reset(input int zone, input int word, input logic [31:0] old,
+                                       input logic [31:0] value, input logic [3:0] strb,
+                                       input int start, input int cycles);
+    logic [15:0] addr;
+    logic [31:0] want;
+    logic [31:0] data;
+    string what;
+    string from;
+    int waits;
+    addr = ZONE + 16'(1024 * zone + 4 * word);
+    case (start)
+      RESET_IN_ACCESS: from = "the first access cycle";
+      RESET_IN_READY:  from = "the PREADY cycle";
+      default:         from = "the cycle after PREADY";
+    endcase
+    what = $sformatf("zone %0d word %0d, PSTRB %h, %0d reset cycles from %s", zone, word, strb,
+                     cycles, from);
+    write(addr, old);
+    want = old;
+    if (start != RESET_IN_ACCESS) begin
+      for (int b = 0; b < 4; b++) if (strb[b]) want[8*b+:8] = value[8*b+:8];
+    end
+
+    // The transfer, cut by the reset
+    setup_phase(1'b1, addr, value, strb);
+    penable = 1'b1;
+    if (start == RESET_IN_ACCESS) begin
+      // No wait state: the read of the merge was requested in the setup phase
+      if (pready || !u_dut.zone_read_due_r || u_dut.zone_busy) begin
+        fail($sformatf("%s: not the first access cycle", what));
+      end
+      rst_n = 1'b0;
+    end else begin
+      for (waits = 0; !pready && waits < 50; waits++) step();
+      if (!pready || pslverr) begin
+        fail($sformatf("%s: PREADY %0d PSLVERR %0d", what, pready, pslverr));
+      end
+      if (start == RESET_IN_READY) rst_n = 1'b0;
+    end
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pstrb   = '0;
+    if (start == RESET_AFTER_READY) begin
+      rst_n = 1'b0;
+      step();
+    end
+
+    // The rest of the reset
+    for (int n = 1; n < cycles; n++) begin
+      if (pready) fail($sformatf("%s: PREADY in reset", what));
+      step();
+    end
+    if (pready) fail($sformatf("%s: PREADY in reset", what));
+    rst_n = 1'b1;
+
+    read(addr, data);
+    if (data != want) fail($sformatf("%s: read %h, expected %h", what, data, want));
+    zone_resets++;
+  endtask
+
+  task automatic check_zone_reset_race();
+    // A word above the used ones first
+    zone_write_into_reset(3, 180, 32'h8C6B_8966, 32'hD0BA_CA5B, 4'hC, RESET_IN_READY, 1);
+    for (int strb = 0; strb < 16; strb++) begin
+      for (int start = RESET_IN_ACCESS; start <= RESET_AFTER_READY; start++) begin
+        for (int cycles = 1; cycles <= 6; cycles++) begin
+          zone_write_into_reset($urandom_range(NUM_ZONES - 1), $urandom_range(ZONE_WORDS - 1),
+                                $urandom, $urandom, 4'(strb), start, cycles);
+        end
+      end
+    end
+    $display("TB INFO: %0d zone writes cut by a reset", zone_resets);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1348,6 +1435,11 @@ module sbr_regs_tb
 
     if ($test$plusargs("clear_race")) begin
       check_clear_race();
+      finish_run();
+    end
+
+    if ($test$plusargs("zone_reset_race")) begin
+      check_zone_reset_race();
       finish_run();
     end
 
