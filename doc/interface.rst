@@ -135,6 +135,8 @@ can't drop TVALID:
    flag set.
 #. An a-priori packet in progress is accepted and discarded up to its
    TLAST, and ``o_apr_tready`` then stays low for the rest of the soft reset.
+   With no packet in progress, ``o_apr_tready`` is low from the cycle after
+   the write that starts the soft reset completes.
 #. The datapath clears, the epoch increments and the done bit is set.
 
 A-priori beats that arrive after the soft reset carry the old epoch in TUSER

@@ -422,7 +422,10 @@ flag and ``final_packet`` set, ``first`` clear, the step 16 past the last beat
 and its other fields copied. Every packet thus ends with TLAST and no beat
 changes while TVALID is high. On the a-priori stream, a packet in progress is
 accepted and dropped up to its TLAST without being counted, and TREADY then
-stays low. ``o_drained`` is set once both are done and holds until
+stays low. With no packet in progress TREADY is low from the first cycle of
+``i_drain``. The registered TREADY for that cycle was decided before the
+drain, so ``i_drain`` gates it, and a beat of a packet in progress taken in
+that cycle is dropped like the rest of the drain. ``o_drained`` is set once both are done and holds until
 ``i_clear``, which empties the lanes, the slots, the queues and the ring.
 
 During a hardware reset ``o_llr_tvalid`` and ``o_apr_tready`` are low.

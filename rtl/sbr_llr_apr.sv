@@ -94,6 +94,7 @@ module sbr_llr_apr
   // Stream acceptance
   logic tready_r;
   logic draining_r;
+  logic draining;
   logic in_packet_r;
   logic active_r;
   logic [SLOT_W-1:0] active_slot_r;
@@ -129,7 +130,7 @@ module sbr_llr_apr
   assign in_order = active_r && match_slot == active_slot_r
       && user.step == {expect_word_r, 4'b0} && user.track == expect_track_r;
   assign begin_stream = !active_r && fresh;
-  assign take = beat && !draining_r && match && (begin_stream || in_order);
+  assign take = beat && !draining && match && (begin_stream || in_order);
 
   logic last_track;
   logic last_word;
@@ -225,6 +226,11 @@ module sbr_llr_apr
   assign write_ptr_nxt = write_ptr_r + PTR_W'(take);
   assign hold          = i_final_beat || hold_count_r != '0;
 
+  // TREADY for the drain's first cycle was decided before it, so a beat is
+  // judged against the drain as it is now, and TREADY is kept low in that
+  // cycle unless a packet is in progress.
+  assign draining      = draining_r || i_drain;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       tready_r         <= 1'b0;
@@ -235,16 +241,16 @@ module sbr_llr_apr
     end else begin
       if (i_drain) draining_r <= 1'b1;
       if (beat) in_packet_r <= !i_apr_tlast;
-      o_ev_apr_discard <= beat && !draining_r && !take;
+      o_ev_apr_discard <= beat && !draining && !take;
       if (i_final_beat) hold_count_r <= HOLD_W'(APR_HOLD - 1);
       else if (hold_count_r != '0) hold_count_r <= hold_count_r - 1'b1;
-      if (draining_r || i_drain) tready_r <= in_packet_r && !(beat && i_apr_tlast);
+      if (draining) tready_r <= in_packet_r && !(beat && i_apr_tlast);
       else tready_r <= !hold && write_ptr_nxt - release_ptr_r < unsigned'(PTR_W'(APR_RING_WORDS));
     end
   end
 
   // The retry input is not registered, since a registered hold would come a cycle late.
-  assign o_apr_tready = tready_r && i_rst_n && !i_retry_accept;
+  assign o_apr_tready = tready_r && i_rst_n && !i_retry_accept && !(i_drain && !in_packet_r);
   assign o_drained    = draining_r && !in_packet_r;
 
   // Ring banks, even and odd addresses

@@ -759,3 +759,68 @@ def test_apriori_right_after_retry(unit_binary, tmp_path, mode, offset):
 
     got = [v[1:] for kind, v in events if kind == "rdata" and v[0] == 0]
     assert got == [pair(word) for word in range(words)]
+
+
+DRAIN_TAG, DRAIN_EPOCH, DRAIN_BEATS = 201, 1, 6
+
+
+def test_apriori_drain_first_cycle(unit_binary, tmp_path):
+    """Six back-to-back a-priori beats that no sector waits for, and a drain
+    whose first cycle falls on each beat in turn. The beats taken before the
+    drain are dropped and counted, the rest of the packet is taken and dropped
+    without a count, and TREADY stays low once the packet has ended. A packet
+    whose first beat meets the drain's first cycle is not taken at all."""
+    first = 10
+    seen, wanted = {}, {}
+    for at in range(first - 2, first + DRAIN_BEATS + 3):
+        timeline = Timeline()
+        timeline.add(first, "answer 0 0")
+        for beat in range(DRAIN_BEATS):
+            timeline.add(first, apr_beat(DRAIN_TAG, DRAIN_EPOCH, 0, WORD * beat,
+                                         beat == DRAIN_BEATS - 1, [beat + 1] * WORD))
+        timeline.add(at, "drain")
+        events = simulate(unit_binary, tmp_path, timeline.text(["tick 30"]), 61 + at, 100)
+
+        drains = [v[0] for kind, v in events if kind == "drain"]
+        assert len(drains) == 1
+        drain = drains[0]
+        accepts = [v[0] for kind, v in events if kind == "accept"]
+        waits = [v[0] for kind, v in events if kind == "wait"]
+        presented = sorted(accepts + waits)
+        assert presented == list(range(presented[0], presented[0] + len(presented))), (
+            "the beats were not presented back to back")
+        changes = [v for kind, v in events if kind == "tready"]
+        assert changes and changes[0][1] == 1 and changes[0][0] < presented[0] - 1
+
+        def tready(cycle):
+            return [value for when, value in changes if when <= cycle][-1]
+
+        # The cycle from which TREADY stays low to the end of the run
+        low_from = changes[-1][0] if changes[-1][1] == 0 else None
+
+        # Beats taken before the drain, and whether a beat meets its first cycle
+        before = sum(1 for cycle in accepts if cycle < drain)
+        met = drain in presented
+        have = dict(before=before, met=met, tready=tready(drain) if met else None,
+                    accepted=len(accepts), discards=[kind for kind, _ in events].count("discard"),
+                    low_from=low_from)
+        if met and before == 0:
+            want = dict(tready=0, accepted=0, discards=0, low_from=drain)
+        elif met:
+            tlast = accepts[-1] if len(accepts) == DRAIN_BEATS else None
+            want = dict(tready=1, accepted=DRAIN_BEATS, discards=before,
+                        low_from=tlast + 1 if tlast is not None else "after TLAST")
+        else:
+            # The drain comes before the packet or after it, and TREADY is low
+            # from its second cycle at the latest
+            want = dict(tready=None, accepted=before, discards=before,
+                        low_from=low_from if low_from is not None and low_from <= drain + 1
+                        else f"by cycle {drain + 1}")
+        seen[at] = have
+        wanted[at] = dict(before=before, met=met, **want)
+
+    wrong = {at: (seen[at], wanted[at]) for at in seen if seen[at] != wanted[at]}
+    assert not wrong, "\n".join(f"drain from stimulus cycle {at}: got {have}, expected {want}"
+                                for at, (have, want) in wrong.items())
+    met = sorted(case["before"] for case in seen.values() if case["met"])
+    assert met == list(range(DRAIN_BEATS)), f"the drain's first cycle met beats {met}"

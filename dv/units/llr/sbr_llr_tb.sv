@@ -47,6 +47,7 @@
 //   stall                     a cycle with a-priori TVALID high and TREADY low
 //   wait CYCLE                the same, with its cycle
 //   retry CYCLE               a retry handshake
+//   drain CYCLE               the first cycle of a drain
 //   drained
 //   reset                     when a reset or clear starts
 module sbr_llr_tb;
@@ -220,7 +221,9 @@ module sbr_llr_tb;
 
   always @(negedge clk) begin
     llr_tready <= $urandom_range(99, 0) < ready_percent;
-    if (apr_tvalid && !apr_tready) begin
+    // TREADY here is already that of the next cycle, so a beat taken at the
+    // last edge can look refused. With the queue empty no beat is left to hold.
+    if (apr_tvalid && !apr_tready && apr_queue.size() > 0) begin
       apr_tvalid <= 1'b1;
     end else if (answer_timed) begin
       apr_tvalid <= apr_queue.size() > 0 && answer_finals == 0 && cycle >= answer_cycle;
@@ -307,6 +310,13 @@ module sbr_llr_tb;
   end
 
   always @(posedge drained) $fdisplay(out_fd, "drained");
+
+  logic drain_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && drain && !drain_seen) $fdisplay(out_fd, "drain %0d", cycle);
+    drain_seen = drain;
+  end
 
   // Ring pointers are read from inside the unit to check what it frees.
   logic [15:0] release_seen;
