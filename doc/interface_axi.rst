@@ -68,8 +68,8 @@ only partly data. The sector's status record carries the count as
 
 When a slot is taken again while an old fetch for it is still in the queue
 or in flight, the old fetch is dropped. Its queued bursts are not issued, and
-its returning beats are accepted and thrown away. Only the newest fetch of a
-slot writes the buffer.
+its returning beats are accepted and thrown away, and their errors are not
+counted. Only the newest fetch of a slot writes the buffer.
 
 Write channels
 ~~~~~~~~~~~~~~
@@ -192,12 +192,15 @@ Drain and reset
 
 While ``o_drain`` from the register block is high the manager accepts no fetch
 request and issues no new burst. An AR or AW already presented stays valid
-until its handshake. Returning beats are accepted and thrown away, and write
-bursts already issued finish with ``WSTRB`` zero. The manager reports drained
-(``o_drained`` high) once no AR is pending, every read burst has returned its
-last beat and every write burst has had its response. The clear that follows empties the fetch queue,
-the lane queues and the stream, and sets every slot back to no fetch, with
-``o_nbr_complete`` low, ``o_nbr_written`` 30 and ``o_nbr_error_bits`` 0.
+until its handshake. Returning beats are accepted and thrown away uncounted,
+and write bursts already issued finish with ``WSTRB`` zero. A beat is judged
+by the drain of the cycle of its handshake, so a beat taken in the cycle
+before ``o_drain`` rises is still kept and its error counted. The manager
+reports drained (``o_drained`` high) once no AR is pending, every read burst
+has returned its last beat and every write burst has had its response. The
+clear that follows empties the fetch queue, the lane queues and the stream,
+and sets every slot back to no fetch, with ``o_nbr_complete`` low,
+``o_nbr_written`` 30 and ``o_nbr_error_bits`` 0.
 
 While ``i_rst_n`` is low, ``ARVALID``, ``AWVALID`` and ``WVALID`` are low and
 ``RREADY``, ``BREADY``, ``o_fetch_ready`` and ``o_rd_ready`` are low. Ready

@@ -176,6 +176,7 @@ module sbr_axi
   logic burst_pop;
   logic [OUTSTANDING_W-1:0] unused_burst_level;
   logic r_valid_r;
+  logic r_drain_r;
   logic [AXI_DATA_W-1:0] r_data_r;
   logic r_error_r;
   logic r_last_r;
@@ -324,12 +325,16 @@ module sbr_axi
   end
 
   // Read data, registered before it is sorted to its slot
+  // A beat is kept or thrown away by the drain of its handshake cycle, so the
+  // drain flag is registered with it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       r_valid_r <= 1'b0;
+      r_drain_r <= 1'b0;
       r_count_r <= '0;
     end else begin
       r_valid_r <= i_axi_rvalid && o_axi_rready;
+      r_drain_r <= i_drain;
       if (r_valid_r) r_count_r <= burst_pop ? '0 : r_count_r + 1'b1;
     end
   end
@@ -341,7 +346,7 @@ module sbr_axi
   end
 
   assign burst_pop  = r_valid_r && (r_count_r == burst_head_r.beats - 1'b1);
-  assign beat_keep  = r_valid_r && !i_drain && (burst_head_r.gen == gen_r[burst_head_r.slot]);
+  assign beat_keep  = r_valid_r && !r_drain_r && (burst_head_r.gen == gen_r[burst_head_r.slot]);
   assign beat_index = head_index_r;
 
   // Slot state
