@@ -19,33 +19,24 @@ Function
   next read gate. A neighbor fetch adds to the time. No project test
   measures the figure.
 
-* A capture takes its step count at the sync pulse of its sector only if no
-  capture is busy then, and arming checks for a busy capture again at the
-  start record, four cycles later (two with the soft mark search). When the
-  previous capture ends in between (its last write response from one cycle
-  before to two cycles after the sync pulse), the new capture is armed but
-  counts the steps of the earlier sector. In a scratch bench of the capture
-  unit its window then started at the oldest word of the delay line, 436
-  steps early, and the record showed a normal capture. This was found by
-  reading the RTL, no project test covers it, and it is not mended.
-
 * A read gate that stays high through a datapath soft reset counts as a new
   rise after the clear, because the clear returns the sequencer's gate delay
   line to low, as :doc:`sync` allows. The sequencer then finds no command and
   counts ``EV_CMD_EMPTY`` once more. Seen in a scratch bench of the sequencer
   only.
 
-* A zone-table write with a partial ``PSTRB`` whose ``PREADY`` cycle is the
-  first cycle with ``i_rst_n`` low completes on APB, but its merged word is
-  written to the RAM one cycle later by a register that the reset clears, so
-  the word is not written. A write with every strobe set is written in the
-  ``PREADY`` cycle and kept. Found by reading the RTL, not simulated.
+* The AXI manager tells an old fetch's beats from those of the newest fetch
+  of a slot by a 2-bit generation. A slot taken four times while a burst of
+  its first fetch is still in flight would make that burst's beats look
+  new. Each take needs a whole sector (or an aborted one) to pass through
+  the slot, so this needs a read burst to stay outstanding that long. Read
+  from the RTL, not simulated.
 
-* The a-priori port decides TREADY a cycle ahead, so a beat taken in the
-  first cycle of a drain is handled as outside the drain. A beat that matches
-  no waiting slot is then counted in ``ERR_COUNT5``, where :doc:`llr` drops
-  the rest of a packet in progress uncounted. Found by reading the RTL, not
-  simulated.
+* When the sample buffer overflows on the last word that the sync writer
+  flushes for a sector, after the writer has closed that sector, the
+  overflow may be ignored and the word not written, which could leave
+  ``o_written`` short of the sector's end. Read from the RTL, not
+  simulated, and not checked against :doc:`sync`.
 
 * A status record takes the capture fields when its tag and epoch match the
   latest capture. The epoch has two bits, so after four soft resets a sector
@@ -111,15 +102,19 @@ Timing and layout
   43,397 cells at two taps a reader, so it is laid out with one, where the
   LMS error and step size reach 3 gradient products against 21 at full size.
 
-* Three paths in the LLR unit still run from an input port to an output
+* Four paths in the LLR unit still run from an input port to an output
   port without a register. Two start at ``i_rst_n``, which holds
   ``o_apr_tready`` and ``o_llr_tvalid`` low during reset, and each passes
   one AND gate behind the reset's buffers (+751.8 ps and +846.2 ps against
   the layout SDC at the layout size). The third runs from
   ``i_retry_accept`` through one gate to ``o_apr_tready``, which is low in
-  the cycle of a retry handshake (:doc:`llr`). It is newer than the
-  ``make synth-unit`` netlists at the layout size and at full size and has
-  not been timed. OpenSTA found no other such path in those netlists. The
+  the cycle of a retry handshake, and the fourth from ``i_drain`` through
+  two gates to ``o_apr_tready``, which is low in a drain's first cycle
+  unless an a-priori packet is in progress (:doc:`llr`). At the top
+  ``i_drain`` is a decode of the register unit's soft reset state. These
+  two are newer than the ``make synth-unit`` netlists at the layout size and
+  at full size and have not been timed. OpenSTA found no other such path in
+  those netlists. The
   path from ``i_apr_rd_word`` through the a-priori read grant to
   ``o_apr_rd_ready`` is gone, because ready now comes from a flop behind a
   one-entry request skid (:doc:`results` gives the floorplans before and
@@ -378,7 +373,11 @@ Verification gaps
 * ``test_top_onetrack_frequency_offset[300]`` and ``[-300]`` fail at the
   reduced size (``SBR_TB_SMALL=1``, "LLR beats: 318 of 512 in 60000
   cycles") on the RTL before and after the last assertions were added, with
-  no assertion firing. They pass at full size, which is the size CI runs.
+  no assertion firing. The seven runs of
+  ``test_top_axi_manager.py::test_top_axi_outstanding_lowered`` fail there
+  the same way ("318 of 2064"), and three tests of ``test_tb_holds.py``
+  fail there too, on this release's RTL and on the RTL before its last
+  mends. They pass at full size, which is the size CI runs.
 
 * The metric spread is proved on a 4-state one-track and an 8-state
   two-track build of the ACS with 6-bit metrics, not at the product's 16
@@ -390,6 +389,14 @@ Verification gaps
 * The helper invariants of ``formal-apb-read-defined`` list the register
   block's registers by name, so a register added to ``sbr_regs`` with a
   reset must be added there too (:doc:`verification`).
+
+* The APB proofs assume that ``PSEL`` and ``PENABLE`` are low while
+  ``i_rst_n`` is low, so they never meet a transfer whose ``PREADY`` cycle
+  is the first cycle of a hardware reset. That case is simulated only
+  (``test_regs.py``, ``test_top_regs.py``). With the assumption relaxed, the
+  copy invariant of ``formal-apb-read-defined`` would have to leave out the
+  zone RAM's request flops at the first reset edge, because they then take
+  the request of a transfer that began before reset.
 
 * The deadlock proof covers window issue and the LLR retirement, with the
   scheduler's side as assumptions and the LLR values abstracted. That the

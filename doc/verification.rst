@@ -179,7 +179,9 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        interleaved three-track windows, a drain inside a packet and the
        closing beat it adds (every field checked against :doc:`llr`), drain
        and clear, reset in mid-traffic, with the retirement checker of the
-       formal proofs bound in.
+       formal proofs bound in. A drain whose first cycle meets each beat of a
+       six-beat a-priori packet, or comes before or after it: TREADY in that
+       cycle, the beats taken and the discard count.
    * - ``test_llr_model.py``
      - The model against the worked examples of the documents and the study.
    * - ``test_model_sector.py``
@@ -254,7 +256,10 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        and only the good ones may reach the preparer and the scheduler.
        ``STATUS_POP`` (with 1 to 3 records queued), ``CMD_PUSH``, ``RETRY``
        and ``CTRL.soft_reset`` writes whose first access cycle is one cycle
-       before, at and one cycle after the soft reset's clear cycle.
+       before, at and one cycle after the soft reset's clear cycle. Zone
+       writes with every ``PSTRB`` value and a hardware reset of 1 to 6
+       cycles from their first access cycle, their ``PREADY`` cycle or the
+       cycle after, with the word read back after the reset.
    * - ``test_axi.py``
      - AXI manager: fetch bursts (attributes, 4 KB boundaries, the
        outstanding limit), error bits and written bounds, the lanes' buffer
@@ -270,13 +275,19 @@ in the LLR unit harness, stops the run after 100,000 cycles.
        a fetch's first burst to one after the second's, with ``ARREADY`` for
        the second burst at once or three cycles late. Every burst is checked
        against the ``AXI_CFG`` of the cycle before its ``ARVALID`` rose.
+       An error beat taken from two cycles before to two cycles after the
+       cycle before a drain: the error pulses, the written count and the
+       error bits.
    * - ``test_capture.py``
      - Capture unit: each source on several lanes and tracks, from the
        earliest window start on, the soft mark search, windows split at
        4 KB, write backpressure the FIFO absorbs and one it does not
        (overrun), a write error response, a soft reset with a burst open, a
        sector that syncs while a capture waits, captures not armed and of
-       zero beats.
+       zero beats. The previous capture's last write response in every
+       cycle from four before a sector's sync pulse to three after its start
+       record, on the hard and the soft mark path, with the second sector
+       captured from its own window or not at all.
    * - ``test_ram.py``
      - One- and two-port RAM wrappers under random traffic, as plain arrays
        and as tiles of the macro models, at the neighbor bank's 34 x 1152
@@ -333,6 +344,10 @@ watch every port. A cycle watchdog fails a run that hangs.
        rules give them, the queues empty and the epoch advanced after it, and
        the next sectors' records once each as the model has them. Each run
        checks in ``clear.txt`` that its transfer fell where it was placed.
+       Zone writes with every ``PSTRB`` value and a hardware reset of 1, 3 or
+       6 cycles from their first access cycle, their ``PREADY`` cycle or the
+       cycle after (``apb_write_reset``), the placement checked in
+       ``apb.txt`` and every word read back after the reset.
    * - ``test_top_media.py``
      - The head, media and AFE models against the interface contract.
    * - ``test_top_onetrack.py``
@@ -497,6 +512,11 @@ watch every port. A cycle watchdog fails a run that hangs.
        write's cycle is checked in ``apb.txt`` and ``axi_ar.txt``, every
        burst whose ``ARVALID`` rose two or more cycles after the write must
        have no other burst in flight, and every port must equal the model.
+       A soft reset written in each of seven cycles against a fetch with
+       error beats, so that an error beat's handshake falls from three cycles
+       before to three after the write's ``PREADY`` cycle. ``ERR_COUNT4``
+       must count the error beats taken before the drain, as found in
+       ``axi_r.txt`` and ``apb.txt``.
    * - ``test_top_capture.py``
      - Diagnostic capture of each source against the recorded ports, a window
        across 4 KB boundaries, the outstanding limit, write backpressure the
@@ -1716,7 +1736,7 @@ simulation: that the engines and lanes finish every window they were given.
 Mutants
 -------
 
-The file ``dv/mutants/mutants.tsv`` holds 46 one-line faults spread over the
+The file ``dv/mutants/mutants.tsv`` holds 51 one-line faults spread over the
 units. Each row gives the file and line, the old and new text and the unit
 test that must catch it. They are deliberate test bugs and never enter the
 design.
@@ -1731,7 +1751,12 @@ hand in those units. Each is a bug a designer could plausibly make (a reversed
 tie rule, a wrong comparison, an off-by-one bound or index, a term dropped
 from an enable, a dropped saturation or sign extension) in a line whose
 behaviour the specification states, and each names one quick unit test that
-should fail on it.
+should fail on it. Rows M48 to M52 were also picked by hand. Each removes the
+handling of one corner case at the block's ports (a capture armed in the cycle
+its predecessor ends, a zone write whose PREADY cycle is the first cycle of a
+hardware reset, an a-priori beat and the a-priori TREADY in the first cycle of
+a drain, and a neighbor read beat taken in the cycle before a drain), and each
+names the unit test written for that corner.
 
 Every row except M46 and M47 was committed before its first run. Those two
 were first tried on a copy of ``rtl/`` against every quick test of their
@@ -1796,7 +1821,11 @@ and M18) and lines moved in the LLR lane (M11, M15, M21 and M27) and the
 defect monitor (M05), so those rows name their new file and line, with their
 text unchanged. No row was redrawn. The verdicts of M32 to M47 are from
 ``dv/mutants/run.py`` run on those rows alone, on the same RTL, after the
-checks described under the survivors below were added.
+checks described under the survivors below were added. Lines added to the
+capture, the a-priori ring, the register block and the AXI manager then
+moved M08, M09, M23, M31, M38, M39, M40 and M44, and their line numbers were
+updated. The verdicts of M48 to M52 come from runs of ``dv/mutants/run.py``
+on those rows and the moved ones.
 
 .. list-table::
    :header-rows: 1
@@ -1813,8 +1842,8 @@ checks described under the survivors below were added.
      - 0
      - 0
    * - llr
-     - 5
-     - 4
+     - 7
+     - 6
      - 1
      - 0
    * - bmu
@@ -1843,8 +1872,8 @@ checks described under the survivors below were added.
      - 0
      - 0
    * - axi and capture
-     - 4
-     - 4
+     - 6
+     - 6
      - 0
      - 0
    * - timing
@@ -1853,8 +1882,8 @@ checks described under the survivors below were added.
      - 1
      - 0
    * - regs
-     - 3
-     - 3
+     - 4
+     - 4
      - 0
      - 0
    * - equalizer
@@ -1873,8 +1902,8 @@ checks described under the survivors below were added.
      - 0
      - 0
    * - Total
-     - 46
-     - 44
+     - 51
+     - 49
      - 2
      - 0
 
@@ -2070,6 +2099,26 @@ checks described under the survivors below were added.
      - equalizer
      - killed
      - ``test_equalizer.py::test_lms_into_both_rails``
+   * - M48
+     - capture
+     - killed
+     - ``test_capture.py::test_capture_armed_as_previous_ends``
+   * - M49
+     - regs
+     - killed
+     - ``test_regs.py::test_regs_zone_write_reset_race``
+   * - M50
+     - llr
+     - killed
+     - ``test_llr_unit.py::test_apriori_drain_first_cycle``
+   * - M51
+     - axi
+     - killed
+     - ``test_axi.py::test_axi[error_beat_around_drain]``
+   * - M52
+     - llr
+     - killed
+     - ``test_llr_unit.py::test_apriori_drain_first_cycle``
 
 Hand-picked rows
 ~~~~~~~~~~~~~~~~
@@ -2137,6 +2186,27 @@ Hand-picked rows
      - ``sbr_equalizer_track``
      - A coefficient accumulator wraps past its positive rail instead of
        holding at it.
+   * - M48
+     - ``sbr_capture``
+     - The step count of the latest sector is taken at a sync pulse only while
+       no capture is busy, so a capture armed in the cycle its predecessor
+       ends numbers its words from the previous sector.
+   * - M49
+     - ``sbr_regs_prep``
+     - A zone write with a strobe clear whose PREADY cycle is the first cycle
+       of a hardware reset never reaches the RAM.
+   * - M50
+     - ``sbr_llr_apr``
+     - An a-priori beat taken in the first cycle of a drain is counted as
+       discarded.
+   * - M51
+     - ``sbr_axi``
+     - A neighbor read beat taken in the cycle before a drain is judged by the
+       drain of the next cycle and thrown away uncounted.
+   * - M52
+     - ``sbr_llr_apr``
+     - The a-priori TREADY is high in the first cycle of a drain with no
+       packet in progress.
 
 M34 names the mode-change test because in a window that stays in one-track
 mode ``rel[2]`` is already ``REL_MAX`` in every emitted entry, so a one-track
