@@ -187,6 +187,25 @@ def test_model_apriori_ring_emptied():
     assert apriori.Stream(rows[:2]).take(7, 0, tracks, data_len, steps, since=200) is None
 
 
+def test_model_apriori_drain_and_end():
+    """A beat taken in a soft reset's drain reaches no sector, and a sector
+    ended by a clear takes no beat after it, which is left for a later one."""
+    data_len, tracks = 32, 1
+    rows = [beat_row(100 + word, 7, 0, 0, 16 * word, int(word == 1), np.full(16, 3))
+            for word in range(2)]
+    rows += [beat_row(300 + word, 7, 0, 0, 16 * word, int(word == 1), np.full(16, -4))
+             for word in range(2)]
+    steps = FULL.STEP_BIAS + data_len + 256
+    drain = np.zeros(400, dtype=np.int64)
+    drain[101:110] = 1
+    stream = apriori.Stream(rows, drain)
+    assert stream.take(7, 0, tracks, data_len, steps, until=200) is None
+    taken, cycle = stream.take(7, 0, tracks, data_len, steps, since=200)
+    assert cycle == 301 and (taken[0, FULL.STEP_BIAS:FULL.STEP_BIAS + data_len] == -4).all()
+    taken, cycle = apriori.Stream(rows).take(7, 0, tracks, data_len, steps, until=200)
+    assert cycle == 101 and (taken[0, FULL.STEP_BIAS:FULL.STEP_BIAS + data_len] == 3).all()
+
+
 def test_model_registers_at_hardware_reset():
     """A hardware reset returns CTRL and the staging words to 0 and keeps the
     zone table, and a clear keeps them all."""

@@ -27,21 +27,29 @@ class Stream:
 
     The retry number (0 for global iterations) is the eighth column of the
     recording. Older recordings have no such column and carry only iterations.
+
+    drain, when given, is o_drain by cycle. A beat taken in a soft reset's
+    drain is left out, because the drain drops it whatever it matches.
     """
 
-    def __init__(self, rows):
+    def __init__(self, rows, drain=None):
         self.queues = defaultdict(deque)
         for row in rows:
             cycle, tag, epoch, track, step, tlast = (int(value) for value in row[:6])
+            if drain is not None and cycle < len(drain) and drain[cycle]:
+                continue
             retry = int(row[7]) if len(row) > 7 else 0
             self.queues[(tag, epoch, retry)].append((cycle, track, step, tlast, row[6]))
 
-    def take(self, tag, epoch, tracks, data_len, steps, package=FULL, retry=0, since=-1):
+    def take(self, tag, epoch, tracks, data_len, steps, package=FULL, retry=0, since=-1,
+             until=None):
         """A-priori LLRs (3, steps) by internal step and the cycle of the last beat,
         or None when the recording ends before the pass has all its beats.
 
         A hardware reset or a datapath clear empties the ring, so beats taken
         up to cycle `since`, the last one before the sector started, are dropped.
+        The clear or reset in cycle `until` ends the sector, so later beats are
+        left to the sectors after it and a pass still short of beats never runs.
         """
         queue = self.queues[(tag, epoch, retry)]
         values = np.zeros((3, steps), dtype=np.int64)
@@ -50,7 +58,7 @@ class Stream:
         position = 0
         cycle = None
         while position < len(expected):
-            if not queue:
+            if not queue or (until is not None and queue[0][0] > until):
                 return None
             cycle, track, step, _, data = queue.popleft()
             if cycle <= since or (step, track) != expected[position]:

@@ -374,7 +374,7 @@ def run(adc, commands, ctrl, axi_r, package=FULL, clears=(), fail_clears=(), axi
                                                              lines["start_command"])]
     lines["end"] = [line + (index,) for line, index in zip(lines["end"], lines["end_command"])]
     return {"afe": replay.afe, "sync": lines, "cycles": replay.eq_cycles, "fetches": fetches,
-            "frontend": replay.fe_cycles, "defect": defect_out}
+            "frontend": replay.fe_cycles, "defect": defect_out, "drain": drain}
 
 
 def _zone_per_cycle(seq, commands, total):

@@ -256,7 +256,9 @@ def run(folder, package=None, beat_tags=None):
     a-priori ring and end the sectors in flight. Where that cuts a sector
     is the block's timing. After a clear the sector is left out. After a
     hardware reset its beats go to Result.cut, because every beat sent
-    before the reset is one of the sector as it would have run.
+    before the reset is one of the sector as it would have run. A-priori
+    beats taken in a soft reset's drain reach no sector, and a sector takes
+    none after the clear or reset that ends it.
     """
     if package is None:
         package = SMALL if os.environ.get("SBR_TB_SMALL") == "1" else FULL
@@ -272,7 +274,7 @@ def run(folder, package=None, beat_tags=None):
     path = sample_path.run(recording.adc, commands, ctrl, recording.axi_r, package, clears,
                            *extra, axi_ar=recording.axi_ar)
     lines = path["sync"]
-    stream = apriori.Stream(recording.apr)
+    stream = apriori.Stream(recording.apr, path["drain"])
     retries = retry_writes(recording.apb)
 
     beats, status, cut = [], [], []
@@ -312,7 +314,8 @@ def run(folder, package=None, beat_tags=None):
 
         def source(iteration, passes):
             taken = stream.take(command.tag, epoch, tracks, command.data_len,
-                                store["sample"].shape[1], package, since=since)
+                                store["sample"].shape[1], package, since=since,
+                                until=following)
             if taken is None:
                 return None
             arrivals.append(taken[1])
@@ -346,7 +349,7 @@ def run(folder, package=None, beat_tags=None):
             held = records_done[-1][0]
             for sector_pass, words in retry_passes(command, cfg, store, stream, epoch, retries,
                                                    cuts, held, error_bits, start, end,
-                                                   package, seen, since):
+                                                   package, seen, since, following):
                 passes.append(sector_pass)
                 records_done.append(words)
                 done = words[0]
@@ -517,7 +520,7 @@ def record_reads(status_reads):
 
 
 def retry_passes(command, cfg, store, stream, epoch, retries, clears, held, error_bits, start,
-                 end, package, seen=None, since=-1):
+                 end, package, seen=None, since=-1, until=None):
     """Retry passes of a held sector and their (done cycle, status words).
 
     The sector is held from `held`, the cycle its last commanded record is
@@ -551,7 +554,8 @@ def retry_passes(command, cfg, store, stream, epoch, retries, clears, held, erro
         pass_store, ready = store, entry.cycle
         if take_apriori:
             taken = stream.take(command.tag, epoch, tracks, command.data_len,
-                                store["sample"].shape[1], package, retry=number, since=since)
+                                store["sample"].shape[1], package, retry=number, since=since,
+                                until=until)
             if taken is None:
                 break
             pass_store = dict(store, apr=taken[0])
