@@ -230,7 +230,8 @@ Verification
 
 ``dv/tests/test_capture.py`` runs ``sbr_capture`` alone against an AXI memory
 in ``dv/units/axi/sbr_capture_tb.sv``, with random words on all three sources
-and one triggering sector. The expected bytes are computed in Python from the
+and one triggering sector, or two when a capture is armed just as the one
+before it ends. The expected bytes are computed in Python from the
 recorded stimulus by the rules above, and every strobed beat in memory is
 compared with them. The tests cover each source and track, starts at the
 smallest values above and beyond them, a 4 KB crossing, a W stall that the
@@ -243,3 +244,9 @@ recorded ports. It also covers a window across 4 KB boundaries, the
 outstanding limit, write backpressure with and without overrun, a write
 error response, a soft reset in mid-burst and arming. One source (T0's
 equalized samples) runs in ``make test`` and the rest in ``make test-long``.
+``dv/tests/test_top_capture_rearm.py`` (in ``make test``) reads pairs of
+capturing sectors with the first capture's write response held so that it
+comes from 9 cycles after to 8 cycles before the second sector's sync pulse,
+with the mark ending in every lane. The second sector must be captured from
+its own window or not at all, and not captured once the response comes at or
+after its start record.

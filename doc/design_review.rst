@@ -53,7 +53,7 @@ specification and no test yet, and it is listed in :doc:`known_issues`.
      - A soft reset with every port busy leaves late read data, short write
        bursts, a dropped TVALID or a packet without TLAST.
      - Drain before clearing, as described in :doc:`interface`.
-     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_scheduler.py`` (drain with windows waiting), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack_control.py::test_top_onetrack_soft_reset_mid_traffic`` and ``test_top_onetrack_soft_reset_fetch_outstanding`` (soft reset with a neighbor fetch still returning beats and an a-priori packet arriving), ``test_top_decoder.py::test_top_decoder_soft_reset_mid_iteration`` (iteration LLRs and a-priori both in flight), ``test_top_capture.py`` (soft reset in mid-burst), ``test_regs.py::test_regs_clear_race`` and ``::test_regs_ctrl_clear_race`` and ``test_top_regs.py::test_top_regs_soft_reset_pop`` and ``::test_top_regs_soft_reset_meets`` (register accesses whose first access cycle is one before, at and one after the clear cycle), ``test_top_soft_reset_random.py`` (soft resets at drawn moments of random traffic)
+     - ``test_llr_unit.py::test_drain_closes_packet``, ``test_axi.py`` (drain mid-fetch), ``test_scheduler.py`` (drain with windows waiting), ``test_top_regs.py::test_top_regs_soft_reset``, ``test_top_onetrack_control.py::test_top_onetrack_soft_reset_mid_traffic`` and ``test_top_onetrack_soft_reset_fetch_outstanding`` (soft reset with a neighbor fetch still returning beats and an a-priori packet arriving), ``test_top_decoder.py::test_top_decoder_soft_reset_mid_iteration`` (iteration LLRs and a-priori both in flight), ``test_top_capture.py`` (soft reset in mid-burst), ``test_regs.py::test_regs_clear_race`` and ``::test_regs_ctrl_clear_race`` and ``test_top_regs.py::test_top_regs_soft_reset_pop`` and ``::test_top_regs_soft_reset_meets`` (register accesses whose first access cycle is one before, at and one after the clear cycle), ``test_top_soft_reset_random.py`` (soft resets at drawn moments of random traffic), ``test_llr_unit.py::test_apriori_drain_first_cycle`` and ``test_top_soft_reset_drain_start.py`` (an a-priori beat in the drain's first cycle), ``test_axi.py`` (an error beat around the drain's start) and ``test_top_axi_manager.py::test_top_axi_error_beat_at_soft_reset`` (an error beat in the soft reset write's cycle)
    * - R6
      - serious
      - A saturated wrong-sign a-priori added before one clip makes both

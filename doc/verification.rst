@@ -495,10 +495,10 @@ watch every port. A cycle watchdog fails a run that hangs.
        No LLR beat of an epoch may leave after its clear, the drain may send
        only the output FIFO's beats and one closing beat, and every packet
        of a cut sector must be its window's packet or the start of it closed
-       by that beat. A-priori beats in a drain must finish the packet in
-       progress. ``ERR_COUNT5`` must count every beat after a clear for a
-       sector of an earlier epoch and no other, apart from beats within four
-       cycles of a soft-reset write, which may go either way. Every record
+       by that beat. A-priori beats in a drain, from its first cycle, must
+       finish the packet in progress. ``ERR_COUNT5`` must count every beat
+       after a clear for a sector of an earlier epoch and no other, and no
+       beat taken in a drain. Every record
        is read once, each sector's records are the first of its passes in
        order, and the sectors after the last soft reset must complete and
        equal the model in every beat and record, with the AFE codes of the
@@ -524,6 +524,23 @@ watch every port. A cycle watchdog fails a run that hangs.
        soft reset in mid-burst. The front-end and equalizer words are traced
        from the block's wiring, so a capture of those sources first needs
        every unit boundary of the run to agree with the model.
+   * - ``test_top_capture_rearm.py``
+     - Pairs of capturing sectors, the first capture's write response held
+       so that it comes from 9 cycles after to 8 cycles before the second
+       sector's sync pulse (from ``seq.txt`` and ``axi_b.txt``), with the mark
+       ending in every lane, at start 16 and -58. The second sector must be
+       captured from its own window (bytes against ``adc.txt``) or not at
+       all, with ``CAPTURE_STATUS`` and ``CAPTURE_WRITTEN`` to match, and each
+       lane must meet both outcomes.
+   * - ``test_top_soft_reset_drain_start.py``
+     - A soft reset whose drain's first cycle meets each beat of a six-beat
+       a-priori packet of an idle block, with another packet behind it, and
+       beats 0, 1, 6 and 11 of the answer a one-track sector waits for.
+       The placement is read from ``apb.txt`` and ``apr.txt``. A packet in
+       progress must be taken to its TLAST and nothing else in the drain,
+       TREADY must stay low with a beat waiting (``apr_wait.txt``), and
+       ``ERR_COUNT5`` must rise by exactly the beats taken outside the drain
+       that no sector waited for.
    * - ``test_top_stats.py``
      - Every statistics field of the status record against the model or the
        testbench's own count, on sectors with defects, sync misses, neighbor

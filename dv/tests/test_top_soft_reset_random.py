@@ -25,8 +25,7 @@ EPOCH_SHIFT = 2
 EPOCHS = 4
 STATUS_DEPTH = 8
 LLR_FIFO_DEPTH = 4
-# A-priori beats this close to the soft-reset write may or may not count as a
-# packet in progress, and a counter read may miss beats this close before it
+# A counter read may miss beats this close before it
 COUNT_SLACK = 3
 # Cycles either side of a soft-reset write in which a pass end, RETRY or
 # STATUS_POP counts as its neighbor in the summary
@@ -821,10 +820,10 @@ def check_apriori(run):
     """A-priori beats in the drain finish the packet in progress, and every
     beat after a clear for a sector of an earlier epoch is counted."""
     for number, (write, clear) in enumerate(run.drains()):
-        inside = [a for a in run.apr if write + 1 < a[0] <= clear]
+        inside = [a for a in run.apr if write < a[0] <= clear]
         if not inside:
             continue
-        before = [a for a in run.apr if a[0] <= write + 1]
+        before = [a for a in run.apr if a[0] <= write]
         open_packet = before and not before[-1][3]
         same = all(a[1:3] + a[4:] == before[-1][1:3] + before[-1][4:] for a in inside)
         ends = [a[3] for a in inside]
@@ -834,24 +833,22 @@ def check_apriori(run):
                      f"{len(inside)} beats of tag/epoch {sorted({a[1:3] for a in inside})} "
                      f"from cycle {inside[0][0]}, TLAST {ends.count(1)} times")
 
-    # A beat for a sector that waits is never counted, nor one that finishes
-    # the packet in progress in a drain. Any other beat is counted.
+    # A beat for a sector that waits is never counted, nor one taken in a
+    # drain, from its first cycle on. Any other beat is counted.
     live = run.live
-    must, maybe = [], []
+    must = []
     for cycle, tag, epoch, _, _ in run.apr:
         interval = run.interval(cycle)
         if tag in live[interval] and epoch == interval % EPOCHS:
             continue
-        if any(write <= cycle <= write + 1 + COUNT_SLACK for write in run.writes):
-            maybe.append(cycle)
-        elif not run.in_drain(cycle):
+        if not run.in_drain(cycle):
             must.append(cycle)
     for access in run.apb:
         if access.write or access.addr != APR_DISCARD:
             continue
         sampled = access.cycle - 1
         least = bisect_right(must, sampled - COUNT_SLACK)
-        most = bisect_right(must, sampled) + bisect_right(maybe, sampled)
+        most = bisect_right(must, sampled)
         count = access.data & 0xFFFF
         if not least <= count <= most:
             run.fail(access.cycle, "ERR_COUNT5 (a-priori discards)",
