@@ -818,12 +818,12 @@ RTL, on the shared 8-core machine. Times are wall-clock.
      - Result
    * - Synthesis
      - ``make gate-netlist``
-     - 2,384 s in all beside a layout and long simulations, with the
-       mapping at 2.38 GB at its peak.
+     - 2,961 s in all beside layouts and long simulations, with the
+       mapping at 2.43 GB at its peak.
    * - Netlist
      - ``make gate-netlist``
-     - Through the hierarchy the reduced top is 1,087,522 standard cells and
-       304 RAM macros, with 101,294 flip-flops and 14 clock gates.
+     - Through the hierarchy the reduced top is 1,084,622 cells, of them
+       304 RAM macros and 14 clock gates, with 101,305 flip-flops.
    * - Simulation view
      - ``make gate-reset``
      - Yosys wrote it in 192 s in the run before the command range check. It needs about 6.7 GB.
@@ -831,19 +831,20 @@ RTL, on the shared 8-core machine. Times are wall-clock.
      - ``make gate-reset``
      - Passes. The handshake outputs are low from the second edge under
        reset, and every control output is known in each of the 200 cycles
-       after it. The target took 632 s in all, writing the view, compiling
-       it in Icarus and running the test. In an earlier run the compile
+       after it. The target took 906 s in all, writing the view, compiling
+       it in Icarus and running the test, beside layouts and simulations. In an earlier run the compile
        needed 7.35 GB, so it is not run beside a layout in detailed routing.
    * - One-track test, whole netlist
      - ``make gate-test``
      - Passes. Both sectors sync, and all 64 LLR beats, every AFE code and
-       every status word equal the model's. The build and run took 404 s. On
+       every status word equal the model's. The build and run took 1,034 s
+       beside a layout and long simulations. On
        the previous release's RTL the 13 block libraries took at most 947 MB
        each in Verilator, built two at a time, and the testbench's
        verilation 2.41 GB.
    * - One-track test, engines from the netlist
      - ``make gate-test-engine``
-     - Passes, with the same comparison. The build and run took 174 s.
+     - Passes, with the same comparison. The build and run took 325 s.
    * - One-track test, port units from the netlist
      - ``make gate-test-ports``
-     - Passes, with the same comparison. The build and run took 76 s.
+     - Passes, with the same comparison. The build and run took 186 s.

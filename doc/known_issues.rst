@@ -63,8 +63,8 @@ Timing and layout
   change by the BMU lane and the equalizer track at its layout size. The
   engine passed in its fifth attempt, the first with the 20 ps hold margin,
   the register unit and the scheduler in their third, the first with the
-  ports on a reference pin (the register unit again on its final RTL), and the AXI manager in its fourth, the second on
-  this release's RTL, at 35 % utilization (:doc:`results`).
+  ports on a reference pin (the register unit again on its final RTL), and the AXI manager on its final
+  RTL at 34 % utilization, after failures at 35 % and 33 % (:doc:`results`).
 
 * The sync unit's sequencer, the reduced sample buffer and the LLR unit
   have no finished layout, and each is a listed miss. With the
@@ -139,9 +139,12 @@ Timing and layout
   comparators and two sticky bits should not add that many cells. The cause
   was not looked for. On this release's RTL before the register block's
   mends for the soft reset's clear cycle the netlist was 1,114,403 cells
-  with 101,293 flip-flops, and after them it is 1,087,522 cells with
+  with 101,293 flip-flops, and after them it was 1,087,522 cells with
   101,294. The mends add one flip-flop and two gates, so the count moves by
-  more than the RTL explains in both directions.
+  more than the RTL explains in both directions. The later mends of the
+  capture, the AXI manager, the zone write and the a-priori port add 17
+  flip-flops (a 16-bit step count and one flag) and a few gates, and the
+  netlist then has 1,084,622 cells with 101,305 flip-flops, 11 more.
 
 * The full-size ``make synth`` was last run on the previous release's RTL.
   The units that changed since were synthesized alone with
@@ -289,15 +292,13 @@ Verification gaps
   14 dB, the sliced-bit search 9, 24, 28 and 32 of 32, the 224-bit first
   sector 16 of 16, and three-track soft sync 2 of 2 at 14 dB.
 
-* The 200-sector throughput runs (``make throughput``) were not repeated on
-  this release's RTL, which holds a-priori TREADY low after every final LLR
-  packet and in the cycle a retry is taken. Their a-priori check now allows
-  for those holds, taking each answer's first beat in the first cycle
-  outside them, exactly at the bounds and within 16 cycles for the random
-  decoder. The 10-sector runs pass with it on this release's RTL, and in
-  them no first beat met a hold. On the previous release's RTL the run at
-  the contract's bounds had not run with the stricter check of that
-  release, and the run with the random decoder passed with it.
+* The 200-sector throughput runs (``make throughput``) check the a-priori
+  answers against the TREADY holds of this release (after every final LLR
+  packet and in the cycle a retry is taken), taking each answer's first beat
+  in the first cycle outside them, exactly at the bounds and within 16
+  cycles for the random decoder. Both runs pass on this release's final
+  RTL, and in neither did a first beat meet a hold, so the holds' effect on
+  the answers is checked only in the shorter decoder tests.
 
 * Every Verilator run starts from a random state drawn from a seed that the
   test fixes (:doc:`verification`), so a run tries one start pattern, and
@@ -337,14 +338,14 @@ Verification gaps
   unless a beat waited in the hold (``llr_wait.txt``). The throughput runs
   place theirs after the 60th beat before the end of each first pass, or,
   for the random decoder, in up to four stretches after random first-pass
-  beats. With this placement the 200-sector run at the bounds (on the
-  previous release's RTL) and the 10-sector runs (``test_top_throughput_short``
-  and ``test_top_throughput_short_random``, on this release's RTL) pass, and in
+  beats. With this placement the 200-sector run at the bounds and the
+  10-sector runs (``test_top_throughput_short`` and
+  ``test_top_throughput_short_random``) pass on this release's RTL, and in
   each a beat waited through every cycle of every hold (200 holds of
   36 cycles, ten holds of 36 cycles, and 27 random holds of 193 cycles in
-  all). The 200-sector run with the random decoder passes on the previous
-  release's RTL, from a random initial state and with the stricter a-priori check, and a
-  beat waited through every cycle of its 572 holds (1 to 33 cycles each).
+  all). The 200-sector run with the random decoder passes on this release's
+  RTL from a random initial state, and a beat waited through every cycle of
+  its 572 holds (1 to 33 cycles each).
   ``test_top_decoder_llr_backpressure_in_iteration`` holds for 67 cycles
   after the middle beat of its iteration, and the random tests
   (``test_top_random.py``) give each sector up to four holds, 45 cycles at

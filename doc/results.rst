@@ -131,13 +131,13 @@ period of input delay on every port.
      - Hold slack
    * - ``sbr_regs``
      - ``make synth-unit UNIT=sbr_regs FILELIST=rtl/sbr_regs.f``
-     - 26,483
-     - +904.1 ps
+     - 26,583
+     - +875.6 ps
      - +5.3 ps
    * - ``sbr_axi`` with capture
      - ``make synth-unit UNIT=sbr_axi FILELIST=rtl/sbr_axi.f``
-     - 38,062
-     - +724.0 ps
+     - 38,113
+     - +772.3 ps
      - -7.9 ps (``i_axi_rdata`` into ``r_data_r``, unchanged)
    * - ``sbr_frontend``, flat
      - ``make synth-unit UNIT=sbr_frontend FILELIST=rtl/sbr_frontend.f``
@@ -483,7 +483,7 @@ hold repair the layout was made with:
      - passes
    * - ``sbr_regs``
      - whole
-     - this release's
+     - this release's before the zone write mend
      - reference pin
      - 30,066
      - 8
@@ -495,6 +495,21 @@ hold repair the layout was made with:
      - 0
      - 3,633 s
      - 2,071 s, 13.9 GB
+     - passes
+   * - ``sbr_regs``
+     - whole
+     - this release's
+     - reference pin
+     - 30,548
+     - 8
+     - 32 %
+     - +360.5
+     - +39.7
+     - +687.8
+     - +19.2
+     - 0
+     - 7,292 s
+     - 4,439 s, 13.8 GB
      - passes
    * - ``sbr_scheduler``
      - layout set
@@ -633,7 +648,7 @@ hold repair the layout was made with:
      - fails: detailed placement after the CTS hold repair (5,218 buffers for 1,684 endpoints, 9 unplaced)
    * - ``sbr_axi``
      - whole
-     - this release's
+     - this release's before the capture and read-beat mends
      - reference pin
      - 46,581
      - 40
@@ -645,6 +660,51 @@ hold repair the layout was made with:
      - 0
      - 4,807 s
      - 3,061 s, 21.1 GB
+     - passes
+   * - ``sbr_axi``
+     - whole
+     - this release's
+     - reference pin
+     - —
+     - —
+     - 35 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - fails: detailed placement after global routing's repair (2 of 212 wire buffers unplaced)
+   * - ``sbr_axi``
+     - whole
+     - this release's
+     - reference pin
+     - —
+     - —
+     - 33 %
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - —
+     - fails: power grid (a channel on M2 left unrepaired)
+   * - ``sbr_axi``
+     - whole
+     - this release's
+     - reference pin
+     - 46,158
+     - 40
+     - 36 %
+     - +106.1
+     - +35.8
+     - +631.5
+     - +12.0
+     - 0
+     - 8,227 s
+     - 5,381 s, 20.5 GB
      - passes
    * - ``sbr_llr``
      - layout set, one lane
@@ -664,13 +724,27 @@ hold repair the layout was made with:
 
 The rows of the AXI manager and the LLR unit marked earlier are of the RTL
 before this release's changes of those units (the AXI manager's fetch
-progress, the LLR unit's a-priori holds). The register unit's layout before
-the clear-cycle mends is kept for comparison. The mends add one flip-flop,
-which drops a status pop or a soft reset start whose first access cycle is
-the clear cycle. The unit was laid out again on the final RTL with the same
-configuration. Its detailed routing was killed once by the machine's
-out-of-memory killer, at 12.6 GB beside two simulations, and the flow
-resumed from global routing, so its flow time leaves the killed part out.
+progress, the LLR unit's a-priori holds). The register unit's layouts before
+the clear-cycle mends and before the zone write mend are kept for
+comparison. The clear-cycle mends add one flip-flop, which drops a status
+pop or a soft reset start whose first access cycle is the clear cycle. Its
+detailed routing was killed once by the machine's out-of-memory killer, at
+12.6 GB beside two simulations, and the flow resumed from global routing,
+so its flow time leaves the killed part out. The zone write mend lets the
+zone RAM's two request flops take a completed write in the first cycle of a
+hardware reset. The unit was laid out again on the final RTL with the same
+configuration, beside simulations and another unit's layout, which is why
+its detailed routing took 4,439 s against 2,071 s before.
+
+The AXI manager was laid out again on the final RTL, which numbers a
+capture's words from the latest sector's step count (16 flip-flops) and
+registers the drain with each read beat (one flip-flop). At the committed
+35 % the placement after global routing's repair failed on 2 of its 212
+wire buffers, and at 33 % the power grid could not repair a channel on M2.
+Floorplans at 30, 34 and 36 % all passed the power grid, and the unit
+signs off at 34 %, now its entry in ``syn/pnr.mk``. Its flow was run in
+parts (to global routing beside simulations, then detailed routing alone),
+and its detailed routing peaked at 20.5 GB.
 
 Every unit of the layout list has a row. A unit whose layout did not finish
 has a dash for the figures of the report and says in its last column how far
@@ -908,16 +982,18 @@ throughput figures of the README, each the same as recorded before. Every simula
 drawn from the test's fixed seed.
 
 The two 200-sector runs of ``make throughput`` and ``make robustness`` ran
-on the final RTL. The two 200-sector tests ran as two pytest processes side
-by side (28.5 and 28.8 minutes), and the robustness run took 431 s. They ran
-before the reference model learned to pass over a command that a soft reset
-drops before its fetch, which none of them does.
+on the final RTL and model. The two 200-sector tests ran as two pytest
+processes side by side (69.8 and 67.2 minutes, beside gate-level runs and a
+layout's early stages), and the robustness run took 200 s. Their figures are
+the same as on the RTL before this release's last mends.
 
-This release changes the reference model (``dv/model``) in one place. The
+This release changes the reference model (``dv/model``) in two places. The
 sample-path model now hands neighbor beats to a command by the address its
 fetch reads, so a command that a soft reset drops before its fetch gets no
 beats, and it ignores a ``CTRL.soft_reset`` write whose first access cycle
-falls in a soft reset. The model's earlier changes came in the previous
+falls in a soft reset. The a-priori stream of the model now gives no sector
+a beat taken in a soft reset's drain, and a sector takes no beat after the
+clear or hardware reset that ends it. The model's earlier changes came in the previous
 release: the preamble frequency estimate,
 which a first sector after reset or clear loads only when its data start
 without K, and the replay memory fix, which keeps the timing model's tracking

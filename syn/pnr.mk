@@ -45,9 +45,10 @@ PNR_UTILIZATION_sbr_regs := 30
 PNR_UTILIZATION_sbr_scheduler := 35
 
 # The AXI manager's hold repair after CTS added 5,218 buffers at 45 %, and
-# detailed placement could not place 9 of them. It signs off at 35 %
-# (doc/results.rst).
-PNR_UTILIZATION_sbr_axi := 35
+# detailed placement could not place 9 of them. On the final RTL the
+# placement after global routing's repair failed at 35 % and the power grid
+# at 33 %, and it signs off at 34 % (doc/results.rst).
+PNR_UTILIZATION_sbr_axi := 34
 
 # The sequencer has 8,210 port bits for a small core, which need a die edge
 # of about 790 um at the pin pitch (8 % gave 785 um).

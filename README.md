@@ -207,11 +207,11 @@ Every row names the make target that measured it and the RTL it ran on.
 
 | Check | Make target | RTL | Result |
 | --- | --- | --- | --- |
-| Synthesis of the reduced top | `make gate-netlist` | this release's | 1,087,522 cells with the hierarchy kept, 101,294 flip-flops, 304 RAM macros and 14 clock gates, 2,384 s on a shared machine (mapping 2.38 GB at its peak) |
-| Reset from X, reduced top | `make gate-reset` | this release's | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, on the simulation view of the netlist, 632 s to write the view, compile and run) |
-| Two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's | passes, every LLR beat, AFE code and status word equal to the model (174 s to build and run) |
-| The same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's | passes, every LLR beat, AFE code and status word equal to the model (76 s to build and run) |
-| The same test on the whole netlist | `make gate-test` | this release's | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 404 s to build and run) |
+| Synthesis of the reduced top | `make gate-netlist` | this release's | 1,084,622 cells with the hierarchy kept (304 RAM macros and 14 clock gates among them), 101,305 flip-flops, 2,961 s on a shared machine (mapping 2.43 GB at its peak) |
+| Reset from X, reduced top | `make gate-reset` | this release's | passes: handshake outputs low under reset, every control output known in each of the 200 cycles after it (Icarus, on the simulation view of the netlist, 906 s to write the view, compile and run) |
+| Two one-track sectors at 24 dB, SOVA engines from the netlist | `make gate-test-engine` | this release's | passes, every LLR beat, AFE code and status word equal to the model (325 s to build and run) |
+| The same test with the register, AXI and timing units from the netlist | `make gate-test-ports` | this release's | passes, every LLR beat, AFE code and status word equal to the model (186 s to build and run) |
+| The same test on the whole netlist | `make gate-test` | this release's | passes, every LLR beat, AFE code and status word equal to the model (Verilator, 13 modules as protected libraries and the testbench with the rest, 1,034 s to build and run beside other runs) |
 
 ### Regression
 
