@@ -378,7 +378,10 @@ Verification gaps
   ``test_top_axi_manager.py::test_top_axi_outstanding_lowered`` fail there
   the same way ("318 of 2064"), and three tests of ``test_tb_holds.py``
   fail there too, on this release's RTL and on the RTL before its last
-  mends. They pass at full size, which is the size CI runs.
+  mends. Five runs of ``test_top_soft_reset_apriori.py`` failed there as
+  well, four with a sync failure of the sector after the soft reset and one
+  with LLRs that differ from the model (the model limit listed under
+  Function). They pass at full size, which is the size CI runs.
 
 * The metric spread is proved on a 4-state one-track and an 8-state
   two-track build of the ACS with 6-bit metrics, not at the product's 16

@@ -959,14 +959,15 @@ CI run
 ------
 
 The last run of ``bash .ci/run`` on the final RTL and tests, from a fresh
-clone with an empty HOME on all 8 cores and alone on the machine, took 656 s
-for its checks and ended with 459 passed and 0 failed. ``make formal`` ran
-first and alone in 191 s, and then side by side ``make coverage`` took 465 s
-(455 tests passed), lint 451 s, elaboration 208 s and mutants 245 s. Later
-commits change documents only. This release was not timed on two cores.
-The release two before it took 1,640 s for its checks under
-``taskset -c 0,1`` (limit 100 minutes), and the test tier has grown by 16
-short top-level runs in the previous release and 84 short runs in this one.
+clone with an empty HOME on all 8 cores, took 1,655 s and ended with 476
+passed and 0 failed. It shared the machine with the long tier on two
+workers. ``make formal`` ran first and alone in 423 s, and then side by side
+``make coverage`` took 1,229 s (472 tests passed), lint 1,200 s,
+elaboration 764 s and mutants 664 s. Later commits change documents only.
+This release was not timed on two cores. The release two before it took
+1,640 s for its checks under ``taskset -c 0,1`` (limit 100 minutes), and
+the test tier has grown by 16 short top-level runs in the previous release
+and 101 short runs in this one.
 
 Long runs
 ---------

@@ -669,8 +669,9 @@ Results
 ~~~~~~~
 
 The last run of ``.ci/run`` on this release's RTL, on an 8-core machine,
-gave the figures below for ``make coverage``. The tier passed (455 tests, no
-known failure), and the coverage step took 465 s of wall time.
+gave the figures below for ``make coverage``. The tier passed (472 tests, no
+known failure), and the coverage step took 1,229 s of wall time beside
+other runs.
 
 .. list-table::
    :header-rows: 1
@@ -681,7 +682,7 @@ known failure), and the coverage step took 465 s of wall time.
    * - Line points in ``rtl/``
      - 97.8 % (1,027 of 1,050), target 90 %
    * - Branch points in ``rtl/``
-     - 99.2 % (1,430 of 1,442), target 90 %
+     - 99.2 % (1,432 of 1,444), target 90 %
    * - Cover points
      - 37 of 37 hit
 
@@ -1822,8 +1823,9 @@ Those runs had the 30 drawn rows only. The 16 hand-picked rows were run alone
 with ``dv/mutants/run.py`` at its default of two jobs, on the shared 8-core
 machine at a load average of about 11, and took 180 s of wall time and 517 s
 of CPU time, the builds of their unmodified tests included, at most 0.35 GB
-in one process. At the four jobs of ``make mutants`` on 8 cores we expect
-them to add about 90 s, which has not been timed in CI yet.
+in one process. The last run of ``.ci/run``, with all 51 rows at the four
+jobs of ``make mutants`` on 8 cores, ended with 49 killed and 2 proved
+equivalent in 664 s, beside the other checks and the long tier.
 
 Verdicts
 ~~~~~~~~

@@ -217,9 +217,9 @@ Every row names the make target that measured it and the RTL it ran on.
 
 | Check | Make target | RTL | Result |
 | --- | --- | --- | --- |
-| Mutants, 46 rows, 30 drawn and 16 picked by hand in the units the draw left with two rows or fewer | `make mutants` | this release's | 44 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 245 s in the CI run of `doc/results.rst` |
-| Coverage of `rtl/` over the test tier | `make coverage` | this release's | line points 97.8 % (1,027 of 1,050), branch points 99.2 % (1,430 of 1,442), target 90 % each; 37 of 37 cover points hit |
-| Unit and top-level tests | `make coverage` (the `make test` tier) | this release's | 455 passed in the CI run of `doc/results.rst`, every simulation from a random initial state, no known failure, long runs deselected |
+| Mutants, 51 rows, 30 drawn and 21 picked by hand, in the units the draw left with two rows or fewer and for the corner cases mended in this release | `make mutants` | this release's | 49 killed, 2 proved equivalent by eqy (waived with reasons in `doc/verification.rst`), 0 survived, 0 errors, 664 s in the CI run of `doc/results.rst` |
+| Coverage of `rtl/` over the test tier | `make coverage` | this release's | line points 97.8 % (1,027 of 1,050), branch points 99.2 % (1,432 of 1,444), target 90 % each; 37 of 37 cover points hit |
+| Unit and top-level tests | `make coverage` (the `make test` tier) | this release's | 472 passed in the CI run of `doc/results.rst`, every simulation from a random initial state, no known failure, long runs deselected |
 
 The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst),
 and the synthesis and layout figures, with the notes on the tables above, in
