@@ -972,7 +972,19 @@ and 101 short runs in this one.
 Long runs
 ---------
 
-On this release's final RTL and tests, ``pytest -m long`` on four workers
+On the final RTL, ``pytest -m long`` on two workers, beside the CI run for
+its first half hour, was stopped after 85 minutes because the time set
+aside for it ran out. By then 128 of its 165 runs had passed and none had
+failed, but the runs were not named and their figures were not collected,
+so the README's long-tier rows are of the RTL
+before this release's last mends (the capture's step count, the neighbor
+read beat at a drain's start, the zone write at a hardware reset and the
+a-priori port in a drain's first cycle). The long-tier runs that use those
+paths (the random soft reset test's long seeds among them) are not checked
+on the final RTL beyond the CI tier. The paragraph below is of that earlier
+RTL.
+
+On this release's RTL before those mends, ``pytest -m long`` on four workers
 passed all 165 long runs but the two 200-sector throughput runs and the
 robustness target in 1,131 s, the six long seeds of the random soft reset
 test and the model-alone runs (``test_timing.py``,

@@ -151,6 +151,10 @@ pytest and pytest-xdist, which `.ci/run` installs.
 ## Measured results
 
 Every row names the make target that measured it and the RTL it ran on.
+"Before its last mends" is this release's RTL before the mends of the capture's
+step count, the neighbor read beat at a drain's start, the zone write at a
+hardware reset and the a-priori port in a drain's first cycle. The long tier
+was started again on the final RTL and stopped unfinished, with 128 of 165 runs passed and none failed (`doc/results.rst`).
 
 ### Performance
 
@@ -160,7 +164,7 @@ Every row names the make target that measured it and the RTL it ran on.
 | Accuracy, two tracks | `make accuracy` | none, model alone | 23.61 dB and 23.65 dB, gap -0.04 dB |
 | Accuracy, three tracks | `make accuracy` | none, model alone | 26.07 dB and 25.78 dB, gap 0.29 dB |
 | Latency, 4 KB one-track sector | `make latency` | this release's | 1,011 cycles from the sample of the last data bit to the last first-pass LLR (limit 2,000), every beat equal to the model |
-| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
+| Three-track latency and occupancy, three back-to-back 4 KB sectors | `make test-long` | this release's before its last mends | latency 1,321, 1,323 and 1,293 cycles (limit 2,000), 18.61 of 20 contexts busy on average over the middle sector (limit 19), no overflow, every beat equal to the model |
 | Throughput, 200 4 KB two-track sectors with an iteration, decoder at the contract's bounds | `make throughput` | this release's | engine occupancy 92.2 % (target 85 %) with TREADY held low for 36 cycles after the 60th beat before the end of each first pass, no overflow or abort, 400 status records without abort or sync failure, every a-priori answer 7,000 cycles after the first pass, the last first-pass LLR 1,101 to 1,146 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model (92,160 and 9,216 beats), a beat waiting through every cycle of all 200 holds |
 | Throughput, the same with a random decoder inside the contract, up to four TREADY holds a sector after random first-pass beats | `make throughput` | this release's | engine occupancy 92.4 % (target 85 %), no overflow or abort, 400 status records without abort or sync failure, every a-priori answer taken when offered, 3,475 to 6,921 cycles after the first pass, the last first-pass LLR 1,065 to 1,199 cycles after the last data sample, no bit error in either pass of any sector, the first ten sectors and sector 100 equal to the model, a beat waiting through every cycle of all 572 holds (1 to 33 cycles each) |
 | Robustness, 500 full-scale asperities at 26 dB | `make robustness` | this release's | 481 of 500 flagged within 8 bits (96.2 %, target 95 %), BER outside the spans 1.76e-3 against 1.56e-3 clean (1.13 times, limit 1.5), 19 false spans in 500 clean sectors (0.45 % of their data bits erased) |
@@ -169,21 +173,21 @@ Every row names the make target that measured it and the RTL it ran on.
 
 | Check | Make target | RTL | Result |
 | --- | --- | --- | --- |
-| Decoder at every contract bound, three 4 KB two-track sectors with an iteration, TREADY low for the whole allowance (45 cycles) after the 60th beat before the end of each first pass | `make test-long` | this release's | no overflow, a beat waiting through all 45 cycles of every hold, every beat and status record equal to the model |
-| Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | this release's | both placements: no overflow, a beat waiting through every cycle of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
-| A-priori margin, the same sectors, first sector's answer late | `make test-long` | this release's | the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
-| TREADY margin, the same sectors, hold late in every first pass | `make test-long` | this release's | the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
-| Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | this release's | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see `doc/known_issues.rst`) |
-| Throughput, 10 4 KB two-track sectors with an iteration, at the contract's bounds and with a random decoder, every TREADY hold placed after a beat with another waiting | `make test-long` (`test_top_throughput_short`, `test_top_throughput_short_random`) | this release's | engine occupancy 77.8 % and 80.9 % (no target for 10 sectors), no overflow or abort, a-priori 7,000 cycles and 4,256 to 6,533 cycles after the first pass, no bit error in either pass, every beat equal to the model, a beat waiting through every cycle of every hold |
-| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's | no overflow, the iteration's a-priori taken in 17,250 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,123 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
+| Decoder at every contract bound, three 4 KB two-track sectors with an iteration, TREADY low for the whole allowance (45 cycles) after the 60th beat before the end of each first pass | `make test-long` | this release's before its last mends | no overflow, a beat waiting through all 45 cycles of every hold, every beat and status record equal to the model |
+| Decoder with TREADY low for the whole allowance (45 cycles) once a sector, after the 60th beat before the end of each first pass or after the middle beat of each iteration, every answer exactly 7,000 cycles after the first pass, the same sectors | `make test-long` | this release's before its last mends | both placements: no overflow, a beat waiting through every cycle of every hold, every beat, status record and AFE code equal to the model; the same with a hold of 46 cycles late in each first pass |
+| A-priori margin, the same sectors, first sector's answer late | `make test-long` | this release's before its last mends | the third sector overflows from 434 cycles past the bound on, none at 433 (G 46 cycles, T 1,019 cycles, the derivation's 1,552 + 2G - T = 625 less P) |
+| TREADY margin, the same sectors, hold late in every first pass | `make test-long` | this release's before its last mends | the third sector overflows from a hold of 183 cycles on, none at 182 (allowance 45) |
+| Just past the a-priori margin, four 4 KB two-track sectors, first answer 450 cycles late | `make test-long` | this release's before its last mends | the third sector overflows at its third segment (end step 4,096), its record has the overflow bit alone, no iteration runs and its 4,608 a-priori beats are discarded; the other three finish both passes, and every beat and record of all four equal the model given the overflow (see `doc/known_issues.rst`) |
+| Throughput, 10 4 KB two-track sectors with an iteration, at the contract's bounds and with a random decoder, every TREADY hold placed after a beat with another waiting | `make test-long` (`test_top_throughput_short`, `test_top_throughput_short_random`) | this release's before its last mends | engine occupancy 77.8 % and 80.9 % (no target for 10 sectors), no overflow or abort, a-priori 7,000 cycles and 4,256 to 6,533 cycles after the first pass, no bit error in either pass, every beat equal to the model, a beat waiting through every cycle of every hold |
+| Context budget, a 4 KB two-track sector with an iteration then two 4 KB three-track sectors, decoder at the bounds (review row R14) | `make test-long` | this release's before its last mends | no overflow, the iteration's a-priori taken in 17,250 cycles against 9,216 offered, three-track latency 1,476 and 1,459 cycles, every pass equal to the model; two two-track sectors with iterations ahead of a three-track sector: the older iteration's a-priori taken in 16,123 cycles, latency 1,406 cycles, no overflow, every pass equal to the model |
 
 ### Detection
 
 | Check | Make target | RTL | Result |
 | --- | --- | --- | --- |
-| RTL against the model at the accuracy run's SNR | `make test-long` | this release's | one track 0 bit errors in 3,024, two tracks 3 in 6,048 (23.5 dB, `test_accuracy.py`), three tracks 13 in 9,072 (26 dB), every beat equal to the model |
-| Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's | 24 runs without a bit error and equal to the model, each sector's status records in pass order |
-| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | this release's | 2 short seeds pass, and the 8 long seeds pass |
+| RTL against the model at the accuracy run's SNR | `make test-long` | this release's before its last mends | one track 0 bit errors in 3,024, two tracks 3 in 6,048 (23.5 dB, `test_accuracy.py`), three tracks 13 in 9,072 (26 dB), every beat equal to the model |
+| Noiseless sweep, 24 runs of back-to-back sectors up to 4 KB, every mode, 0 and ±300 ppm, K in time and K late (K late at ±300 ppm included, so every sector of those runs, the first after reset too, is read without K) | `make test-long` | this release's before its last mends | 24 runs without a bit error and equal to the model, each sector's status records in pass order |
+| Constrained-random mixed back-to-back sectors, every LLR beat, AFE code and status record against the model | `make test`, `make test-long` | this release's (the 2 short seeds), before its last mends (the 8 long seeds) | 2 short seeds pass, and the 8 long seeds pass |
 | First sector after reset, closed-loop model, -300 ppm, 16 seeds | `make test-long` (`test_first_sector_preamble`) | none, model alone | 16 of 16 marks at the right step with 224 and with 256 preamble bits, at 22 and 24 dB |
 | Sync marks found at the right step, closed-loop model, 32 sectors a point | `make test-long` | none, model alone | soft search 30, 32, 32, 32 at 14, 18, 20, 24 dB (at 14 dB one mark missed and one found 4 steps off), the sliced-bit search 9, 24, 28, 32 |
 
